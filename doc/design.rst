@@ -1,0 +1,488 @@
+Avens-PUPPI microarchitecture
+=============================
+
+The block runs on one clock and one active-low asynchronous reset. Every region
+follows one fixed schedule. T0 is the cycle in which the receiver accepts the
+region's last input word (or the cycle in which the watchdog closes it). The
+receiver needs ``AVP_D_RX`` = 4 cycles to land that word in the event store and
+the vertex histograms, so the store bank changes hands at H = T0 + 4 and every
+compute offset below counts from H. The first output word leaves at H + 176,
+which is T0 + 180. Nothing inside the pipeline waits on a data-dependent
+handshake, so the latency is fixed by construction in every mode and at every
+occupancy.
+
+The shared widths, fields and offsets live in the include files under
+``rtl/include``. Every size (lanes, capacities, rows, columns, groups, bins) is
+a module parameter whose default comes from those files.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage
+   * - ``avp_link_rx`` with ``avp_lane_rx`` per lane
+     - Framing, CRC-32, region number check, completion, interval rule,
+       watchdog, truncation, store and histogram writes
+     - Skid register per lane
+   * - ``avp_seq``
+     - Region token, per-tag receiver status, start strobes
+     - Strobe delay counters, status table
+   * - ``avp_vertex``
+     - Two sets of six 256-bin histograms, merge, window, argmax
+     - 2 x 6 x 256 x 12 bits
+   * - ``avp_event_store``
+     - Two banks of 96 charged and 48 neutral words
+     - 2 x 144 x 58 bits
+   * - ``avp_classify``
+     - Zone, z0 window, PV or PU tag, eight per cycle
+     - Pipeline registers
+   * - ``avp_bcast``
+     - Neighbor list, pT squared code, coarse bins, slot map, beats,
+       charged to the holding FIFO, slot information to the weight unit
+     - Two neighbor buffers, three neutral buffers
+   * - ``avp_pair_array`` with 16 x 8 ``avp_pair_engine``
+     - Pair terms, per-row reduction
+     - Pipeline registers
+   * - ``avp_accum_log``
+     - 48 slot sums, in-cone bits, log unit
+     - 48 x 40 bits
+   * - ``avp_weight``
+     - Chi-square, CDF table, weight, weighted pT, threshold
+     - CDF tables, 2 banks x 2 copies x 1024 x 9
+   * - ``avp_sort``
+     - Charged holding FIFO, 64-entry sorted array, drain
+     - FIFO of 224, array, drain register
+   * - ``avp_pack``
+     - Output delay buffers, trailers, elastic FIFOs, backpressure flags
+     - 2 x 128 x 64 RAM, 2 x 8 FIFO
+   * - ``avp_config``
+     - APB slave, shadow registers, commit, region records, table path
+     - Registers, 8 records
+   * - ``avp_power``
+     - Row enables and whole-array shutdown, engine-cycle counts
+     - None
+   * - ``avp_monitor``
+     - Saturating counters and the occupancy register
+     - 30 x 32 bits
+
+Wrappers hold what is technology specific: ``avp_ram_1r1w``, ``avp_ram_1rw``,
+``avp_clock_gate`` and ``avp_reset_sync``.
+
+Region tag and records
+----------------------
+
+The receiver gives each region a 3-bit tag when it opens, counting up by one
+per region. The store bank and the histogram set of a region are selected by
+tag bit 0. The configuration unit copies the configuration in force into
+record ``tag`` in the cycle the region opens, and every unit reads its fields
+from the record of the region it is working on (``cfg_rec_flat``, eight
+records of ``AVP_REC_W`` bits, layout in ``avp_rec.vh``). At H the receiver
+presents the region's status (``AVP_RST_*`` fields) and the sequencer keeps it
+per tag in ``sq_stat_flat`` until the tag is reused eight regions later.
+
+Schedule
+--------
+
+All offsets are exact and the same in every mode. Strobes come from
+``avp_seq`` with the region tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - up to H - 1
+     - Last store and histogram write of the region
+   * - H
+     - Receiver status valid, ``sq_stat`` written
+   * - H + 1 .. H + 8
+     - Histogram readout, 32 bins per cycle from each bank (strobe ``vtx``)
+   * - H + 17
+     - Vertex bin valid (``vx_valid``)
+   * - H + 18 .. H + 29
+     - Charged store reads, beat c at H + 18 + c (strobe ``cls``)
+   * - H + 18 .. H + 23
+     - Neutral store reads, beat j at H + 18 + j (same strobe)
+   * - H + 21 .. H + 32
+     - Classified charged, beat c at H + 21 + c
+   * - H + 36
+     - Store bank and histogram set free; nothing reads them from here on
+   * - H + 42
+     - Neighbor count, PV count, slot count, cap flag (``bc_info``)
+   * - H + 44 .. H + 79
+     - Broadcast, beat b of group g at H + 44 + 12g + b (strobe ``bc``)
+   * - H + 58 .. H + 93
+     - Row sums out of the array, 14 cycles after their beat (strobe ``acc``)
+   * - H + 74 .. H + 105
+     - Alpha of slot pair k of group g at H + 74 + 12g + k, k = 0..7
+   * - H + 84 .. H + 115
+     - Weight of slot pair k of group g at H + 84 + 12g + k
+   * - H + 84 .. H + 119
+     - Sort window (strobe ``sort``)
+   * - H + 120 .. H + 151
+     - Drain, rank pair i at H + 120 + i (strobe ``drain``)
+   * - H + 172
+     - Packer starts reading the delay buffers (strobe ``outrd``)
+   * - H + 176
+     - First output word on both lanes (T0 + 180)
+
+Slot pair k of group g holds slots 16g + 2k (lane 0) and 16g + 2k + 1 (lane 1).
+Because regions are at least 36 cycles apart, region n + 1's events are at
+least 36 cycles after region n's. Units that span more than 36 cycles (the
+broadcast scheduler, the sorter, the packer) hold per-region state indexed by
+tag.
+
+Sequencer strobes
+~~~~~~~~~~~~~~~~~
+
+``avp_seq`` takes ``rx_stat_valid`` (which marks H) and gives each strobe as a
+one-cycle ``sq_<name>_v`` with ``sq_<name>_tag``. It also keeps
+``sq_stat_flat`` (eight status words of ``AVP_RST_W`` bits, written at H).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strobe
+     - Cycle
+     - Used by
+   * - ``vtx``
+     - H + 1
+     - Vertex readout
+   * - ``cls``
+     - H + 18
+     - Classifier and scheduler store reads
+   * - ``bc``
+     - H + 44
+     - Broadcast of beat 0 of group 0
+   * - ``acc``
+     - H + 58
+     - First row sum at the accumulators
+   * - ``alpha``
+     - H + 74
+     - First alpha and slot information
+   * - ``sort``
+     - H + 84
+     - Sort window open, first weight
+   * - ``drain``
+     - H + 120
+     - Sort window closed, drain pair 0
+   * - ``outrd``
+     - H + 172
+     - Packer delay buffer read
+
+
+Unit interfaces
+---------------
+
+All buses are flat. Lane, beat and slot vectors put element i at
+``[i*W +: W]``. Store data words carry bits 57:0 of the candidate word.
+
+Receiver to store, histograms, configuration and sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rx_st_we``, ``rx_st_addr``, ``rx_st_data``, ``rx_st_bank``
+     - 6, 6 x 8, 6 x 58, 1
+     - Up to six store writes per cycle at distinct addresses; charged at
+       0..95, neutral at 96..143 (index of the candidate)
+   * - ``rx_hist_we``, ``rx_hist_bin``, ``rx_hist_inc``, ``rx_hist_set``
+     - 6, 6 x 8, 6 x 12, 1
+     - One histogram update per lane and cycle into bank = lane
+   * - ``rx_open``, ``rx_open_tag``
+     - 1, 3
+     - First word of a region accepted this cycle
+   * - ``rx_region_open``
+     - 1
+     - A region is open (from its first word to its T0, inclusive)
+   * - ``rx_t0``, ``rx_t0_tag``
+     - 1, 3
+     - T0 of a region
+   * - ``rx_stat_valid``, ``rx_stat_tag``, ``rx_stat``
+     - 1, 3, 26
+     - Region status at H
+   * - ``rx_ev_crc``, ``rx_ev_regnum``, ``rx_ev_discard``
+     - 6 each
+     - Per-lane event pulses for the counters
+   * - ``rx_ev_watchdog``
+     - 1
+     - Watchdog closure
+
+Vertex and classifier
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``vx_valid``, ``vx_tag``, ``vx_bin``
+     - 1, 3, 8
+     - Vertex bin at H + 17
+   * - ``cs_rd_en``, ``cs_rd_bank``, ``cs_rd_beat``
+     - 1, 1, 4
+     - Charged read request, eight words, data one cycle later on
+       ``cs_rd_data`` (8 x 58)
+   * - ``ns_rd_en``, ``ns_rd_bank``, ``ns_rd_beat``
+     - 1, 1, 3
+     - Neutral read request, data one cycle later on ``ns_rd_data``
+   * - ``cl_valid``, ``cl_tag``, ``cl_beat``
+     - 1, 3, 4
+     - Classified beat c at H + 21 + c
+   * - ``cl_word``
+     - 8 x 58
+     - Candidate words of indices 8c .. 8c + 7
+   * - ``cl_kept``, ``cl_pv``, ``cl_pu``, ``cl_pass``
+     - 8 each
+     - Kept (index below the kept count), primary vertex, pileup, passes to
+       the sorter (kept PV, or kept in bypass)
+
+Broadcast scheduler, array, accumulators and weight unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``bc_beat_v``, ``bc_tag``, ``bc_group``, ``bc_beat``, ``bc_first``, ``bc_last``
+     - 1, 3, 2, 4, 1, 1
+     - Beat presented to the array
+   * - ``bc_row_v``, ``bc_row_eta``, ``bc_row_phi``, ``bc_row_ebin``, ``bc_row_pbin``, ``bc_row_idx``
+     - 16, 16 x 12, 16 x 12, 16 x 6, 16 x 4, 16 x 8
+     - Row operands of the beat's group
+   * - ``bc_col_v``, ``bc_col_eta``, ``bc_col_phi``, ``bc_col_ebin``, ``bc_col_pbin``, ``bc_col_idx``, ``bc_col_pt2``
+     - 8, 8 x 12, 8 x 12, 8 x 6, 8 x 4, 8 x 8, 8 x 21
+     - Column operands, neighbor entries 8b .. 8b + 7
+   * - ``bc_cone2``, ``bc_floor2``
+     - 15, 15
+     - From the region record
+   * - ``pw_row_en``, ``pw_array_en``
+     - 16, 1
+     - Row enables aligned with the beat at the array input
+   * - ``ar_v``, ``ar_tag``, ``ar_group``, ``ar_first``, ``ar_last``
+     - 1, 3, 2, 1, 1
+     - Row sums of a beat, 14 cycles after it
+   * - ``ar_row_sum``, ``ar_row_incone``
+     - 16 x 40, 16
+     - Saturated sum of the row's eight terms, any pair in the cone
+   * - ``al_v``, ``al_tag``, ``al_pair``, ``al_group``
+     - 1, 3, 3, 2
+     - Alpha of a slot pair at H + 74 + 12g + k
+   * - ``al_alpha``, ``al_incone``
+     - 2 x 16, 2
+     - Alpha and in-cone bit of slots 16g + 2k and 16g + 2k + 1
+   * - ``bc_slot_v``, ``bc_slot_tag``, ``bc_slot_kind``, ``bc_slot_word``, ``bc_slot_idx``
+     - 1, 3, 2 x 2, 2 x 58, 2 x 8
+     - Slot information in the same cycle as ``al_*``; kind 0 empty, 1
+       neutral, 2 PU charged
+   * - ``wt_v``, ``wt_tag``, ``wt_keep``, ``wt_key``, ``wt_idx``, ``wt_word``
+     - 1, 3, 2, 2 x 16, 2 x 8, 2 x 58
+     - Weighted neutrals at H + 84 + 12g + k; the word has the weighted pT
+       and the weight in place of pT and z0
+   * - ``bc_chg_n``, ``bc_chg_tag``, ``bc_chg_word``, ``bc_chg_idx``
+     - 4, 3, 8 x 58, 8 x 8
+     - Passing charged pushed into the holding FIFO, dense, up to eight per
+       cycle between H + 21 and H + 40
+   * - ``bc_info_v``, ``bc_info_tag``, ``bc_nbr_n``, ``bc_pv_n``, ``bc_slot_n``, ``bc_capped``
+     - 1, 3, 7, 7, 6, 1
+     - Region occupancy at H + 42
+
+Sorter, packer and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``so_dr_v``, ``so_dr_tag``, ``so_dr_pair``
+     - 1, 3, 5
+     - Drain of rank pair i at H + 120 + i, i = 0..31
+   * - ``so_dr_v0``, ``so_dr_v1``, ``so_dr_word0``, ``so_dr_word1``
+     - 1, 1, 58, 58
+     - Ranks 2i and 2i + 1
+   * - ``so_dr_count``, ``so_dr_pass``
+     - 7, 8
+     - Entries held (up to 64) and candidates inserted in the window, valid
+       with pair 0
+
+Numeric formats
+---------------
+
+Hardware units are 0.25 GeV per pT LSB and pi/720 rad per eta and phi LSB. The
+reference model implements the same integer steps.
+
+Coarse bins
+  ``ebin = floor((eta + 2048) / 120)`` (0..34) and
+  ``pbin = min(max(floor((phi + 720) / 120), 0), 11)``. A pair passes the bin
+  test when the eta bins differ by at most one and the phi bins differ by at
+  most one modulo 12, so bin 11 is adjacent to bin 0. No divider is used.
+
+Distances
+  ``deta = eta_r - eta_c``. ``dphi = phi_r - phi_c`` wrapped once into
+  -720..719 (subtract 1440 above 719, add 1440 below -720). Both magnitudes
+  are clamped to 255 and ``dr2 = deta^2 + dphi^2`` (17 bits).
+
+Pair selection
+  A pair counts when both operands are valid, the indices differ, the bin
+  test passes and ``dr2 < cone2``. ``dr2f = max(dr2, floor2, 1)``.
+
+pT squared code
+  ``P = pT^2`` (32 bits). Below 2^16 the code is ``shift = 0``, ``mant = P``.
+  Otherwise ``shift = msb(P) - 15`` and ``mant = P >> shift``. The code is
+  ``{shift[4:0], mant[15:0]}``.
+
+Reciprocal
+  ``q = msb(dr2f)``; ``f`` is the 10 bits below the leading one (zero-filled
+  when q < 10). ``RECIP[f] = min(round(2^26 / (1024 + f)), 65535)``.
+
+Pair term
+  ``prod = mant * RECIP[f]`` (32 bits), ``k = shift - q + 4``. The term is
+  ``prod << k`` for k >= 0 and ``prod >> -k`` otherwise, saturated at 2^40 - 1.
+  Its LSB is 2^-20 of pT^2 / dR^2 in hardware units.
+
+Sums
+  Row sums and slot sums saturate at 2^40 - 1. All terms are non-negative, so
+  the saturated sum does not depend on the order of the additions.
+
+Log and alpha
+  For a sum S > 0, ``p = msb(S)`` (0..39) and ``f`` the 10 bits below the
+  leading one (zero-filled when p < 10).
+  ``alpha = PTAB[p] + LTAB[f]`` with
+  ``PTAB[p] = round(1024 * ((p - 20) * ln 2 + ln C))``,
+  ``LTAB[f] = round(1024 * ln(1 + f / 1024))`` and
+  ``C = 0.0625 * (720 / pi)^2``, the conversion to GeV^2 / rad^2. Alpha is a
+  16-bit signed value with LSB 2^-10. A zero sum gives -32768.
+
+Chi-square
+  ``d = alpha - mean`` (17 bits signed), ``X = |d|^2 * ivar`` (48 bits, LSB
+  2^-36). The inverse variance ``ivar`` has LSB 2^-16 and is at most 65535,
+  so the smallest allowed spread is one alpha unit in every zone.
+
+CDF index
+  ``neg = d < 0``. For X < 2^26 the exponent is 0 and ``mant = X >> 21``.
+  Otherwise ``L = msb(X)``; for L >= 41 the code saturates at exponent 15 and
+  mantissa 31; else ``exp = L - 25`` and ``mant`` is the 5 bits below the
+  leading one. The index is ``{neg, exp[3:0], mant[4:0]}``.
+
+Weight and weighted pT
+  ``w = CDF[index]`` (0..256). A slot without any pair in the cone gets w = 0.
+  ``wpt = (pT * w + 128) >> 8``. A neutral is kept when ``wpt >= threshold``
+  of its zone. PV charged carry w = 256 and wpt = pT. In bypass every kept
+  candidate is passed unchanged with key pT.
+
+Zone
+  ``zone = [|eta| >= B0] + [|eta| >= B1] + [|eta| >= B2]``.
+
+Vertex
+  ``bin = (z0 + 512) >> 2``, so bin k holds z0 from 4k - 512 to 4k - 509 and
+  a z0 on an edge falls in the upper bin. Each kept charged adds
+  ``min(pT, 4095)`` to its bin, which saturates at 4095. The six banks are
+  summed, ``W[k] = M[k-1] + M[k] + M[k+1]`` with M[-1] = M[256] = 0, and the
+  vertex is the lowest k with the largest W. The vertex z0 is
+  ``4 * bin - 510``, and a charged is PV when ``|z0 - vz| <= window[zone]``.
+
+Error budget
+~~~~~~~~~~~~
+
+The weight slope against alpha is at most 0.80 per sigma, so the weight target
+of 2/256 leaves about 0.005 sigma for alpha once 0.5/256 is taken by the table
+and rounding. With sigma at least 1.0 that is 0.005 in alpha. The relative
+error of a sum is at most 2^-15 from the pT squared code, 2^-10 from the
+reciprocal index, 2^-17 from the table and 2^-10 from the log mantissa, and the
+two rounded log tables add at most 2^-10 in alpha. The sum of these is about
+0.0031 in alpha, inside the budget. The CDF code has 32 steps per octave, so
+the step in weight is at most 0.242 / 32 of full scale, and a table filled with
+the CDF at the middle of each step is within 1/256 of the CDF.
+
+Buffers
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Writer
+     - Reader
+     - Lifetime
+     - Worst case and margin
+   * - Store bank (2)
+     - Receiver, open to H - 1
+     - Classifier and scheduler, H + 18 .. H + 29
+     - To H + 35
+     - Next writer from H + 36; 6 cycles
+   * - Histogram set (2)
+     - Receiver, open to H - 1
+     - Vertex, H + 1 .. H + 8, cleared by H + 16
+     - To H + 16
+     - Next writer from H + 36; 19 cycles
+   * - Neighbor buffer (2)
+     - Scheduler, H + 21 .. H + 43
+     - Array, H + 44 .. H + 79
+     - To H + 79
+     - Next writer of the same buffer (region n + 2) from H + 93; 13 cycles
+   * - Neutral buffer (3)
+     - Scheduler, H + 19 .. H + 24
+     - Array rows to H + 79, slot information to H + 105
+     - To H + 105
+     - Next writer of the same buffer (region n + 3) from H + 127; 21 cycles
+   * - Charged holding FIFO
+     - Scheduler, H + 21 .. H + 40
+     - Sorter, four per cycle from H + 84
+     - To H + 107
+     - Three regions of 96 overlap; peak below 224; checked by an assertion
+   * - Sorter drain register
+     - Sorter, H + 120
+     - Drain, H + 120 .. H + 151
+     - 32 cycles
+     - Next copy at H + 156; 4 cycles
+   * - Output delay buffer (2 x 128)
+     - Drain, slot tag[1:0] x 32 + i
+     - Packer, from H + 172
+     - To H + 204 at full rate
+     - Reused by region n + 4 from H + 264
+   * - Output FIFO (2 x 8)
+     - Packer
+     - Output lane
+     - Elastic
+     - Candidate written only with two free entries
+
+Power
+-----
+
+The pair array has a clock gate per engine row and pipeline stage group,
+enabled only for beats that carry a valid slot in that row and at least one
+valid neighbor. ``avp_power`` forms the row enables from ``bc_row_v`` and
+``bc_col_v``. The whole array is off for a region with no slots or no neighbor
+entries, and in bypass. ASAP7 has no enable flop, so each store bank, histogram
+set, neighbor and neutral buffer and group of holding FIFO entries has its own
+clock gate, enabled only in write or clear cycles.
+
+Running pileup estimate
+-----------------------
+
+This mode is specified here and is not built yet (see the README's known
+issues). In the running-estimate mode the PU charged fill the free row slots
+after the neutrals, in index order. Per zone, the alphas of PU charged slots
+that have a pair in the cone are counted and summed with their squares. In the
+region's fold slot (after its last weight), each zone with a nonzero count
+folds the region mean and mean square into running values by an exponential
+moving average with the programmed shift. The running variance is the
+averaged mean square minus the square of the running mean, so a zone with one
+sample per region does not collapse the spread. Region n uses the state after
+the folds of regions up to n - 2. A running region whose n - 2 region precedes
+the first running region uses the fixed constants in its own record, and the
+restart from the fixed constants happens at the first running region even if
+that region is bad. Bad regions and regions in another mode do not fold.

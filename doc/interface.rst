@@ -1,0 +1,596 @@
+Avens-PUPPI interface
+=====================
+
+Avens-PUPPI takes the particle candidates of one detector region on six input
+lanes, finds the primary vertex, weights every neutral by its local pileup
+shape and returns up to 64 weighted candidates on two output lanes. It accepts
+one region every 36 cycles and returns the first output word of a region
+exactly 180 cycles after the region's last input word, whatever the occupancy
+and the mode. Everything in this note is seen at the ports and registers. The
+arithmetic behind the weights is given in the microarchitecture notes (section
+Numeric formats), which are part of this specification.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Lanes ``s0`` to ``s5`` are inputs and
+``m0`` and ``m1`` are outputs, each an AXI4-Stream port without tkeep, tstrb,
+tid, tdest or tuser.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s<i>_axis_tdata``
+     - in
+     - 64
+     - Input word, lane i = 0..5
+   * - ``s<i>_axis_tvalid``
+     - in
+     - 1
+     -
+   * - ``s<i>_axis_tready``
+     - out
+     - 1
+     -
+   * - ``s<i>_axis_tlast``
+     - in
+     - 1
+     - Marks the frame trailer
+   * - ``m<j>_axis_tdata``
+     - out
+     - 64
+     - Output word, lane j = 0, 1
+   * - ``m<j>_axis_tvalid``
+     - out
+     - 1
+     -
+   * - ``m<j>_axis_tready``
+     - in
+     - 1
+     -
+   * - ``m<j>_axis_tlast``
+     - out
+     - 1
+     - Marks the frame trailer
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 13
+     - Byte address, bits 1:0 ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Ignored, every write writes the whole register
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     -
+   * - ``apb_pready``
+     - out
+     - 1
+     -
+   * - ``apb_pslverr``
+     - out
+     - 1
+     -
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_n`` clears every control
+register, every region in flight, the output FIFOs, the counters and the
+configuration, which returns to the reset values of the register map (bypass
+mode). The CDF table RAMs are not cleared and their contents are undefined
+after reset. The release of ``rst_n`` is synchronized inside the block and
+takes effect on the second rising edge of ``clk`` after ``rst_n`` rises. Until
+then no input lane asserts tready, no output lane asserts tvalid and no APB
+transfer completes (``apb_pready`` low). A request presented in the first cycle
+after reset ends is held by its master and completes normally.
+
+After reset each input lane discards its words up to and including its first
+tlast, because the block cannot tell whether the source was in mid-frame. An
+output frame that was being sent when reset was asserted is cut off without its
+trailer.
+
+Candidate word
+--------------
+
+The same word is used on input and output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 15:0
+     - pT
+     - Unsigned, 0.25 GeV per LSB
+   * - 27:16
+     - eta
+     - Signed, pi/720 per LSB
+   * - 39:28
+     - phi
+     - Signed, pi/720 per LSB, legal range -720 to 719
+   * - 49:40
+     - z0
+     - Signed; on output a weighted neutral carries its weight here
+   * - 52:50
+     - identity
+     - See below
+   * - 57:53
+     - quality
+     - Passed through unchanged
+   * - 63:58
+     - reserved
+     - Ignored on input, zero on output
+
+.. list-table::
+   :header-rows: 1
+
+   * - Identity
+     - Meaning
+     - Class
+   * - 0
+     - Charged hadron
+     - Charged
+   * - 1
+     - Electron
+     - Charged
+   * - 2
+     - Muon
+     - Charged
+   * - 3
+     - Reserved
+     - Charged
+   * - 4
+     - Photon
+     - Neutral
+   * - 5
+     - Neutral hadron
+     - Neutral
+   * - 6, 7
+     - Reserved
+     - Neutral
+
+A candidate is charged when identity bit 2 is clear.
+
+Input frames
+------------
+
+Each enabled input lane sends one frame per region. The first word is the
+header and the last word, marked by tlast, is the trailer. Every word between
+them is a candidate. Any lane may carry charged and neutral candidates in any
+mix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - Header
+     - 7:0
+     - Region number, incremented by one per region modulo 256
+   * - Header
+     - 63:8
+     - Ignored (covered by the CRC)
+   * - Trailer
+     - 31:0
+     - CRC-32 of the header and candidate words
+   * - Trailer
+     - 63:32
+     - Ignored
+
+The CRC is the common CRC-32 (reflected polynomial 0xEDB88320, initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF, input and output reflected). It runs over the
+header and the candidate words in order, each word taken as eight bytes with
+bits 7:0 first. It equals zlib's ``crc32`` of the words written
+little-endian. A frame whose first word carries tlast has no header and no CRC,
+and is treated as a CRC error on its lane.
+
+Regions
+-------
+
+A region opens with the first input word that is accepted and not discarded,
+and it completes when every lane enabled in ``LANE_MASK`` has delivered its
+trailer. T0 is the cycle in which that last trailer is accepted. A lane that
+has delivered its trailer is held (tready low) until the region completes, so
+only one region fills at a time. Headers and candidates of the next region flow
+as soon as a lane is released.
+
+No trailer is accepted on any lane earlier than 36 cycles after the previous
+T0. Trailers that arrive together therefore cannot shorten the interval, and a
+source that sends faster than one region every 36 cycles is slowed down. A
+region that takes longer than 36 cycles is simply later. A full region spread
+evenly over six lanes (24 candidates per lane) runs at one region every 36
+cycles with tready high.
+
+The receiver keeps candidates in arrival order, ordered by cycle and then by
+lane index, up to 96 charged and 48 neutral. The rest are dropped, counted and
+flagged in the output trailer. Kept charged candidates get the indices 0 to 95
+and kept neutral candidates 96 to 143, in that order. The index identifies a
+candidate for tie breaking and self exclusion.
+
+Lanes outside ``LANE_MASK`` have tready high and their words are discarded. A
+lane that enters the mask through a commit discards its words up to and
+including its next tlast before it takes part.
+
+Processing
+----------
+
+In the default mode the block finds the primary vertex from the kept charged
+(pT-weighted z0 histogram, three-bin window, lowest bin on a tie) and tags
+each kept charged as primary vertex (PV) or pileup (PU) with the z0 window of
+its eta zone. PV charged pass with weight 256. PU charged are dropped. Each
+neutral gets alpha over the PV charged inside the cone (or, in the charged plus
+neutral mode, over the PV charged and the other neutrals, capped at 96
+neighbors with PV charged first), a signed chi-square against its zone's
+pileup mean and inverse variance, and a weight from the CDF table. A neutral
+with no neighbor inside the cone gets weight zero. The weighted pT is
+``(pT * w + 128) >> 8``, and a neutral is kept when its weighted pT is at least
+its zone's threshold. In bypass mode every kept candidate, PU charged included,
+passes unchanged with weight 256 and no threshold. The exact integer
+arithmetic is given in the microarchitecture notes (section Numeric formats).
+
+The running pileup estimate (``CTRL.PUMODE`` = 1) is not built yet. While it
+is missing the block uses the fixed per-zone constants in that mode.
+
+Output frames
+-------------
+
+Each output lane sends exactly one frame per region, also for an empty or bad
+region. The candidates that pass are ranked by weighted pT (pT in bypass),
+largest first, with ties to the lower index, and the first
+``n = min(K, held)`` are sent, where ``held`` is at most 64. Lane 0 sends the
+even ranks and lane 1 the odd ranks, each in rank order, followed by a trailer
+word with tlast. A bad region sends no candidates.
+
+An output candidate word is the input word with bits 63:58 cleared. For a
+weighted neutral the pT field holds the weighted pT and the z0 field holds the
+9-bit weight (bit 9 zero). PV charged and every candidate in bypass keep their
+input word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trailer bits
+     - Field
+   * - 7:0
+     - Region number
+   * - 15:8
+     - Candidate words sent on this lane in this frame
+   * - 23:16
+     - Candidates meant for both lanes, min(K, held), zero for a bad region
+   * - 31:24
+     - Candidates that passed the weight stage, before the K and capacity cuts
+   * - 32
+     - Charged truncated
+   * - 33
+     - Neutral truncated
+   * - 34
+     - Neighbor list capped at 96
+   * - 35
+     - CRC error on an enabled lane
+   * - 36
+     - Region number mismatch
+   * - 37
+     - Closed by the watchdog
+   * - 38
+     - Bypass mode
+   * - 39
+     - Candidate words of this frame dropped on this lane
+   * - 40
+     - A frame was lost on this lane since its previous trailer
+   * - 41
+     - Sustained backpressure on this lane when the trailer was written
+   * - 63:42
+     - Zero
+
+A region is bad when bit 35, 36 or 37 is set. The region number is the highest
+number among the region's frames that passed their CRC, compared modulo 256.
+When none passed it is the number in the header of the lowest enabled lane that
+delivered one.
+
+Latency and output flow
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The first word of a region (a candidate, or the trailer of an empty frame) is
+presented with tvalid in cycle T0 + 180 on both lanes, provided that the lane's
+output FIFO holds no word of an earlier frame. The block writes the words of a
+frame into the lane's output FIFO at one per cycle from T0 + 179. Each lane has
+an eight-word elastic FIFO.
+
+- A candidate word is written only when the FIFO has at least two free
+  entries. Otherwise it is dropped, counted, and trailer bit 39 is set.
+- The trailer is written when the FIFO has at least one free entry. Otherwise
+  the whole frame is lost (no word of it was written), the lost-frame counter
+  counts it, the sticky ``STATUS.LOST`` bit of the lane is set, and the lane's
+  next trailer carries bit 40.
+- The sustained-backpressure flag of a lane is high while tready has been low
+  for more than ``BP_LIMIT`` consecutive cycles with tvalid high, and it falls
+  with the next transfer. Each rise is counted.
+
+Errors and recovery
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - CRC mismatch on a lane, or a frame of one word
+     - The region is bad with trailer bit 35 and the lane's CRC counter
+       counts it. Its candidates still went to the store, so the region runs
+       through the schedule, but its frames carry no candidates.
+   * - Header numbers of CRC-clean frames disagree
+     - The region is bad with bit 36. Each lane whose number differs from the
+       region number counts a region number error.
+   * - Region open for ``WATCHDOG`` cycles
+     - The region is closed as bad with bit 37 and the watchdog counter counts
+       it. The close happens no earlier than 36 cycles after the previous T0,
+       and the closing cycle is the region's T0. Each lane that had not
+       delivered its trailer discards its words up to and including its next
+       tlast.
+   * - A frame behind the last region number
+     - At every completion the region number becomes the reference R, unless
+       no frame of the region passed its CRC, which clears the reference. A
+       later header whose number is not ahead of R (``(n - R) mod 256`` is 0
+       or at least 128) starts a frame that is discarded through its tlast and
+       counted. It opens no region.
+   * - Charged beyond 96 or neutral beyond 48
+     - Dropped and counted, trailer bit 32 or 33. The region is not bad.
+   * - More than 96 neighbor entries (charged plus neutral mode)
+     - Entries past 96 are not used, trailer bit 34, counted.
+
+Because only CRC-clean numbers set the reference, one corrupted header costs
+only its own region. After a lost frame or a reset the lanes agree again
+within two regions.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. Unused bits read as
+zero and are ignored on write. Register accesses complete without wait states,
+and table accesses take wait states. An access to an unmapped address, a write
+to a read-only register and a write that the commit rule refuses complete with
+``apb_pslverr`` high, change nothing and read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x41565055
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Register map version
+   * - 0x008
+     - CTRL
+     - RW shadow
+     - 0x00004001
+     - 0 BYPASS, 1 AMODE (charged plus neutral), 2 PUMODE (running
+       estimate), 14:8 K (0 to 64, larger values act as 64)
+   * - 0x00C
+     - COMMIT
+     - W, R
+     - 0
+     - Write 1 to bit 0 to request a commit; bit 0 reads the pending state
+   * - 0x010
+     - LANE_MASK
+     - RW shadow
+     - 0x3F
+     - 5:0 enabled input lanes
+   * - 0x014
+     - WATCHDOG
+     - RW shadow
+     - 0x400
+     - 15:0 cycles a region may stay open; 0 acts as 1
+   * - 0x018
+     - CONE2
+     - RW shadow
+     - 0x2059
+     - 14:0 cone radius squared in (pi/720)^2; writes above 14400 store 14400
+   * - 0x01C
+     - FLOOR2
+     - RW shadow
+     - 0x4
+     - 14:0 Delta-R floor squared; 0 acts as 1
+   * - 0x020, 0x024, 0x028
+     - ZONE_B0..2
+     - RW shadow
+     - 0x158, 0x23D, 0x2B0
+     - 11:0 zone boundaries on abs(eta); zone = number of boundaries at or
+       below abs(eta)
+   * - 0x030 + 4z
+     - Z0_WIN0..3
+     - RW shadow
+     - 0x10
+     - 9:0 z0 window of zone z
+   * - 0x040 + 4z
+     - PU_MEAN0..3
+     - RW shadow
+     - 0
+     - 15:0 pileup alpha mean, signed, LSB 2^-10
+   * - 0x050 + 4z
+     - PU_IVAR0..3
+     - RW shadow
+     - 0xFFFF
+     - 15:0 inverse variance, LSB 2^-16; 0 is allowed and gives chi-square 0
+   * - 0x060 + 4z
+     - THRESH0..3
+     - RW shadow
+     - 0
+     - 15:0 weighted pT threshold of zone z
+   * - 0x070
+     - EST_SHIFT
+     - RW shadow
+     - 3
+     - 3:0 running-estimate averaging shift
+   * - 0x074
+     - BP_LIMIT
+     - RW shadow
+     - 0x40
+     - 15:0 sustained-backpressure limit in cycles
+   * - 0x080
+     - STATUS
+     - RO, W1C
+     - 0
+     - 0 commit pending, 1 region open, 2 active CDF bank, 3 shadow table
+       written since the last swap, 5:4 lost frame on lane 0, 1 (sticky,
+       write 1 to clear), 7:6 sustained backpressure on lane 0, 1
+   * - 0x084
+     - LAST_OCC
+     - RO
+     - 0
+     - 6:0 kept charged, 13:8 kept neutral, 22:16 PV charged, 30:24 neighbor
+       entries of the last region
+   * - 0x100 + 4c
+     - CNT0..29
+     - RO, write clears
+     - 0
+     - Counters, see below
+   * - 0x1000 + 4i
+     - CDF0..1023
+     - RW shadow table
+     - undefined
+     - 8:0 weight of CDF code i; writes above 256 store 256
+
+The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
+
+Commit
+~~~~~~
+
+Software writes the shadow registers and the shadow CDF table and then writes
+COMMIT. The request is pending until the end of a cycle in which no region is
+open, which is before a region's first word or at its T0. At that point the
+shadow registers become the configuration in force. The receiver decides tready
+for a first word from the configuration in force, and a region copies its
+record from that same configuration when it opens, so every region runs with
+one configuration from its first word to its last output word. A commit that is
+pending in the cycle a region's first word is accepted waits for that region's
+T0. A region stuck open is closed by the watchdog, so a commit never waits
+forever. ``BP_LIMIT`` and ``LANE_MASK`` act from the commit on, and
+``WATCHDOG`` from the next region.
+
+While a commit is pending, writes to the shadow registers (CTRL and 0x010 to
+0x074) and to the CDF table are refused with ``apb_pslverr`` and change
+nothing, so a commit covers exactly the writes made before it. COMMIT reads 1
+and STATUS bit 0 is set until the commit takes effect. Writing COMMIT again
+while pending has no further effect.
+
+CDF table
+~~~~~~~~~
+
+The CDF table has two banks, active and shadow. APB accesses at 0x1000 reach
+the shadow bank. A commit swaps the banks only when the shadow table was
+written since the last swap. A region uses the bank that was active when it
+opened, until its last weight. After a swap the new shadow bank may still be
+read by regions in flight. A table access to it then waits with
+``apb_pready`` low until the last of those regions has passed the weight unit,
+which takes at most about 130 cycles.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value clears a
+counter. An event in the same cycle as the clearing write is counted, so the
+counter then reads as the number of events of that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+   * - 0
+     - Regions completed
+   * - 1
+     - Bad regions
+   * - 2, 3
+     - Charged kept, charged truncated
+   * - 4, 5
+     - Neutral kept, neutral truncated
+   * - 6
+     - PV charged
+   * - 7
+     - Regions with a capped neighbor list
+   * - 8
+     - Watchdog closures
+   * - 9
+     - Input frames discarded by the recovery rules and by lane mask entry
+   * - 10, 11
+     - Output candidate words dropped, lane 0 and 1
+   * - 12, 13
+     - Output frames lost, lane 0 and 1
+   * - 14, 15
+     - Sustained-backpressure events, lane 0 and 1
+   * - 16
+     - Enabled engine-cycles (engines enabled, summed over cycles)
+   * - 17
+     - Scheduled engine-cycles (128 per broadcast beat, 4,608 per region)
+   * - 18 to 23
+     - CRC errors, lanes 0 to 5
+   * - 24 to 29
+     - Region number errors, lanes 0 to 5
+
+The engine enable duty is counter 16 divided by counter 17.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Commit takes effect and a first word is accepted
+     - Cannot happen. A commit pending in that cycle waits for the region's T0,
+       and the region uses the old configuration.
+   * - Commit and T0
+     - The commit takes effect at the end of the T0 cycle. The next region
+       uses the new configuration.
+   * - Last trailer and watchdog expiry
+     - The region completes normally without the timeout flag.
+   * - A trailer of another lane and watchdog expiry
+     - The trailer counts as delivered and that lane does not discard.
+   * - Counter clear and event
+     - The event is counted after the clear.
+   * - Table write and bank swap
+     - A table write is refused while the commit is pending, so it cannot
+       meet the swap.
+   * - Table write and a region reading the same bank
+     - The write waits with ``apb_pready`` low until the bank is free.
+   * - STATUS.LOST clear and a new lost frame
+     - The bit stays set.

@@ -1,0 +1,29 @@
+// Block sizes and fixed rates
+
+localparam integer AVP_LANES     = 6;    // input lanes
+localparam integer AVP_OUT_LANES = 2;    // output lanes
+localparam integer AVP_WORD_W    = 64;   // stream word
+localparam integer AVP_NCH       = 96;   // charged capacity per region
+localparam integer AVP_NNE       = 48;   // neutral capacity per region
+localparam integer AVP_NCAND     = 144;  // AVP_NCH + AVP_NNE
+localparam integer AVP_IDX_W     = 8;    // candidate index, 0..143
+localparam integer AVP_ROWS      = 16;   // engine rows (row slots per group)
+localparam integer AVP_COLS      = 8;    // engine columns (neighbors per beat)
+localparam integer AVP_GROUPS    = 3;    // slot groups per region
+localparam integer AVP_BEATS     = 12;   // beats per group
+localparam integer AVP_NBR_MAX   = 96;   // neighbor list cap, AVP_COLS * AVP_BEATS
+localparam integer AVP_SLOTS     = 48;   // row slots, AVP_ROWS * AVP_GROUPS
+localparam integer AVP_BINS      = 256;  // z0 histogram bins
+localparam integer AVP_BIN_W     = 12;   // saturating bin width
+localparam integer AVP_RDBINS    = 32;   // histogram bins read per cycle
+localparam integer AVP_TAG_W     = 3;    // region tag
+localparam integer AVP_TAGS      = 8;
+localparam integer AVP_KMAX      = 64;   // sorter entries
+localparam integer AVP_ZONES     = 4;
+localparam integer AVP_ZONE_W    = 2;
+localparam integer AVP_REGNUM_W  = 8;    // region number in headers and trailers
+localparam integer AVP_INTERVAL  = 36;   // minimum T0 spacing
+localparam integer AVP_LATENCY   = 180;  // T0 to first output word
+localparam integer AVP_CHG_FIFO  = 224;  // charged holding FIFO entries
+localparam integer AVP_OBUF_DEPTH = 128; // output delay buffer words per lane
+localparam integer AVP_OFIFO_DEPTH = 8;  // elastic output FIFO words per lane

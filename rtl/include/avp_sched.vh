@@ -1,0 +1,21 @@
+// Fixed schedule, cycles after the bank handover H = T0 + AVP_D_RX
+
+localparam integer AVP_D_RX          = 4;    // T0 to H
+localparam integer AVP_SCH_VTX_RD    = 1;    // histogram readout beats 1..8
+localparam integer AVP_SCH_VTX_VALID = 17;   // vertex bin valid
+localparam integer AVP_SCH_CH_RD     = 18;   // charged store reads, beats 18..29
+localparam integer AVP_SCH_NE_RD     = 18;   // neutral store reads, beats 18..23
+localparam integer AVP_SCH_CLS_OUT   = 21;   // classified charged beats 21..32
+localparam integer AVP_SCH_BANK_FREE = 36;   // no store or histogram access from here on
+localparam integer AVP_SCH_BC_INFO   = 42;   // neighbor count, slot count and cap flag
+localparam integer AVP_SCH_BC_START  = 44;   // beat b of group g at 44 + 12g + b
+localparam integer AVP_SCH_ARR_LAT   = 14;   // array input beat to row sum out
+localparam integer AVP_SCH_ACC       = 58;   // first row sum out of the array
+localparam integer AVP_SCH_ALPHA     = 74;   // slot pair k of group g at 74 + 12g + k
+localparam integer AVP_SCH_WGT       = 84;   // weight out for slot pair k of group g at 84 + 12g + k
+localparam integer AVP_SCH_SORT_OPEN = 84;   // sort window 84..119
+localparam integer AVP_SCH_SORT_LEN  = 36;
+localparam integer AVP_SCH_DRAIN     = 120;  // drain pair i at 120 + i
+localparam integer AVP_SCH_OUT_RD    = 172;  // packer starts reading the delay buffers
+localparam integer AVP_SCH_OUT       = 176;  // first output word, T0 + 180
+localparam integer AVP_SCH_LAST      = 176;  // last strobe of a region
