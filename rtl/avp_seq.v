@@ -1,0 +1,246 @@
+// Region sequencer, per-region start strobes at fixed offsets from H
+module avp_seq (
+  clk,
+  rst_n,
+  rx_stat_valid,
+  rx_stat_tag,
+  rx_stat,
+  sq_stat_flat,
+  sq_vtx_v,
+  sq_vtx_tag,
+  sq_cls_v,
+  sq_cls_tag,
+  sq_bc_v,
+  sq_bc_tag,
+  sq_acc_v,
+  sq_acc_tag,
+  sq_alpha_v,
+  sq_alpha_tag,
+  sq_sort_v,
+  sq_sort_tag,
+  sq_drain_v,
+  sq_drain_tag,
+  sq_outrd_v,
+  sq_outrd_tag
+);
+
+  `include "avp_params.vh"
+  `include "avp_sched.vh"
+  `include "avp_rec.vh"
+
+  parameter integer TAG_W  = AVP_TAG_W;
+  parameter integer TAGS   = AVP_TAGS;
+  parameter integer STAT_W = AVP_RST_W;
+  parameter integer SLOTS  = 5;           // regions in flight, AVP_SCH_LAST / AVP_INTERVAL rounded up
+  parameter integer CNT_W  = 8;
+
+  localparam integer SLOT_W = 3;
+
+  localparam integer CNT_LAST_AT = AVP_SCH_LAST;
+  localparam [CNT_W-1:0]  CNT_LAST = CNT_LAST_AT[CNT_W-1:0];
+  localparam integer CNT_CLS_AT = AVP_SCH_CH_RD - 1;
+  localparam [CNT_W-1:0]  CNT_CLS = CNT_CLS_AT[CNT_W-1:0];
+  localparam integer CNT_BC_AT = AVP_SCH_BC_START - 1;
+  localparam [CNT_W-1:0]  CNT_BC = CNT_BC_AT[CNT_W-1:0];
+  localparam integer CNT_ACC_AT = AVP_SCH_ACC - 1;
+  localparam [CNT_W-1:0]  CNT_ACC = CNT_ACC_AT[CNT_W-1:0];
+  localparam integer CNT_ALPHA_AT = AVP_SCH_ALPHA - 1;
+  localparam [CNT_W-1:0]  CNT_ALPHA = CNT_ALPHA_AT[CNT_W-1:0];
+  localparam integer CNT_SORT_AT = AVP_SCH_SORT_OPEN - 1;
+  localparam [CNT_W-1:0]  CNT_SORT = CNT_SORT_AT[CNT_W-1:0];
+  localparam integer CNT_DRAIN_AT = AVP_SCH_DRAIN - 1;
+  localparam [CNT_W-1:0]  CNT_DRAIN = CNT_DRAIN_AT[CNT_W-1:0];
+  localparam integer CNT_OUTRD_AT = AVP_SCH_OUT_RD - 1;
+  localparam [CNT_W-1:0]  CNT_OUTRD = CNT_OUTRD_AT[CNT_W-1:0];
+  localparam integer SLOT_LAST_AT = SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_AT[SLOT_W-1:0];
+
+  input  wire                   clk;
+  input  wire                   rst_n;
+  input  wire                   rx_stat_valid;
+  input  wire [TAG_W-1:0]       rx_stat_tag;
+  input  wire [STAT_W-1:0]      rx_stat;
+  output reg  [TAGS*STAT_W-1:0] sq_stat_flat;
+  output reg                    sq_vtx_v;
+  output reg  [TAG_W-1:0]       sq_vtx_tag;
+  output reg                    sq_cls_v;
+  output reg  [TAG_W-1:0]       sq_cls_tag;
+  output reg                    sq_bc_v;
+  output reg  [TAG_W-1:0]       sq_bc_tag;
+  output reg                    sq_acc_v;
+  output reg  [TAG_W-1:0]       sq_acc_tag;
+  output reg                    sq_alpha_v;
+  output reg  [TAG_W-1:0]       sq_alpha_tag;
+  output reg                    sq_sort_v;
+  output reg  [TAG_W-1:0]       sq_sort_tag;
+  output reg                    sq_drain_v;
+  output reg  [TAG_W-1:0]       sq_drain_tag;
+  output reg                    sq_outrd_v;
+  output reg  [TAG_W-1:0]       sq_outrd_tag;
+
+  // TOKEN SLOTS
+  reg [SLOTS-1:0]       sq_slot_v;
+  reg [SLOTS*CNT_W-1:0] sq_slot_cnt;
+  reg [SLOTS*TAG_W-1:0] sq_slot_tag;
+  reg [SLOT_W-1:0]      sq_next_slot;
+
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_slot_v    <= {SLOTS{1'b0}};
+      sq_slot_cnt  <= {(SLOTS*CNT_W){1'b0}};
+      sq_slot_tag  <= {(SLOTS*TAG_W){1'b0}};
+      sq_next_slot <= {SLOT_W{1'b0}};
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (sq_slot_v[slot]) begin
+          sq_slot_cnt[slot*CNT_W +: CNT_W] <= sq_slot_cnt[slot*CNT_W +: CNT_W] + 1'b1;
+          if (sq_slot_cnt[slot*CNT_W +: CNT_W] == CNT_LAST) begin
+            sq_slot_v[slot] <= 1'b0;
+          end
+        end
+      end
+
+      // Slots are reused round robin, a slot frees AVP_SCH_LAST cycles after H,
+      // which is less than SLOTS region intervals.
+      if (rx_stat_valid) begin
+        sq_slot_v[sq_next_slot]                   <= 1'b1;
+        sq_slot_cnt[sq_next_slot*CNT_W +: CNT_W]  <= {{(CNT_W-1){1'b0}}, 1'b1};
+        sq_slot_tag[sq_next_slot*TAG_W +: TAG_W]  <= rx_stat_tag;
+        if (sq_next_slot == SLOT_LAST) begin
+          sq_next_slot <= {SLOT_W{1'b0}};
+        end else begin
+          sq_next_slot <= sq_next_slot + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STROBE DECODE, REGISTERED ONE CYCLE AHEAD
+  reg                   vtx_hit;
+  reg                   cls_hit;
+  reg                   bc_hit;
+  reg                   acc_hit;
+  reg                   alpha_hit;
+  reg                   sort_hit;
+  reg                   drain_hit;
+  reg                   outrd_hit;
+  reg  [TAG_W-1:0]      vtx_tag;
+  reg  [TAG_W-1:0]      cls_tag;
+  reg  [TAG_W-1:0]      bc_tag;
+  reg  [TAG_W-1:0]      acc_tag;
+  reg  [TAG_W-1:0]      alpha_tag;
+  reg  [TAG_W-1:0]      sort_tag;
+  reg  [TAG_W-1:0]      drain_tag;
+  reg  [TAG_W-1:0]      outrd_tag;
+  reg  [CNT_W-1:0]      slot_cnt;
+  reg  [TAG_W-1:0]      slot_tag;
+
+  always @(*) begin
+    vtx_hit   = rx_stat_valid;
+    vtx_tag   = rx_stat_tag;
+    cls_hit   = 1'b0;
+    cls_tag   = {TAG_W{1'b0}};
+    bc_hit    = 1'b0;
+    bc_tag    = {TAG_W{1'b0}};
+    acc_hit   = 1'b0;
+    acc_tag   = {TAG_W{1'b0}};
+    alpha_hit = 1'b0;
+    alpha_tag = {TAG_W{1'b0}};
+    sort_hit  = 1'b0;
+    sort_tag  = {TAG_W{1'b0}};
+    drain_hit = 1'b0;
+    drain_tag = {TAG_W{1'b0}};
+    outrd_hit = 1'b0;
+    outrd_tag = {TAG_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_cnt = sq_slot_cnt[slot*CNT_W +: CNT_W];
+      slot_tag = sq_slot_tag[slot*TAG_W +: TAG_W];
+      if (sq_slot_v[slot]) begin
+        if (slot_cnt == CNT_CLS) begin
+          cls_hit = 1'b1;
+          cls_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_BC) begin
+          bc_hit = 1'b1;
+          bc_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_ACC) begin
+          acc_hit = 1'b1;
+          acc_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_ALPHA) begin
+          alpha_hit = 1'b1;
+          alpha_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_SORT) begin
+          sort_hit = 1'b1;
+          sort_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_DRAIN) begin
+          drain_hit = 1'b1;
+          drain_tag = slot_tag;
+        end
+        if (slot_cnt == CNT_OUTRD) begin
+          outrd_hit = 1'b1;
+          outrd_tag = slot_tag;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_vtx_v     <= 1'b0;
+      sq_cls_v     <= 1'b0;
+      sq_bc_v      <= 1'b0;
+      sq_acc_v     <= 1'b0;
+      sq_alpha_v   <= 1'b0;
+      sq_sort_v    <= 1'b0;
+      sq_drain_v   <= 1'b0;
+      sq_outrd_v   <= 1'b0;
+      sq_vtx_tag   <= {TAG_W{1'b0}};
+      sq_cls_tag   <= {TAG_W{1'b0}};
+      sq_bc_tag    <= {TAG_W{1'b0}};
+      sq_acc_tag   <= {TAG_W{1'b0}};
+      sq_alpha_tag <= {TAG_W{1'b0}};
+      sq_sort_tag  <= {TAG_W{1'b0}};
+      sq_drain_tag <= {TAG_W{1'b0}};
+      sq_outrd_tag <= {TAG_W{1'b0}};
+    end else begin
+      sq_vtx_v     <= vtx_hit;
+      sq_cls_v     <= cls_hit;
+      sq_bc_v      <= bc_hit;
+      sq_acc_v     <= acc_hit;
+      sq_alpha_v   <= alpha_hit;
+      sq_sort_v    <= sort_hit;
+      sq_drain_v   <= drain_hit;
+      sq_outrd_v   <= outrd_hit;
+      sq_vtx_tag   <= vtx_tag;
+      sq_cls_tag   <= cls_tag;
+      sq_bc_tag    <= bc_tag;
+      sq_acc_tag   <= acc_tag;
+      sq_alpha_tag <= alpha_tag;
+      sq_sort_tag  <= sort_tag;
+      sq_drain_tag <= drain_tag;
+      sq_outrd_tag <= outrd_tag;
+    end
+  end
+
+  // REGION STATUS BY TAG
+  integer tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_stat_flat <= {(TAGS*STAT_W){1'b0}};
+    end else if (rx_stat_valid) begin
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        if (rx_stat_tag == tag[TAG_W-1:0]) begin
+          sq_stat_flat[tag*STAT_W +: STAT_W] <= rx_stat;
+        end
+      end
+    end
+  end
+
+endmodule

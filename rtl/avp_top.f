@@ -1,0 +1,29 @@
++incdir+rtl/include
+rtl/avp_reset_sync.v
+rtl/avp_clock_gate.v
+rtl/avp_ram_1r1w.v
+rtl/avp_ram_1rw.v
+rtl/avp_config.v
+rtl/avp_link_rx.v
+rtl/avp_lane_rx.v
+rtl/avp_crc32_64.v
+rtl/avp_seq.v
+rtl/avp_vertex.v
+rtl/avp_event_store.v
+rtl/avp_classify.v
+rtl/avp_bcast.v
+rtl/avp_power.v
+rtl/avp_pair_array.v
+rtl/avp_pair_row.v
+rtl/avp_pair_engine.v
+rtl/avp_recip_rom.v
+rtl/avp_accum_log.v
+rtl/avp_log_rom.v
+rtl/avp_ptab_rom.v
+rtl/avp_weight.v
+rtl/avp_sort.v
+rtl/avp_chg_fifo.v
+rtl/avp_pack.v
+rtl/avp_out_fifo.v
+rtl/avp_monitor.v
+rtl/avp_top.v
