@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the
+requirements and working concrete cases through it: operations that meet on
+the same state, full queues, errors and resets in mid-operation, and the
+timing and power budgets. A second review of the plan added DR-17 to DR-21.
+Each row gives the failing case, its severity, the fix in the specification,
+and the test or run that covers it. A row marked "not yet covered" has no
+test that runs in CI yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - The vertex is ready several cycles after classification would start,
+       so with the PV charged at store indices 88 to 95 the first broadcast
+       beat reads a neighbor list that is not yet built.
+     - High
+     - Readout at 32 bins per cycle, vertex valid at H + 17, broadcast from
+       H + 44 only after the list is complete.
+     - COVERAGE_DR01
+   * - DR-02
+     - The completing trailer's data and a candidate accepted just before T0
+       reach the store and histogram after the compute side starts reading.
+     - Medium
+     - Bank and histogram handover at H = T0 + 4; every write lands by
+       H - 1; compute offsets count from H.
+     - COVERAGE_DR02
+   * - DR-03
+     - A region with no neighbor entries keeps the array off, so its slot sums
+       hold the previous region's values.
+     - High
+     - Slot sums are loaded at the group's first beat whatever the gating, and
+       a per-slot in-cone bit marks a slot with no neighbors.
+     - COVERAGE_DR03
+   * - DR-04
+     - The weight slope is 0.80 per sigma at the pileup mean, so an alpha
+       error of 0.01 at sigma 1 alone costs 2.04/256.
+     - Medium
+     - Alpha budget of 0.005 sigma at the smallest allowed sigma (1.0 in
+       every zone); formats sized from it.
+     - COVERAGE_DR04
+   * - DR-05
+     - About 120,000 storage flops clock at every occupancy because ASAP7 has
+       no enable flop.
+     - Medium
+     - Clock gates per histogram set, store bank, buffer and FIFO group,
+       enabled on write or clear only.
+     - COVERAGE_DR05
+   * - DR-06
+     - A lane whose link is down never sends its trailer, the region never
+       completes and a lane mask commit waits forever.
+     - High
+     - The watchdog closes the region as bad; missing lanes discard to their
+       next tlast; a commit applies whenever no region is open.
+     - COVERAGE_DR06
+   * - DR-07
+     - Trailers on all six lanes in one cycle complete a region 26 cycles
+       after the previous one while the store bank is still in use.
+     - High
+     - No trailer on any lane is accepted earlier than 36 cycles after the
+       previous T0.
+     - COVERAGE_DR07
+   * - DR-08
+     - A reset or a lost frame leaves lanes one frame apart for good.
+     - High
+     - Discard through the first tlast after reset; realignment by region
+       number.
+     - COVERAGE_DR08
+   * - DR-09
+     - Region n's first weights leave while region n - 1's sort window is open.
+     - High
+     - The sort window opens with the region's first weight and lasts 36
+       cycles; a region's weights span 32 cycles.
+     - COVERAGE_DR09
+   * - DR-10
+     - A lane mask commit in the cycle of a first word splits a lane's frame
+       across two configurations.
+     - Medium
+     - A commit takes effect only at the end of a cycle with no region open
+       or at T0; tready for a first word comes from the configuration in
+       force.
+     - COVERAGE_DR10
+   * - DR-11
+     - The running estimate restarts at region open but folds after the
+       weights, so it depends on region spacing, and bad regions fold.
+     - Medium
+     - Every estimator change happens in the region's fold slot in region
+       order; bad regions and other modes do not fold.
+     - Not built (running estimate)
+   * - DR-12
+     - A PU charged with no PV neighbor has an undefined alpha that enters the
+       estimator sums.
+     - Medium
+     - Slots without an in-cone pair are left out of the estimator.
+     - Not built (running estimate)
+   * - DR-13
+     - Under sustained backpressure a frame loses its trailer and the region
+       vanishes with its flags.
+     - Medium
+     - A candidate is written only with two free entries; a frame with no
+       room for its trailer is counted as lost with a sticky flag.
+     - COVERAGE_DR13
+   * - DR-14
+     - Six insertions per cycle into the 64-entry array need a compare and a
+       13-way select in one loop, about 1.8 ns.
+     - High
+     - Keys are compared one cycle ahead and the compare bits move with the
+       entries, so the loop holds only the select.
+     - COVERAGE_DR14
+   * - DR-15
+     - In the charged plus neutral mode 48 neutrals and 60 PV charged need
+       more pairs than 36 beats provide.
+     - Medium
+     - The 96-entry neighbor cap is part of the algorithm, PV charged first,
+       flagged and counted; the model applies the same selection.
+     - COVERAGE_DR15
+   * - DR-16
+     - The pair array and the vertex finder are each far past the layout size
+       limit.
+     - Medium
+     - Those units are laid out at reduced sizes through their parameters;
+       the full design is synthesized and timed.
+     - Not yet covered (layout and full synthesis not run)
+   * - DR-17
+     - A bit error in one header number (100 read as 164) makes every lane
+       discard good frames for up to 64 regions, because the number was
+       trusted before the CRC.
+     - High
+     - The reference number is set at completion from CRC-clean frames only;
+       a CRC error costs only its own region.
+     - COVERAGE_DR17
+   * - DR-18
+     - In the running-estimate mode a zone with one PU slot per region has a
+       region variance of zero, and the running variance collapses.
+     - Medium
+     - The moving average is taken over the region mean and mean square; the
+       variance is derived from them.
+     - Not built (running estimate)
+   * - DR-19
+     - The first two running-estimate regions after a mode change use reset or
+       stale constants, and a bad first region skips the restart.
+     - Medium
+     - Those regions use the fixed constants of their own record; the restart
+       happens at the first running region even if it is bad.
+     - Not built (running estimate)
+   * - DR-20
+     - A short watchdog limit closes a region less than 36 cycles after the
+       previous T0, and the next region's words overwrite a bank still read.
+     - High
+     - A watchdog close waits until 36 cycles after the previous T0, and the
+       closing cycle is the region's T0.
+     - COVERAGE_DR20
+   * - DR-21
+     - Writes made while a commit is pending leak into that commit, giving a
+       mix of two settings that was never committed.
+     - Medium
+     - Shadow register and table writes are refused with PSLVERR while a
+       commit is pending; the pending state is readable.
+     - COVERAGE_DR21

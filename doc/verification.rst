@@ -1,0 +1,116 @@
+Verification plan
+=================
+
+We verify the block against one Python transaction-level model, written from
+the interface and microarchitecture notes without reading the RTL. The model
+predicts every output word, bit for bit, from the input frames, their
+acceptance cycles and the register writes. A floating-point path in NumPy and
+SciPy computes alpha and the weights in double precision from the same integer
+inputs, using ``scipy.stats.chi2`` and the closed form ``erf(sqrt(x / 2))`` of
+the one-degree-of-freedom CDF, and holds the accuracy targets. Where the model
+and the RTL disagree, the specification decides which one is fixed.
+
+Environment
+-----------
+
+The top-level testbench is written in cocotb with pyuvm. Six cocotbext-axi
+sources drive the input lanes, two sinks with random backpressure take the
+output lanes, and a cocotbext-apb master drives the register port. A
+scoreboard compares every output frame with the model, and a latency monitor
+checks that the first output word of every region is presented exactly 180
+cycles after its last input word. Functional coverage is collected with
+cocotb-coverage. Workloads are generated regions: a hard-scatter jet over many
+pileup vertices with Gaussian z spread and power-law pT, at chosen
+occupancies. Inputs that the project writes itself are kept in
+``dv/tests/cases``.
+
+SystemVerilog checkers are bound to the RTL in every run. They check the
+AXI4-Stream and APB handshakes, FIFO overflow and underflow, store bank
+ownership, T0 spacing of at least 36 cycles and the fixed latency.
+
+The pair engine, the pair array, the sorter and the link receiver have unit
+testbenches of their own, and the other units have small unit tests. Every
+test runs on both simulators on fixed seeds in ``make test``.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+   * - Bypass
+     - Reset state end to end, a full region and a stream of generated
+       regions
+   * - Default mode
+     - Generated regions at full, typical and quarter occupancy; back-to-back
+       full regions at 36-cycle spacing; empty regions between full ones
+   * - Schedule hazards
+     - PV charged at the last store indices (DR-01); last words one cycle
+       before T0 (DR-02); neutrals with only PU charged after a full region
+       (DR-03)
+   * - Pair corner cases
+     - Phi seam, pair inside the floor, pair on the cone radius, self pair,
+       neutral with no neighbor, sum saturation
+   * - Vertex
+     - Tie on a bin edge, track on a bin boundary, bin saturation, both
+       histogram sets
+   * - Input flow
+     - Aligned trailers (DR-07), skewed lanes, truncation, CRC error, region
+       number mismatch, corrupted header number (DR-17), silent lane and
+       watchdog (DR-06), short watchdog limit (DR-20), lost frame and reset in
+       mid-traffic (DR-08), a word in the first cycle after reset
+   * - Configuration
+     - Register map against the C header, commit with a first word and at T0
+       (DR-10), writes refused while pending (DR-21), CDF bank swap and busy
+       bank wait
+   * - Output
+     - Sustained backpressure with drops and lost frames (DR-13), K below the
+       count
+   * - Modes
+     - Charged plus neutral alpha with a capped list (DR-15)
+   * - Targets
+     - Fixed latency on every region; accuracy against the floating-point
+       path; engine enable duty at 30 charged and 15 neutral per region
+
+Cover points
+------------
+
+Coverage will be measured against these points once every unit runs at the
+top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - Charged kept per region
+     - 0, 1 to 29, 30 to 95, 96, truncated
+   * - Neutral kept per region
+     - 0, 1 to 14, 15 to 47, 48, truncated
+   * - Neighbor list length
+     - 0, 1 to 8, 9 to 95, 96, capped
+   * - Alpha mode x pileup mode x bypass
+     - All legal combinations
+   * - Neutral weight
+     - 0, 1 to 127, 128 to 255, 256
+   * - Neutral outcome
+     - Kept, below threshold, no neighbor
+   * - Pair class
+     - Skipped by bin test, outside cone, inside cone, inside floor, across
+       the phi seam
+   * - Region error
+     - None, CRC, region number, watchdog, two at once
+   * - Recovery
+     - Discard after reset, realignment discard, lane mask entry
+   * - Output FIFO
+     - Empty at frame start, word dropped, frame lost, sustained backpressure
+   * - Commit
+     - While idle, pending over a region, at T0, refused write while pending
+   * - CDF bank
+     - Swap, no swap without a write, write waiting on a busy bank
+   * - K
+     - 0, 1, below count, 64
+   * - Region spacing
+     - Exactly 36, 37 to 72, longer
