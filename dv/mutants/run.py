@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "table.csv"
+TREE_PARTS = ["Makefile", "rtl", "dv", "tools", "syn"]
+SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed(?:, (\d+) skipped)?$")
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("build", "__pycache__", "*.pyc", "sim_build")
+    for part in TREE_PARTS:
+        source = REPO_ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, target / part, ignore=ignore)
+        elif source.is_file():
+            shutil.copy2(source, target / part)
+
+
+def apply(tree, row):
+    path = tree / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def builds(tree, row, log):
+    # A mutant that does not compile is dropped from the table, not counted
+    stem = Path(row["file"]).stem
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "+incdir+rtl/include", "-y", "rtl", row["file"], "--top-module", stem]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    log.write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def run_test(tree, test, sim, log, timeout):
+    script = tree / "dv" / "tests" / test / "run.py"
+    if not script.is_file():
+        return "no_test", None
+    env = dict(os.environ, SIM=sim, BUILD_DIR=str(tree / "build" / test / sim))
+    with open(log, "w") as handle:
+        process = subprocess.Popen([sys.executable, str(script.relative_to(tree))], cwd=tree, env=env,
+                                   stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", None
+    lines = [line.strip() for line in log.read_text(errors="replace").splitlines() if line.strip()]
+    counts = SUMMARY.match(lines[-1]) if lines else None
+    if any(line.startswith("FAILED ") and line.endswith(".build") for line in lines):
+        return "build_error", status
+    if counts is None:
+        return "no_summary", status
+    if status == 0 and int(counts.group(2)) == 0:
+        return "passed", status
+    return "failed", status
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run the test that should catch it.")
+    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--build", default=str(REPO_ROOT / "build" / "mutants"))
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--ids", default="", help="comma-separated ids to run, all when empty")
+    args = parser.parse_args()
+
+    build = Path(args.build).resolve()
+    with open(args.table, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+
+    # BASELINE
+    # A kill only counts when the same test passes on the unchanged tree.
+    baseline = {}
+
+    def run_baseline(test):
+        tree = build / "baseline" / test.replace("/", "_")
+        copy_tree(tree)
+        state, _ = run_test(tree, test, args.sim, tree.parent / f"{test.replace('/', '_')}.log", args.timeout)
+        return test, state
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, state in pool.map(run_baseline, sorted({row["test"] for row in rows})):
+            baseline[test] = state
+            print(f"baseline {test}: {state}")
+
+    # MUTANTS
+    def run_row(row):
+        start = time.monotonic()
+        folder = build / f"mutant_{int(row['id']):03d}"
+        tree = folder / "tree"
+        copy_tree(tree)
+        if baseline[row["test"]] != "passed":
+            status = f"not_judged_baseline_{baseline[row['test']]}"
+        elif not apply(tree, row):
+            status = "line_gone"
+        elif not builds(tree, row, folder / "build.log"):
+            status = "build_error"
+        else:
+            state, _ = run_test(tree, row["test"], args.sim, folder / "test.log", args.timeout)
+            status = {"failed": "killed", "passed": "survived"}.get(state, state)
+        shutil.rmtree(tree / "build", ignore_errors=True)
+        return dict(row, status=status, seconds=f"{time.monotonic() - start:.0f}")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_row, rows))
+
+    # REPORT
+    results_file = build / "results.csv"
+    with open(results_file, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=list(results[0].keys()))
+        writer.writeheader()
+        writer.writerows(results)
+    for row in results:
+        print(f"{row['status']:<12} {row['id']:>3} {row['file']}:{row['line']} {row['operator']} ({row['test']})")
+    killed = sum(row["status"] == "killed" for row in results)
+    survived = sum(row["status"] == "survived" for row in results)
+    print(f"mutants: {killed} killed, {survived} survived, {len(results) - killed - survived} not judged, table {results_file}")
+    return 0 if survived == 0 and killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import simrun
+
+REPO_ROOT = Path(__file__).resolve().parent.parent
+TEST_ROOT = REPO_ROOT / "dv" / "tests"
+KNOWN_FAILURES = REPO_ROOT / "dv" / "known_failures.txt"
+SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed(?:, (\d+) skipped)?$")
+NAMED = re.compile(r"^(FAILED|PASSED|SKIPPED) (\S+)(.*)$")
+
+
+@dataclass
+class Job:
+    suite: str
+    sim: str
+    script: Path
+    build_dir: Path
+    log: Path
+    passed: list = field(default_factory=list)
+    failed: list = field(default_factory=list)
+    skipped: list = field(default_factory=list)
+    seconds: float = 0.0
+
+    @property
+    def label(self):
+        return f"{self.suite}@{self.sim}"
+
+    def name(self, test):
+        return f"{self.suite}:{test}@{self.sim}"
+
+
+def find_suites():
+    suites = []
+    for script in sorted(TEST_ROOT.glob("unit/*/run.py")):
+        suites.append((f"unit/{script.parent.name}", script))
+    suites.append(("top", TEST_ROOT / "top" / "run.py"))
+    return suites
+
+
+def read_known_failures():
+    entries = []
+    if not KNOWN_FAILURES.is_file():
+        return entries
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: every entry needs a reason")
+        entries.append((parts[0], parts[1]))
+    return entries
+
+
+def run_job(job, timeout):
+    # RUN ONE SCRIPT ON ONE SIMULATOR
+    job.build_dir.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, SIM=job.sim, BUILD_DIR=str(job.build_dir))
+    start = time.monotonic()
+    if not job.script.is_file():
+        job.log.write_text(f"{job.script.relative_to(REPO_ROOT)} does not exist\n")
+        job.failed.append(job.name("missing_runner"))
+        return job
+    with open(job.log, "w") as log:
+        process = subprocess.Popen(
+            [sys.executable, str(job.script.relative_to(REPO_ROOT))],
+            cwd=REPO_ROOT,
+            env=env,
+            stdin=subprocess.DEVNULL,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The simulator runs in the script's own process group, so end the group
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    job.seconds = time.monotonic() - start
+
+    # COLLECT NAMES AND COUNTS
+    lines = [line.rstrip() for line in job.log.read_text(errors="replace").splitlines()]
+    counts = None
+    for line in lines:
+        match = NAMED.match(line)
+        if match:
+            kind, test, reason = match.groups()
+            target = {"FAILED": job.failed, "PASSED": job.passed, "SKIPPED": job.skipped}[kind]
+            entry = job.name(test) + (f" ({reason.strip()})" if kind == "SKIPPED" and reason.strip() else "")
+            if entry not in target:
+                target.append(entry)
+    tail = [line for line in lines if line.strip()]
+    if tail:
+        match = SUMMARY.match(tail[-1].strip())
+        if match:
+            counts = [int(value or 0) for value in match.groups()]
+
+    if status is None:
+        job.failed.append(job.name(f"timeout_{timeout}s"))
+        return job
+    if counts is None:
+        job.failed.append(job.name(f"no_summary_exit_{status}"))
+        return job
+
+    # Scripts that do not name their tests get numbered entries.
+    passed, failed, skipped = counts
+    for index in range(len(job.passed), passed):
+        job.passed.append(job.name(f"passed_{index + 1}"))
+    for index in range(len(job.failed), failed):
+        job.failed.append(job.name(f"failed_{index + 1}"))
+    for index in range(len(job.skipped), skipped):
+        job.skipped.append(job.name(f"skipped_{index + 1}"))
+    if status != 0 and not job.failed:
+        job.failed.append(job.name(f"exit_status_{status}"))
+    if status == 0 and job.failed:
+        job.failed.append(job.name("exit_status_0_with_failures"))
+    if not (job.passed or job.failed or job.skipped):
+        job.failed.append(job.name("no_tests"))
+    return job
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Run every unit and top-level test on each simulator.",
+        epilog="Each line of dv/known_failures.txt is a test name and a reason. Names have the form "
+        "SUITE:TEST@SIM (unit/sort:test_sort.test_ties@verilator) and may hold shell wildcards.",
+    )
+    parser.add_argument("--sims", default=os.environ.get("SIMULATORS", ""), help="space-separated simulator names")
+    parser.add_argument("--build", default=os.environ.get("BUILD", str(REPO_ROOT / "build")), help="build folder")
+    parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "0")), help="parallel jobs")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")), help="seconds per script")
+    parser.add_argument("--only", default="", help="run suites whose name matches this glob")
+    args = parser.parse_args()
+
+    sims = args.sims.split() or simrun.simulators()
+    build = Path(args.build).resolve() / "test"
+    jobs = args.jobs or os.cpu_count() or 1
+    known = read_known_failures()
+
+    # PLAN
+    plan = []
+    for suite, script in find_suites():
+        if args.only and not fnmatch.fnmatch(suite, args.only):
+            continue
+        for sim in sims:
+            folder = build / suite / sim
+            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log"))
+    plan.sort(key=lambda job: job.suite != "top")
+    print(f"run_tests: {len(plan)} runs on {', '.join(sims)} with {jobs} in parallel")
+    sys.stdout.flush()
+
+    # RUN
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_job, job, args.timeout) for job in plan]
+        for future in futures:
+            job = future.result()
+            state = "FAIL" if job.failed else "PASS"
+            print(
+                f"{state} {job.label}: {len(job.passed)} passed, {len(job.failed)} failed"
+                f" in {job.seconds:.0f} s, log {job.log.relative_to(build.parent)}"
+            )
+            sys.stdout.flush()
+
+    # SORT AGAINST THE KNOWN FAILURES
+    def known_reason(name):
+        for pattern, reason in known:
+            if fnmatch.fnmatchcase(name, pattern):
+                return pattern, reason
+        return None
+
+    passed, failed, skipped, expected, fixed = [], [], [], [], []
+    for job in plan:
+        skipped += job.skipped
+        for name in job.failed:
+            match = known_reason(name)
+            (expected if match else failed).append((name, match))
+        for name in job.passed:
+            passed.append(name)
+            if known_reason(name):
+                fixed.append(name)
+
+    if not any(job.suite.startswith("unit/") for job in plan) and not args.only:
+        failed.append(("unit:none_found", None))
+
+    print()
+    for name, (pattern, reason) in expected:
+        print(f"KNOWN ISSUE {name}: {reason}")
+    for name in fixed:
+        print(f"NOW PASSES {name}: remove its entry from dv/known_failures.txt, it must keep passing")
+    for name in skipped:
+        print(f"SKIPPED {name}")
+    for name, _ in failed:
+        print(f"FAILED {name}")
+    used = {match[0] for _, match in expected} | {known_reason(name)[0] for name in fixed}
+    for pattern, reason in known:
+        if pattern not in used and not args.only:
+            print(f"UNUSED ENTRY {pattern} in dv/known_failures.txt matched no test in this run")
+    if expected:
+        print(f"{len(expected)} known failures are listed above and not counted as failed")
+
+    line = f"{len(passed)} passed, {len(failed)} failed"
+    if skipped:
+        line += f", {len(skipped)} skipped"
+    print(line)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
