@@ -1,0 +1,199 @@
+"""Reference behaviour of the configuration registers, written from the interface notes."""
+
+import re
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[4]
+HEADER = REPO_ROOT / "sw" / "avp_regs.h"
+REC_INCLUDE = REPO_ROOT / "rtl" / "include" / "avp_rec.vh"
+
+DEFINE = re.compile(r"^\s*#define\s+(\w+)(\([^)]*\))?\s+(.*?)\s*(?:/\*.*)?$")
+LOCALPARAM = re.compile(r"localparam\s+integer\s+(\w+)\s*=\s*(\d+)\s*;")
+
+TAGS = 8
+CNT_NUM = 30
+CDF_ENTRIES = 1024
+CDF_MAX = 256
+CONE2_MAX = 14400
+K_MAX = 64
+
+
+def _c_value(text, macros):
+    expression = re.sub(r"\(uint32_t\)", "", text)
+    expression = re.sub(r"\b(0[xX][0-9A-Fa-f]+|\d+)[uU]\b", r"\1", expression)
+    expression = re.sub(r"\b([A-Z_][A-Z0-9_]*)\b", lambda match: str(macros.get(match.group(1), match.group(1))), expression)
+    return int(eval(expression, {"__builtins__": {}}))
+
+
+def parse_header(path=HEADER):
+    """Object-like macros of the C header, evaluated to integers, and its function-like macros."""
+    objects = {}
+    functions = {}
+    for line in path.read_text().splitlines():
+        match = DEFINE.match(line)
+        if not match:
+            continue
+        name, arguments, body = match.groups()
+        if not body:
+            continue
+        if arguments:
+            functions[name] = (arguments.strip("()").split(","), body)
+        else:
+            objects[name] = _c_value(body, objects)
+    return objects, functions
+
+
+def call_macro(functions, objects, name, *values):
+    parameters, body = functions[name]
+    for parameter, value in zip(parameters, values):
+        body = re.sub(rf"\b{parameter.strip()}\b", str(value), body)
+    return _c_value(body, objects)
+
+
+def header_registers(path=HEADER):
+    """(name, address, reset) of every register the header gives a reset value for."""
+    objects, functions = parse_header(path)
+    registers = []
+    for name, address in objects.items():
+        if not name.startswith("AVP_REG_") or name in ("AVP_REG_CNT0", "AVP_REG_CDF0"):
+            continue
+        base = name[len("AVP_REG_"):]
+        reset = objects.get(f"AVP_{base}_RESET")
+        if reset is None:
+            reset = objects.get(f"AVP_{base.rstrip('0123456789')}_RESET")
+        if reset is None:
+            raise KeyError(f"no reset value for {name} in the header")
+        registers.append((base, address, reset))
+    for index in range(objects["AVP_CNT_NUM"]):
+        address = call_macro(functions, objects, "AVP_REG_CNT", index)
+        registers.append((f"CNT{index}", address, objects["AVP_CNT_RESET"]))
+    return registers
+
+
+def record_layout(path=REC_INCLUDE):
+    return {name: int(value) for name, value in LOCALPARAM.findall(path.read_text())}
+
+
+# REGISTER MAP OF THE INTERFACE NOTES
+# name: (address, field mask, reset)
+SHADOW = {
+    "CTRL": (0x008, 0x7F07, 0x4001),
+    "LANE_MASK": (0x010, 0x3F, 0x3F),
+    "WATCHDOG": (0x014, 0xFFFF, 0x400),
+    "CONE2": (0x018, 0x7FFF, 0x2059),
+    "FLOOR2": (0x01C, 0x7FFF, 0x4),
+    "ZONE_B0": (0x020, 0xFFF, 0x158),
+    "ZONE_B1": (0x024, 0xFFF, 0x23D),
+    "ZONE_B2": (0x028, 0xFFF, 0x2B0),
+    "EST_SHIFT": (0x070, 0xF, 0x3),
+    "BP_LIMIT": (0x074, 0xFFFF, 0x40),
+}
+for _zone in range(4):
+    SHADOW[f"Z0_WIN{_zone}"] = (0x030 + 4 * _zone, 0x3FF, 0x10)
+    SHADOW[f"PU_MEAN{_zone}"] = (0x040 + 4 * _zone, 0xFFFF, 0)
+    SHADOW[f"PU_IVAR{_zone}"] = (0x050 + 4 * _zone, 0xFFFF, 0xFFFF)
+    SHADOW[f"THRESH{_zone}"] = (0x060 + 4 * _zone, 0xFFFF, 0)
+
+ID, VERSION, COMMIT, STATUS, LAST_OCC = 0x000, 0x004, 0x00C, 0x080, 0x084
+CNT0, CDF0 = 0x100, 0x1000
+READ_ONLY = {ID: 0x41565055, VERSION: 0x00010000}
+
+
+def is_unmapped(address):
+    address &= 0x1FFC
+    if address >= CDF0:
+        return False
+    if CNT0 <= address < CNT0 + 4 * CNT_NUM:
+        return False
+    known = {ID, VERSION, COMMIT, STATUS, LAST_OCC} | {entry[0] for entry in SHADOW.values()}
+    return address not in known
+
+
+class ConfigModel:
+    def __init__(self):
+        self.shadow = {name: entry[2] for name, entry in SHADOW.items()}
+        self.live = dict(self.shadow)
+        self.pending = False
+        self.table_written = False
+        self.bank = 0
+        self.lost = 0
+        self.records = [None] * TAGS
+        self.tables = [[None] * CDF_ENTRIES, [None] * CDF_ENTRIES]
+        self.layout = record_layout()
+        reset_record = self.record()
+        self.records = [reset_record] * TAGS
+
+    # SOFTWARE VIEW
+
+    def store(self, name, value):
+        address, mask, _ = SHADOW[name]
+        value &= mask
+        if name == "CONE2":
+            value = min(value, CONE2_MAX)
+        self.shadow[name] = value
+
+    def write(self, address, value):
+        """Return True when the write is refused with PSLVERR."""
+        if is_unmapped(address) or address in READ_ONLY or address == LAST_OCC:
+            return True
+        if address >= CDF0:
+            if self.pending:
+                return True
+            self.tables[1 - self.bank][(address - CDF0) >> 2] = min(value & 0x1FF, CDF_MAX)
+            self.table_written = True
+            return False
+        for name, entry in SHADOW.items():
+            if entry[0] == address:
+                if self.pending:
+                    return True
+                self.store(name, value)
+                return False
+        if address == COMMIT and value & 1:
+            self.pending = True
+        if address == STATUS:
+            self.lost &= ~(value >> 4) & 0x3
+        return False
+
+    def read_shadow(self, name):
+        return self.shadow[name]
+
+    def status(self, region_open=0, bp=0):
+        return (int(self.pending) | region_open << 1 | self.bank << 2 |
+                int(self.table_written) << 3 | self.lost << 4 | bp << 6)
+
+    # HARDWARE EVENTS
+
+    def commit(self):
+        self.live = dict(self.shadow)
+        if self.table_written:
+            self.bank ^= 1
+        self.table_written = False
+        self.pending = False
+
+    def open_region(self, tag):
+        self.records[tag] = self.record()
+
+    def record(self):
+        layout = self.layout
+        live = self.live
+        fields = [
+            (layout["AVP_REC_BYPASS"], 1, live["CTRL"] & 1),
+            (layout["AVP_REC_AMODE"], 1, live["CTRL"] >> 1 & 1),
+            (layout["AVP_REC_PUMODE"], 1, live["CTRL"] >> 2 & 1),
+            (layout["AVP_REC_CDFBANK"], 1, self.bank),
+            (layout["AVP_REC_K"], 7, min(live["CTRL"] >> 8 & 0x7F, K_MAX)),
+            (layout["AVP_REC_CONE2"], 15, live["CONE2"]),
+            (layout["AVP_REC_FLOOR2"], 15, live["FLOOR2"]),
+            (layout["AVP_REC_ESHIFT"], 4, live["EST_SHIFT"]),
+        ]
+        for bound in range(3):
+            fields.append((layout["AVP_REC_ZB"] + 12 * bound, 12, live[f"ZONE_B{bound}"]))
+        for zone in range(4):
+            fields.append((layout["AVP_REC_ZWIN"] + 10 * zone, 10, live[f"Z0_WIN{zone}"]))
+            fields.append((layout["AVP_REC_MEAN"] + 16 * zone, 16, live[f"PU_MEAN{zone}"]))
+            fields.append((layout["AVP_REC_IVAR"] + 16 * zone, 16, live[f"PU_IVAR{zone}"]))
+            fields.append((layout["AVP_REC_THR"] + 16 * zone, 16, live[f"THRESH{zone}"]))
+        value = 0
+        for offset, width, field in fields:
+            value |= (field & ((1 << width) - 1)) << offset
+        return value

@@ -1,0 +1,446 @@
+"""Unit tests of avp_config: registers, commit rule, region records and the CDF table path."""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.apb import Apb4Bus, ApbHost
+
+from config_model import (CDF0, CNT0, CNT_NUM, COMMIT, ID, LAST_OCC, SHADOW, STATUS, TAGS, VERSION,
+                          ConfigModel, header_registers, is_unmapped)
+
+CLOCK_NS = 10
+REC_W = 313
+ID_VALUE = 0x41565055
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = ConfigModel()
+        self.counters = [0] * CNT_NUM
+        self.tables = [[0] * 1024, [0] * 1024]
+        self.clears = []
+        self.apb = None
+
+    async def start(self, reset_cycles=4):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("rx_open", "rx_open_tag", "rx_region_open", "rx_t0", "rx_t0_tag", "sq_drain_v",
+                     "sq_drain_tag", "pk_ev_lost", "pk_bp_flag", "mon_last_occ", "mon_cnt_rdata",
+                     "wt_cdf_rdata", "wt_cdf_rvalid"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
+        self.apb = ApbHost(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.log.setLevel(logging.WARNING)
+        self.apb.return_int = True
+        for _ in range(reset_cycles):
+            await FallingEdge(dut.clk)
+            assert dut.apb_pready.value == 0, "pready high in reset"
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.weight_unit())
+        cocotb.start_soon(self.monitor_unit())
+        await FallingEdge(dut.clk)
+
+    # MODELS OF THE NEIGHBOURING UNITS
+
+    async def weight_unit(self):
+        """Table RAMs with the readback two cycles after the request."""
+        dut = self.dut
+        pipe = [None, None]
+        while True:
+            await FallingEdge(dut.clk)
+            out = pipe.pop(0)
+            dut.wt_cdf_rvalid.value = int(out is not None)
+            dut.wt_cdf_rdata.value = out if out is not None else 0
+            request = None
+            if dut.cfg_cdf_we.value == 1:
+                bank = int(dut.cfg_cdf_bank.value)
+                self.tables[bank][int(dut.cfg_cdf_addr.value)] = int(dut.cfg_cdf_wdata.value)
+            if dut.cfg_cdf_re.value == 1:
+                request = self.tables[int(dut.cfg_cdf_bank.value)][int(dut.cfg_cdf_addr.value)]
+            pipe.append(request)
+
+    async def monitor_unit(self):
+        """Counter read mux and clear pulses as the monitor would see them."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            index = int(dut.cfg_cnt_idx.value)
+            dut.mon_cnt_rdata.value = self.counters[index] if index < CNT_NUM else 0
+            if dut.cfg_cnt_clr.value == 1:
+                self.clears.append(int(dut.cfg_cnt_clr_idx.value))
+
+    # HELPERS
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def write(self, address, value, refused=None):
+        if refused is None:
+            refused = self.model.write(address, value)
+        await self.apb.write(address, value, error_expected=refused)
+        await FallingEdge(self.dut.clk)
+
+    async def read(self, address, refused=False):
+        value = await self.apb.read(address, error_expected=refused)
+        await FallingEdge(self.dut.clk)
+        return value
+
+    async def pulse(self, **signals):
+        """Drive the given inputs for one cycle, then return them to zero."""
+        for name, value in signals.items():
+            getattr(self.dut, name).value = value
+        await FallingEdge(self.dut.clk)
+        for name in signals:
+            if name != "rx_region_open":
+                getattr(self.dut, name).value = 0
+
+    async def open_region(self, tag, stay_open=True):
+        await self.pulse(rx_open=1, rx_open_tag=tag, rx_region_open=1)
+        self.model.open_region(tag)
+        self.dut.rx_region_open.value = int(stay_open)
+
+    async def close_region(self, tag):
+        await self.pulse(rx_t0=1, rx_t0_tag=tag, rx_region_open=1)
+        self.dut.rx_region_open.value = 0
+
+    async def drain(self, tag):
+        await self.pulse(sq_drain_v=1, sq_drain_tag=tag)
+
+    async def wait_commit(self, limit=20):
+        for _ in range(limit):
+            if await self.read(COMMIT) == 0:
+                self.model.commit()
+                return
+        raise AssertionError("commit still pending")
+
+    def record(self, tag):
+        return (int(self.dut.cfg_rec_flat.value) >> (tag * REC_W)) & ((1 << REC_W) - 1)
+
+    def check_live(self):
+        dut = self.dut
+        live = self.model.live
+        assert int(dut.cfg_lane_mask.value) == live["LANE_MASK"]
+        assert int(dut.cfg_wd_limit.value) == live["WATCHDOG"]
+        assert int(dut.cfg_bp_limit.value) == live["BP_LIMIT"]
+
+    def check_records(self):
+        for tag in range(TAGS):
+            assert self.record(tag) == self.model.records[tag], f"record {tag} differs"
+
+
+def random_shadow_value(name, rng):
+    if name == "CONE2":
+        return rng.choice([rng.randrange(0, 14401), rng.randrange(14401, 1 << 32)])
+    return rng.randrange(0, 1 << 32)
+
+
+# REGISTERS
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register of the C header reads its header reset value."""
+    bench = Bench(dut)
+    await bench.start()
+    registers = header_registers()
+    assert len(registers) == 30 + CNT_NUM + 1, "header register count"
+    for name, address, reset in registers:
+        value = await bench.read(address)
+        assert value == reset, f"{name} at {address:#06x} reads {value:#x}, header says {reset:#x}"
+    bench.check_live()
+    bench.check_records()
+
+
+@cocotb.test()
+async def test_first_access_after_reset(dut):
+    """A read held through reset completes normally after it."""
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 1
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = ID
+    dut.apb_pwdata.value = 0
+    dut.apb_pstrb.value = 0
+    dut.apb_pprot.value = 0
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    for name in ("rx_open", "rx_region_open", "rx_t0", "sq_drain_v", "pk_ev_lost", "wt_cdf_rvalid"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert dut.apb_pready.value == 0
+    dut.rst_n.value = 1
+    for cycle in range(4):
+        await FallingEdge(dut.clk)
+        if dut.apb_pready.value == 1:
+            break
+    else:
+        raise AssertionError("held read never completed")
+    assert dut.apb_pslverr.value == 0
+    assert int(dut.apb_prdata.value) == ID_VALUE
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    assert dut.apb_pready.value == 0
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """Unmapped addresses and writes to read-only registers end with PSLVERR and change nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    for address in (0x02C, 0x078, 0x07C, 0x088, 0x0FC, 0x100 + 4 * CNT_NUM, 0x17C, 0x200, 0xFFC):
+        assert is_unmapped(address)
+        assert await bench.read(address, refused=True) == 0
+        await bench.write(address, 0xFFFFFFFF, refused=True)
+    for address in (ID, VERSION, LAST_OCC):
+        await bench.write(address, 0x12345678, refused=True)
+    assert await bench.read(ID) == ID_VALUE
+    assert await bench.read(VERSION) == 0x00010000
+    for name, (address, _, reset) in SHADOW.items():
+        assert await bench.read(address) == reset, name
+
+
+@cocotb.test()
+async def test_shadow_registers(dut):
+    """Shadow writes read back masked and clamped, and act only after the commit."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(301)
+    for _ in range(2):
+        for name, (address, _, _) in SHADOW.items():
+            await bench.write(address, random_shadow_value(name, rng))
+        for name, (address, _, _) in SHADOW.items():
+            assert await bench.read(address) == bench.model.read_shadow(name), name
+        bench.check_live()
+        await bench.open_region(1, stay_open=False)
+        bench.check_records()
+
+        await bench.write(COMMIT, 1)
+        await bench.wait_commit()
+        bench.check_live()
+        await bench.open_region(2, stay_open=False)
+        bench.check_records()
+
+    await bench.write(bench_address("CONE2"), 0xFFFFFFFF)
+    assert await bench.read(bench_address("CONE2")) == 14400
+    await bench.write(bench_address("CTRL"), 0x7F << 8)
+    await bench.write(COMMIT, 1)
+    await bench.wait_commit()
+    await bench.open_region(3, stay_open=False)
+    bench.check_records()
+
+
+def bench_address(name):
+    return SHADOW[name][0]
+
+
+# COMMIT RULE
+
+
+@cocotb.test()
+async def test_commit_waits_for_t0(dut):
+    """A commit stays pending while a region is open, refuses shadow writes and lands at T0."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.open_region(0)
+    await bench.write(bench_address("LANE_MASK"), 0x05)
+    await bench.write(bench_address("CTRL"), 0x2000)
+    await bench.write(COMMIT, 1)
+    await bench.cycles(10)
+    assert await bench.read(COMMIT) == 1
+    assert await bench.read(STATUS) == bench.model.status(region_open=1)
+    await bench.write(bench_address("CTRL"), 0x1234, refused=True)
+    await bench.write(CDF0 + 8, 100, refused=True)
+    assert await bench.read(bench_address("CTRL")) == 0x2000
+    assert bench.tables[1][2] == 0
+    await bench.write(COMMIT, 1)
+    bench.check_live()
+
+    await bench.close_region(0)
+    bench.model.commit()
+    bench.check_live()
+    assert await bench.read(COMMIT) == 0
+    await bench.open_region(1, stay_open=False)
+    bench.check_records()
+    await bench.write(bench_address("CTRL"), 0x1234)
+    assert await bench.read(bench_address("CTRL")) == bench.model.read_shadow("CTRL")
+
+
+@cocotb.test()
+async def test_commit_meets_first_word(dut):
+    """A first word in the cycle the commit would land keeps the old configuration for its region."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write(bench_address("WATCHDOG"), 0x77)
+    await bench.write(bench_address("CONE2"), 1000)
+
+    # first word in the first pending cycle
+    task = cocotb.start_soon(bench.apb.write(COMMIT, 1))
+    while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
+        await FallingEdge(dut.clk)
+    bench.model.write(COMMIT, 1)
+    await FallingEdge(dut.clk)
+    await bench.open_region(4)
+    await task
+    bench.check_records()
+    bench.check_live()
+    assert await bench.read(COMMIT) == 1
+
+    # T0 and a pending commit in one cycle
+    await bench.close_region(4)
+    bench.model.commit()
+    bench.check_live()
+    await bench.open_region(5, stay_open=False)
+    bench.check_records()
+
+
+@cocotb.test()
+async def test_records_per_tag(dut):
+    """Each region keeps the configuration in force when it opened."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(302)
+    for region in range(12):
+        tag = region % TAGS
+        await bench.write(bench_address("THRESH1"), rng.randrange(1 << 16))
+        await bench.write(bench_address("CTRL"), rng.randrange(1 << 16))
+        await bench.write(bench_address("Z0_WIN3"), rng.randrange(1 << 10))
+        await bench.write(COMMIT, 1)
+        await bench.wait_commit()
+        await bench.open_region(tag)
+        await bench.cycles(3)
+        await bench.close_region(tag)
+        bench.check_records()
+
+
+# CDF TABLE
+
+
+@cocotb.test()
+async def test_table_write_read(dut):
+    """Table writes reach the shadow bank clamped, read back, and swap only when written."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(303)
+    entries = {}
+    for index in [0, 1, 511, 1023] + rng.sample(range(1024), 12):
+        value = rng.choice([rng.randrange(257), rng.randrange(257, 512), rng.randrange(1 << 32)])
+        entries[index] = value
+        await bench.write(CDF0 + 4 * index, value)
+    for index in entries:
+        expected = bench.model.tables[1][index]
+        assert bench.tables[1][index] == expected, f"entry {index} in the shadow bank"
+        assert await bench.read(CDF0 + 4 * index) == expected, f"entry {index} read back"
+    assert await bench.read(STATUS) == bench.model.status()
+
+    await bench.write(COMMIT, 1)
+    await bench.wait_commit()
+    assert await bench.read(STATUS) == bench.model.status()
+    assert bench.model.bank == 1
+    await bench.open_region(0, stay_open=False)
+    bench.check_records()
+
+    # a commit without table writes keeps the bank
+    await bench.write(COMMIT, 1)
+    await bench.wait_commit()
+    assert await bench.read(STATUS) == bench.model.status()
+    assert bench.model.bank == 1
+    await bench.write(CDF0 + 12, 77)
+    assert bench.tables[0][3] == 77
+
+
+async def timed_write(bench, address, value):
+    start = get_sim_time(unit="ns")
+    await bench.apb.write(address, value)
+    await FallingEdge(bench.dut.clk)
+    return (get_sim_time(unit="ns") - start) // CLOCK_NS
+
+
+@cocotb.test()
+async def test_table_waits_for_regions(dut):
+    """After a swap, table accesses wait until the last region on the old bank has drained."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.open_region(0)
+    await bench.close_region(0)
+    await bench.open_region(1)
+    await bench.close_region(1)
+
+    # the shadow bank is free, so the write does not wait on the regions
+    assert await timed_write(bench, CDF0 + 4, 5) < 6
+    bench.model.write(CDF0 + 4, 5)
+    await bench.write(COMMIT, 1)
+    await bench.wait_commit()
+    await bench.open_region(2)
+    await bench.close_region(2)
+
+    # regions 0 and 1 still read bank 0, which is the shadow bank now
+    task = cocotb.start_soon(timed_write(bench, CDF0 + 8, 6))
+    await bench.cycles(40)
+    assert not task.done(), "write did not wait for the busy bank"
+    await bench.drain(0)
+    await bench.cycles(20)
+    assert not task.done(), "write did not wait for the second region"
+    await bench.drain(1)
+    waited = await task
+    assert waited > 60
+    assert bench.tables[0][2] == 6
+    bench.model.write(CDF0 + 8, 6)
+    assert await bench.read(CDF0 + 8) == 6
+    await bench.drain(2)
+
+
+# STATUS AND COUNTERS
+
+
+@cocotb.test()
+async def test_status_bits(dut):
+    """Lost bits are sticky and write-one-to-clear with set winning, backpressure is live."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.pulse(pk_ev_lost=0b01)
+    bench.model.lost |= 0b01
+    dut.pk_bp_flag.value = 0b10
+    await bench.cycles(2)
+    assert await bench.read(STATUS) == bench.model.status(bp=0b10)
+    await bench.pulse(pk_ev_lost=0b10)
+    bench.model.lost |= 0b10
+    await bench.write(STATUS, 0b01 << 4)
+    assert await bench.read(STATUS) == bench.model.status(bp=0b10)
+
+    # clear and a new loss on lane 1 in the same cycle
+    task = cocotb.start_soon(bench.apb.write(STATUS, 0b11 << 4))
+    while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
+        await FallingEdge(dut.clk)
+    dut.pk_ev_lost.value = 0b10
+    await task
+    await FallingEdge(dut.clk)
+    dut.pk_ev_lost.value = 0
+    dut.pk_bp_flag.value = 0
+    bench.model.lost = 0b10
+    assert await bench.read(STATUS) == bench.model.status()
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Counter reads come from the monitor and a write sends one clear pulse."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(304)
+    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    for index in range(CNT_NUM):
+        assert await bench.read(CNT0 + 4 * index) == bench.counters[index]
+    for index in (0, 17, 29):
+        await bench.write(CNT0 + 4 * index, rng.randrange(1 << 32))
+    assert bench.clears == [0, 17, 29]
+    dut.mon_last_occ.value = 0x2A3F1B40
+    await bench.cycles(1)
+    assert await bench.read(LAST_OCC) == 0x2A3F1B40

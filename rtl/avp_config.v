@@ -1,0 +1,570 @@
+// APB register block with shadow registers, commit and per-region records
+module avp_config (
+  clk,
+  rst_n,
+  apb_psel,
+  apb_penable,
+  apb_pwrite,
+  apb_paddr,
+  apb_pwdata,
+  apb_pstrb,
+  apb_pprot,
+  apb_prdata,
+  apb_pready,
+  apb_pslverr,
+  rx_open,
+  rx_open_tag,
+  rx_region_open,
+  rx_t0,
+  rx_t0_tag,
+  sq_drain_v,
+  sq_drain_tag,
+  pk_ev_lost,
+  pk_bp_flag,
+  mon_last_occ,
+  mon_cnt_rdata,
+  cfg_cnt_idx,
+  cfg_cnt_clr,
+  cfg_cnt_clr_idx,
+  cfg_rec_flat,
+  cfg_lane_mask,
+  cfg_wd_limit,
+  cfg_bp_limit,
+  cfg_cdf_we,
+  cfg_cdf_re,
+  cfg_cdf_bank,
+  cfg_cdf_addr,
+  cfg_cdf_wdata,
+  wt_cdf_rdata,
+  wt_cdf_rvalid
+);
+
+  `include "avp_params.vh"
+  `include "avp_word.vh"
+  `include "avp_num.vh"
+  `include "avp_rec.vh"
+  `include "avp_regs.vh"
+
+  parameter integer LANES = AVP_LANES;
+  parameter integer OUT_LANES = AVP_OUT_LANES;
+  parameter integer TAGS = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer ZONES = AVP_ZONES;
+  parameter integer ADDR_W = AVP_APB_ADDR_W;
+  parameter integer DATA_W = AVP_APB_DATA_W;
+  parameter integer REC_W = AVP_REC_W;
+  parameter integer CNT_NUM = AVP_CNT_NUM;
+  parameter integer CDF_ADDR_W = AVP_CDF_IDX_W;
+  parameter integer CDF_W = AVP_WGT_W;
+
+  // FIELD WIDTHS
+  localparam integer CNT_IDX_W = 5;
+  localparam integer BOUNDS = ZONES - 1;
+  localparam integer CONE2_W = AVP_REC_FLOOR2 - AVP_REC_CONE2;
+  localparam integer FLOOR2_W = AVP_REC_ZB - AVP_REC_FLOOR2;
+  localparam integer ZB_W = AVP_REC_ZB_W;
+  localparam integer ZWIN_W = AVP_REC_ZWIN_W;
+  localparam integer PU_W = (AVP_REC_IVAR - AVP_REC_MEAN) / ZONES;
+  localparam integer ESHIFT_W = AVP_REC_ESHIFT_W;
+  localparam integer K_W = AVP_REC_K_W;
+  localparam integer LIMIT_W = 16;
+  localparam integer WORD_A = ADDR_W - 2;
+  localparam integer GROUP_A = ADDR_W - 4;
+  localparam [K_W-1:0] K_MAX = AVP_KMAX[K_W-1:0];
+  localparam [CONE2_W-1:0] CONE2_MAX = AVP_CONE2_MAX[CONE2_W-1:0];
+  localparam [CDF_W-1:0] CDF_MAX = AVP_WGT_ONE[CDF_W-1:0];
+  localparam [CNT_IDX_W-1:0] CNT_END = CNT_NUM[CNT_IDX_W-1:0];
+  localparam [1:0] ZB_END = BOUNDS[1:0];
+
+  // APB STATES
+  localparam [1:0] APB_IDLE = 2'd0;
+  localparam [1:0] APB_RESP = 2'd1;
+  localparam [1:0] APB_TBL_WAIT = 2'd2;
+  localparam [1:0] APB_TBL_READ = 2'd3;
+
+  input  wire                    clk;
+  input  wire                    rst_n;
+  input  wire                    apb_psel;
+  input  wire                    apb_penable;
+  input  wire                    apb_pwrite;
+  input  wire [ADDR_W-1:0]       apb_paddr;
+  input  wire [DATA_W-1:0]       apb_pwdata;
+  input  wire [DATA_W/8-1:0]     apb_pstrb;
+  input  wire [2:0]              apb_pprot;
+  output reg  [DATA_W-1:0]       apb_prdata;
+  output reg                     apb_pready;
+  output reg                     apb_pslverr;
+  input  wire                    rx_open;
+  input  wire [TAG_W-1:0]        rx_open_tag;
+  input  wire                    rx_region_open;
+  input  wire                    rx_t0;
+  input  wire [TAG_W-1:0]        rx_t0_tag;
+  input  wire                    sq_drain_v;
+  input  wire [TAG_W-1:0]        sq_drain_tag;
+  input  wire [OUT_LANES-1:0]    pk_ev_lost;
+  input  wire [OUT_LANES-1:0]    pk_bp_flag;
+  input  wire [DATA_W-1:0]       mon_last_occ;
+  input  wire [DATA_W-1:0]       mon_cnt_rdata;
+  output wire [CNT_IDX_W-1:0]    cfg_cnt_idx;
+  output reg                     cfg_cnt_clr;
+  output reg  [CNT_IDX_W-1:0]    cfg_cnt_clr_idx;
+  output reg  [TAGS*REC_W-1:0]   cfg_rec_flat;
+  output reg  [LANES-1:0]        cfg_lane_mask;
+  output reg  [LIMIT_W-1:0]      cfg_wd_limit;
+  output reg  [LIMIT_W-1:0]      cfg_bp_limit;
+  output reg                     cfg_cdf_we;
+  output reg                     cfg_cdf_re;
+  output reg                     cfg_cdf_bank;
+  output reg  [CDF_ADDR_W-1:0]   cfg_cdf_addr;
+  output reg  [CDF_W-1:0]        cfg_cdf_wdata;
+  input  wire [CDF_W-1:0]        wt_cdf_rdata;
+  input  wire                    wt_cdf_rvalid;
+
+  // SHADOW REGISTERS
+  reg                            cfg_sh_bypass;
+  reg                            cfg_sh_amode;
+  reg                            cfg_sh_pumode;
+  reg  [K_W-1:0]                 cfg_sh_k;  // raw, clamped when packed
+  reg  [LANES-1:0]               cfg_sh_lane_mask;
+  reg  [LIMIT_W-1:0]             cfg_sh_watchdog;
+  reg  [CONE2_W-1:0]             cfg_sh_cone2;
+  reg  [FLOOR2_W-1:0]            cfg_sh_floor2;
+  reg  [BOUNDS*ZB_W-1:0]         cfg_sh_zb;
+  reg  [ZONES*ZWIN_W-1:0]        cfg_sh_zwin;
+  reg  [ZONES*PU_W-1:0]          cfg_sh_mean;
+  reg  [ZONES*PU_W-1:0]          cfg_sh_ivar;
+  reg  [ZONES*PU_W-1:0]          cfg_sh_thr;
+  reg  [ESHIFT_W-1:0]            cfg_sh_eshift;
+  reg  [LIMIT_W-1:0]             cfg_sh_bp_limit;
+
+  // CONFIGURATION IN FORCE AND STATUS
+  reg  [REC_W-1:0]               cfg_live_rec;  // CDFBANK bit is the active bank
+  reg                            cfg_pending;
+  reg                            cfg_tbl_written;
+  reg  [OUT_LANES-1:0]           cfg_lost;
+  reg  [TAGS-1:0]                cfg_inflight;
+
+  // APB SLAVE STATE
+  reg  [1:0]                     cfg_apb_state;
+  reg                            cfg_tbl_write;
+
+  wire                           cfg_active_bank;
+  wire [REC_W-1:0]               cfg_shadow_rec;
+  wire [REC_W-1:0]               cfg_reset_rec;
+  wire                           cfg_commit_window;
+  wire                           cfg_commit_fire;
+  wire                           cfg_bank_busy;
+  wire [TAGS-1:0]                cfg_region_bank;
+  wire                           cfg_apb_start;
+  wire                           cfg_apb_done;
+  wire                           cfg_reg_write;
+  wire                           cfg_is_table;
+  wire [WORD_A-1:0]              cfg_word;
+  wire [GROUP_A-1:0]             cfg_group;
+  wire [1:0]                     cfg_zone;
+  wire                           cfg_is_counter;
+  reg  [DATA_W-1:0]              cfg_reg_rdata;
+  reg                            cfg_reg_ro;
+  reg                            cfg_reg_shadow;
+  reg                            cfg_reg_mapped;
+  wire                           cfg_reg_error;
+  wire [DATA_W-1:0]              cfg_status;
+  wire [CDF_W-1:0]               cfg_tbl_value;
+  wire [ZONES*ZB_W-1:0]          cfg_zb_padded;
+
+  integer                        tag;
+
+  // RECORD PACKING
+  function [REC_W-1:0] pack_record;
+    input                        bypass;
+    input                        amode;
+    input                        pumode;
+    input                        bank;
+    input [K_W-1:0]              k;
+    input [CONE2_W-1:0]          cone2;
+    input [FLOOR2_W-1:0]         floor2;
+    input [BOUNDS*ZB_W-1:0]      zb;
+    input [ZONES*ZWIN_W-1:0]     zwin;
+    input [ZONES*PU_W-1:0]       mean;
+    input [ZONES*PU_W-1:0]       ivar;
+    input [ZONES*PU_W-1:0]       thr;
+    input [ESHIFT_W-1:0]         eshift;
+    begin
+      pack_record = {REC_W{1'b0}};
+      pack_record[AVP_REC_BYPASS] = bypass;
+      pack_record[AVP_REC_AMODE] = amode;
+      pack_record[AVP_REC_PUMODE] = pumode;
+      pack_record[AVP_REC_CDFBANK] = bank;
+      pack_record[AVP_REC_K+:K_W] = (k > K_MAX) ? K_MAX : k;
+      pack_record[AVP_REC_CONE2+:CONE2_W] = cone2;
+      pack_record[AVP_REC_FLOOR2+:FLOOR2_W] = floor2;
+      pack_record[AVP_REC_ZB+:BOUNDS*ZB_W] = zb;
+      pack_record[AVP_REC_ZWIN+:ZONES*ZWIN_W] = zwin;
+      pack_record[AVP_REC_MEAN+:ZONES*PU_W] = mean;
+      pack_record[AVP_REC_IVAR+:ZONES*PU_W] = ivar;
+      pack_record[AVP_REC_THR+:ZONES*PU_W] = thr;
+      pack_record[AVP_REC_ESHIFT+:ESHIFT_W] = eshift;
+    end
+  endfunction
+
+  assign cfg_reset_rec = pack_record(
+      AVP_RST_CTRL[AVP_CTRL_BYPASS],
+      AVP_RST_CTRL[AVP_CTRL_AMODE],
+      AVP_RST_CTRL[AVP_CTRL_PUMODE],
+      1'b0,
+      AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W],
+      AVP_RST_CONE2[CONE2_W-1:0],
+      AVP_RST_FLOOR2[FLOOR2_W-1:0],
+      {AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]},
+      {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}},
+      {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}},
+      {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}},
+      {ZONES{AVP_RST_THRESH[PU_W-1:0]}},
+      AVP_RST_EST_SHIFT[ESHIFT_W-1:0]
+  );
+
+  // The bank bit of the packed shadow is the bank that a commit now would make active.
+  assign cfg_active_bank = cfg_live_rec[AVP_REC_CDFBANK];
+  assign cfg_shadow_rec = pack_record(
+      cfg_sh_bypass,
+      cfg_sh_amode,
+      cfg_sh_pumode,
+      cfg_active_bank ^ cfg_tbl_written,
+      cfg_sh_k,
+      cfg_sh_cone2,
+      cfg_sh_floor2,
+      cfg_sh_zb,
+      cfg_sh_zwin,
+      cfg_sh_mean,
+      cfg_sh_ivar,
+      cfg_sh_thr,
+      cfg_sh_eshift
+  );
+
+  // COMMIT RULE
+  // A first word of another region in the T0 cycle would still open a region, so it blocks the commit.
+  assign cfg_commit_window = (!rx_region_open || rx_t0) &&
+      !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
+  assign cfg_commit_fire = cfg_pending && cfg_commit_window;
+
+  // REGIONS READING THE SHADOW BANK
+  genvar region;
+  generate
+    for (region = 0; region < TAGS; region = region + 1) begin : g_region_bank
+      assign cfg_region_bank[region] = cfg_rec_flat[region*REC_W+AVP_REC_CDFBANK];
+    end
+  endgenerate
+
+  assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^ {TAGS{cfg_active_bank}}));
+
+  // ADDRESS DECODE
+  assign cfg_word = apb_paddr[ADDR_W-1:2];
+  assign cfg_group = apb_paddr[ADDR_W-1:4];
+  assign cfg_zone = apb_paddr[3:2];
+  assign cfg_is_table = apb_paddr[ADDR_W-1];
+  assign cfg_is_counter = (apb_paddr[ADDR_W-1:7] == AVP_REG_CNT0[ADDR_W-1:7]) &&
+      (apb_paddr[6:2] < CNT_END);
+  assign cfg_cnt_idx = apb_paddr[6:2];
+  assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
+
+  assign cfg_status = {
+    {(DATA_W - AVP_STAT_BP0 - OUT_LANES) {1'b0}},
+    pk_bp_flag,
+    cfg_lost,
+    cfg_tbl_written,
+    cfg_active_bank,
+    rx_region_open,
+    cfg_pending
+  };
+
+  always @(*) begin
+    cfg_reg_rdata = {DATA_W{1'b0}};
+    cfg_reg_ro = 1'b0;
+    cfg_reg_shadow = 1'b0;
+    cfg_reg_mapped = 1'b1;
+    case (cfg_word)
+      AVP_REG_ID[ADDR_W-1:2]: begin
+        cfg_reg_rdata = AVP_RST_ID;
+        cfg_reg_ro = 1'b1;
+      end
+      AVP_REG_VERSION[ADDR_W-1:2]: begin
+        cfg_reg_rdata = AVP_RST_VERSION;
+        cfg_reg_ro = 1'b1;
+      end
+      AVP_REG_CTRL[ADDR_W-1:2]: begin
+        cfg_reg_rdata[AVP_CTRL_BYPASS] = cfg_sh_bypass;
+        cfg_reg_rdata[AVP_CTRL_AMODE] = cfg_sh_amode;
+        cfg_reg_rdata[AVP_CTRL_PUMODE] = cfg_sh_pumode;
+        cfg_reg_rdata[AVP_CTRL_K_LSB+:K_W] = cfg_sh_k;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_COMMIT[ADDR_W-1:2]: cfg_reg_rdata[0] = cfg_pending;
+      AVP_REG_LANE_MASK[ADDR_W-1:2]: begin
+        cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_WATCHDOG[ADDR_W-1:2]: begin
+        cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_CONE2[ADDR_W-1:2]: begin
+        cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_FLOOR2[ADDR_W-1:2]: begin
+        cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_EST_SHIFT[ADDR_W-1:2]: begin
+        cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_BP_LIMIT[ADDR_W-1:2]: begin
+        cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
+        cfg_reg_shadow = 1'b1;
+      end
+      AVP_REG_STATUS[ADDR_W-1:2]: cfg_reg_rdata = cfg_status;
+      AVP_REG_LAST_OCC[ADDR_W-1:2]: begin
+        cfg_reg_rdata = mon_last_occ;
+        cfg_reg_ro = 1'b1;
+      end
+      default: cfg_reg_mapped = 1'b0;
+    endcase
+
+    // per-zone groups
+    if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone < ZB_END) begin
+      cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone*ZB_W+:ZB_W];
+      cfg_reg_shadow = 1'b1;
+      cfg_reg_mapped = 1'b1;
+    end
+    if (cfg_group == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W];
+      cfg_reg_shadow = 1'b1;
+      cfg_reg_mapped = 1'b1;
+    end
+    if (cfg_group == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone*PU_W+:PU_W];
+      cfg_reg_shadow = 1'b1;
+      cfg_reg_mapped = 1'b1;
+    end
+    if (cfg_group == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone*PU_W+:PU_W];
+      cfg_reg_shadow = 1'b1;
+      cfg_reg_mapped = 1'b1;
+    end
+    if (cfg_group == AVP_REG_THRESH0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone*PU_W+:PU_W];
+      cfg_reg_shadow = 1'b1;
+      cfg_reg_mapped = 1'b1;
+    end
+
+    if (cfg_is_counter) begin
+      cfg_reg_rdata = mon_cnt_rdata;
+      cfg_reg_mapped = 1'b1;
+    end
+  end
+
+  assign cfg_reg_error = !cfg_reg_mapped ||
+      (apb_pwrite && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
+
+  // APB TRANSFER
+  assign cfg_apb_start = apb_psel && (cfg_apb_state == APB_IDLE);
+  assign cfg_apb_done = apb_psel && apb_penable && apb_pready;
+  assign cfg_reg_write = cfg_apb_done && apb_pwrite && !apb_pslverr && !cfg_is_table;
+  assign cfg_tbl_value = (apb_pwdata[CDF_W-1:0] > CDF_MAX) ?
+      CDF_MAX : apb_pwdata[CDF_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_apb_state <= APB_IDLE;
+      cfg_tbl_write <= 1'b0;
+      apb_pready <= 1'b0;
+      apb_pslverr <= 1'b0;
+      apb_prdata <= {DATA_W{1'b0}};
+      cfg_cdf_we <= 1'b0;
+      cfg_cdf_re <= 1'b0;
+      cfg_cdf_bank <= 1'b0;
+      cfg_cdf_addr <= {CDF_ADDR_W{1'b0}};
+      cfg_cdf_wdata <= {CDF_W{1'b0}};
+      cfg_cnt_clr <= 1'b0;
+      cfg_cnt_clr_idx <= {CNT_IDX_W{1'b0}};
+    end else begin
+      cfg_cdf_we <= 1'b0;
+      cfg_cdf_re <= 1'b0;
+      cfg_cnt_clr <= 1'b0;
+
+      case (cfg_apb_state)
+        APB_IDLE: begin
+          if (cfg_apb_start) begin
+            cfg_tbl_write <= apb_pwrite;
+            if (cfg_is_table && !(apb_pwrite && cfg_pending)) begin
+              cfg_apb_state <= APB_TBL_WAIT;
+            end else begin
+              cfg_apb_state <= APB_RESP;
+              apb_pready <= 1'b1;
+              apb_pslverr <= cfg_is_table || cfg_reg_error;
+              apb_prdata <= (cfg_is_table || cfg_reg_error || apb_pwrite) ?
+                  {DATA_W{1'b0}} : cfg_reg_rdata;
+            end
+
+            // Clear in the decode cycle, so that a read right after the clear sees it.
+            if (apb_pwrite && cfg_is_counter) begin
+              cfg_cnt_clr <= 1'b1;
+              cfg_cnt_clr_idx <= cfg_cnt_idx;
+            end
+          end
+        end
+
+        APB_TBL_WAIT: begin
+          if (!apb_psel) begin
+            cfg_apb_state <= APB_IDLE;
+          end else if (!cfg_bank_busy) begin
+            cfg_cdf_bank <= !cfg_active_bank;
+            cfg_cdf_addr <= apb_paddr[CDF_ADDR_W+1:2];
+            cfg_cdf_wdata <= cfg_tbl_value;
+            if (cfg_tbl_write) begin
+              cfg_cdf_we <= 1'b1;
+              cfg_apb_state <= APB_RESP;
+              apb_pready <= 1'b1;
+              apb_pslverr <= 1'b0;
+              apb_prdata <= {DATA_W{1'b0}};
+            end else begin
+              cfg_cdf_re <= 1'b1;
+              cfg_apb_state <= APB_TBL_READ;
+            end
+          end
+        end
+
+        APB_TBL_READ: begin
+          if (wt_cdf_rvalid) begin
+            cfg_apb_state <= APB_RESP;
+            apb_pready <= 1'b1;
+            apb_pslverr <= 1'b0;
+            apb_prdata <= {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
+          end
+        end
+
+        default: begin
+          if (!apb_psel || apb_penable) begin
+            cfg_apb_state <= APB_IDLE;
+            apb_pready <= 1'b0;
+            apb_pslverr <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // SHADOW REGISTER WRITES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sh_bypass <= AVP_RST_CTRL[AVP_CTRL_BYPASS];
+      cfg_sh_amode <= AVP_RST_CTRL[AVP_CTRL_AMODE];
+      cfg_sh_pumode <= AVP_RST_CTRL[AVP_CTRL_PUMODE];
+      cfg_sh_k <= AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W];
+      cfg_sh_lane_mask <= AVP_RST_LANE_MASK[LANES-1:0];
+      cfg_sh_watchdog <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
+      cfg_sh_cone2 <= AVP_RST_CONE2[CONE2_W-1:0];
+      cfg_sh_floor2 <= AVP_RST_FLOOR2[FLOOR2_W-1:0];
+      cfg_sh_zb <= {AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]};
+      cfg_sh_zwin <= {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}};
+      cfg_sh_mean <= {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}};
+      cfg_sh_ivar <= {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}};
+      cfg_sh_thr <= {ZONES{AVP_RST_THRESH[PU_W-1:0]}};
+      cfg_sh_eshift <= AVP_RST_EST_SHIFT[ESHIFT_W-1:0];
+      cfg_sh_bp_limit <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
+    end else if (cfg_reg_write && cfg_reg_shadow) begin
+      case (cfg_word)
+        AVP_REG_CTRL[ADDR_W-1:2]: begin
+          cfg_sh_bypass <= apb_pwdata[AVP_CTRL_BYPASS];
+          cfg_sh_amode <= apb_pwdata[AVP_CTRL_AMODE];
+          cfg_sh_pumode <= apb_pwdata[AVP_CTRL_PUMODE];
+          cfg_sh_k <= apb_pwdata[AVP_CTRL_K_LSB+:K_W];
+        end
+        AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_sh_lane_mask <= apb_pwdata[LANES-1:0];
+        AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_sh_watchdog <= apb_pwdata[LIMIT_W-1:0];
+        AVP_REG_CONE2[ADDR_W-1:2]: begin
+          cfg_sh_cone2 <= (apb_pwdata[CONE2_W-1:0] > CONE2_MAX) ?
+              CONE2_MAX : apb_pwdata[CONE2_W-1:0];
+        end
+        AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_sh_floor2 <= apb_pwdata[FLOOR2_W-1:0];
+        AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_sh_eshift <= apb_pwdata[ESHIFT_W-1:0];
+        AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_sh_bp_limit <= apb_pwdata[LIMIT_W-1:0];
+        default: begin
+        end
+      endcase
+
+      if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4]) begin
+        cfg_sh_zb[cfg_zone*ZB_W+:ZB_W] <= apb_pwdata[ZB_W-1:0];
+      end
+      if (cfg_group == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
+        cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W] <= apb_pwdata[ZWIN_W-1:0];
+      end
+      if (cfg_group == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
+        cfg_sh_mean[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+      end
+      if (cfg_group == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
+        cfg_sh_ivar[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+      end
+      if (cfg_group == AVP_REG_THRESH0[ADDR_W-1:4]) begin
+        cfg_sh_thr[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+      end
+    end
+  end
+
+  // COMMIT AND STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_pending <= 1'b0;
+      cfg_tbl_written <= 1'b0;
+      cfg_live_rec <= cfg_reset_rec;
+      cfg_lane_mask <= AVP_RST_LANE_MASK[LANES-1:0];
+      cfg_wd_limit <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
+      cfg_bp_limit <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
+      cfg_lost <= {OUT_LANES{1'b0}};
+    end else begin
+      if (cfg_commit_fire) begin
+        cfg_pending <= 1'b0;
+        cfg_tbl_written <= 1'b0;
+        cfg_live_rec <= cfg_shadow_rec;
+        cfg_lane_mask <= cfg_sh_lane_mask;
+        cfg_wd_limit <= cfg_sh_watchdog;
+        cfg_bp_limit <= cfg_sh_bp_limit;
+      end else begin
+        if (cfg_reg_write && cfg_word == AVP_REG_COMMIT[ADDR_W-1:2]) begin
+          cfg_pending <= cfg_pending | apb_pwdata[0];
+        end
+        if (cfg_cdf_we) begin
+          cfg_tbl_written <= 1'b1;
+        end
+      end
+
+      // set wins over the clear
+      if (cfg_reg_write && cfg_word == AVP_REG_STATUS[ADDR_W-1:2]) begin
+        cfg_lost <= (cfg_lost & ~apb_pwdata[AVP_STAT_LOST0+:OUT_LANES]) | pk_ev_lost;
+      end else begin
+        cfg_lost <= cfg_lost | pk_ev_lost;
+      end
+    end
+  end
+
+  // REGION RECORDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_inflight <= {TAGS{1'b0}};
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        cfg_rec_flat[tag*REC_W+:REC_W] <= cfg_reset_rec;
+      end
+    end else begin
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
+          cfg_inflight[tag] <= 1'b1;
+          cfg_rec_flat[tag*REC_W+:REC_W] <= cfg_live_rec;
+        end else if (sq_drain_v && sq_drain_tag == tag[TAG_W-1:0]) begin
+          cfg_inflight[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
