@@ -1,0 +1,230 @@
+// Receiver handshake, interval and store ownership rules
+module avp_link_rx_chk (
+  clk,
+  rst_n,
+  rx_tdata,
+  rx_tvalid,
+  rx_tlast,
+  rx_tready,
+  rx_open,
+  rx_open_tag,
+  rx_region_open,
+  rx_t0,
+  rx_t0_tag,
+  rx_st_we,
+  rx_st_addr,
+  rx_st_bank,
+  rx_hist_we,
+  rx_hist_set,
+  rx_stat_valid,
+  rx_stat_tag
+);
+
+  `include "avp_params.vh"
+  `include "avp_sched.vh"
+
+  parameter int LANES = AVP_LANES;
+  parameter int WORD_W = AVP_WORD_W;
+  parameter int IDX_W = AVP_IDX_W;
+  parameter int TAG_W = AVP_TAG_W;
+  parameter int NCH = AVP_NCH;
+  parameter int NNE = AVP_NNE;
+  parameter int INTERVAL = AVP_INTERVAL;
+  parameter int D_RX = AVP_D_RX;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [LANES*WORD_W-1:0] rx_tdata;
+  input logic [LANES-1:0] rx_tvalid;
+  input logic [LANES-1:0] rx_tlast;
+  input logic [LANES-1:0] rx_tready;
+  input logic rx_open;
+  input logic [TAG_W-1:0] rx_open_tag;
+  input logic rx_region_open;
+  input logic rx_t0;
+  input logic [TAG_W-1:0] rx_t0_tag;
+  input logic [LANES-1:0] rx_st_we;
+  input logic [LANES*IDX_W-1:0] rx_st_addr;
+  input logic rx_st_bank;
+  input logic [LANES-1:0] rx_hist_we;
+  input logic rx_hist_set;
+  input logic rx_stat_valid;
+  input logic [TAG_W-1:0] rx_stat_tag;
+
+  // RESET
+  // Sampled without disable, so the edges inside reset are checked too
+  logic started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
+  end
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !started |-> rx_tready == '0)
+  else $error("tready high in reset or in the first cycle after it");
+
+  // AXI4-STREAM PER LANE
+  // Lane conditions are folded into vectors first. Verilator shared the state
+  // of one |=> among the copies of a generate loop, so no assertion sits in one.
+  logic [LANES-1:0] stall_q;
+  logic [LANES*WORD_W-1:0] data_q;
+  logic [LANES-1:0] last_q;
+  logic [LANES-1:0] word_changed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_q <= '0;
+    else stall_q <= rx_tvalid & ~rx_tready;
+  end
+
+  always @(posedge clk) begin
+    data_q <= rx_tdata;
+    last_q <= rx_tlast;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      word_changed[lane] = rx_tdata[lane*WORD_W+:WORD_W] != data_q[lane*WORD_W+:WORD_W] ||
+          rx_tlast[lane] != last_q[lane];
+    end
+  end
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (stall_q & ~rx_tvalid) == '0)
+  else $error("tvalid dropped before the transfer on lanes %b", stall_q & ~rx_tvalid);
+
+  a_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (stall_q & word_changed) == '0)
+  else $error("word changed before the transfer on lanes %b", stall_q & word_changed);
+
+  // REGION EVENTS
+  a_open_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_open |-> rx_region_open)
+  else $error("rx_open outside rx_region_open");
+
+  a_t0_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 |-> rx_region_open)
+  else $error("rx_t0 outside rx_region_open");
+
+  a_region_ends_at_t0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_region_open && !rx_t0 |=> rx_region_open)
+  else $error("region closed without a T0");
+
+  a_region_starts_at_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_region_open || rx_t0 |=> rx_open == rx_region_open)
+  else $error("rx_open does not match the start of rx_region_open");
+
+  a_open_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_region_open && !rx_t0 |=> !rx_open)
+  else $error("rx_open inside an open region");
+
+  a_t0_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_open && rx_t0 |-> rx_t0_tag == rx_open_tag)
+  else $error("T0 tag differs from the open tag in a one-cycle region");
+
+  a_stat_at_h :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 |-> ##D_RX rx_stat_valid)
+  else $error("no status at T0 + %0d", D_RX);
+
+  a_stat_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_stat_valid |-> $past(rx_t0, D_RX) && rx_stat_tag == $past(rx_t0_tag, D_RX))
+  else $error("status without a T0 %0d cycles before", D_RX);
+
+  // INTERVAL BETWEEN T0
+  int unsigned since_t0;
+  logic        seen_t0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_t0 <= 0;
+      seen_t0  <= 1'b0;
+    end else if (rx_t0) begin
+      since_t0 <= 1;
+      seen_t0  <= 1'b1;
+    end else if (since_t0 < INTERVAL) begin
+      since_t0 <= since_t0 + 1;
+    end
+  end
+
+  a_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 && seen_t0 |-> since_t0 >= INTERVAL)
+  else $error("T0 closer than %0d cycles to the previous one", INTERVAL);
+
+  // STORE WRITES
+  logic [LANES-1:0] addr_bad;
+  logic [LANES-1:0] addr_shared;
+
+  always_comb begin
+    addr_bad = '0;
+    addr_shared = '0;
+    for (int a = 0; a < LANES; a++) begin
+      if (rx_st_we[a] && 32'(rx_st_addr[a*IDX_W+:IDX_W]) >= NCH + NNE) addr_bad[a] = 1'b1;
+      for (int b = a + 1; b < LANES; b++) begin
+        if (rx_st_we[a] && rx_st_we[b] &&
+            rx_st_addr[a*IDX_W+:IDX_W] == rx_st_addr[b*IDX_W+:IDX_W]) begin
+          addr_shared[a] = 1'b1;
+          addr_shared[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_bad == '0)
+  else $error("store address out of range on lanes %b", addr_bad);
+
+  a_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_shared == '0)
+  else $error("store address written twice in one cycle on lanes %b", addr_shared);
+
+  // BANK OWNERSHIP
+  // A bank is handed over at H and comes back when a region of the same
+  // parity opens.
+  logic [1:0] bank_closed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_closed <= 2'b00;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (rx_open && 32'(rx_open_tag[0]) == bank) bank_closed[bank] <= 1'b0;
+        else if (rx_stat_valid && 32'(rx_stat_tag[0]) == bank) bank_closed[bank] <= 1'b1;
+      end
+    end
+  end
+
+  a_store_before_h :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |rx_st_we && rx_stat_valid |-> rx_st_bank != rx_stat_tag[0])
+  else $error("store write to bank %0d at its H", rx_st_bank);
+
+  a_store_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_st_we |-> !bank_closed[rx_st_bank])
+  else $error("store write to bank %0d after its H", rx_st_bank);
+
+  a_hist_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_hist_we |-> !bank_closed[rx_hist_set])
+  else $error("histogram update to set %0d after its H", rx_hist_set);
+
+  a_hist_kept_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_hist_we & ~rx_st_we) == '0)
+  else $error("histogram update without a store write");
+
+  a_hist_set :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_st_we |-> rx_hist_set == rx_st_bank)
+  else $error("histogram set and store bank differ");
+
+endmodule
+
+bind avp_link_rx avp_link_rx_chk #(
+  .LANES   (LANES),
+  .WORD_W  (WORD_W),
+  .IDX_W   (IDX_W),
+  .TAG_W   (TAG_W),
+  .NCH     (NCH),
+  .NNE     (NNE),
+  .INTERVAL(INTERVAL)
+) u_chk (.*);

@@ -1,0 +1,301 @@
+import zlib
+from dataclasses import dataclass, field
+
+LANES = 6
+NCH = 96
+NNE = 48
+INTERVAL = 36
+D_RX = 4
+REGNUM_MOD = 256
+DATA_MASK = (1 << 58) - 1
+NEUTRAL_BIT = 52
+HIST_INC_MAX = 4095
+
+# Status word fields
+RST_REGNUM = 0
+RST_NCH = 8
+RST_NNE = 15
+RST_CH_TRUNC = 21
+RST_NE_TRUNC = 22
+RST_CRC = 23
+RST_REGNUM_ERR = 24
+RST_TIMEOUT = 25
+
+DISABLED, DISCARD, IDLE, BODY, DONE = "disabled", "discard", "idle", "body", "done"
+
+
+def frame_crc(words):
+    return zlib.crc32(b"".join(word.to_bytes(8, "little") for word in words))
+
+
+def is_neutral(word):
+    return (word >> NEUTRAL_BIT) & 1 == 1
+
+
+def hist_bin(word):
+    z0 = (word >> 40) & 0x3FF
+    if z0 >= 512:
+        z0 -= 1024
+    return (z0 + 512) >> 2
+
+
+def hist_inc(word):
+    return min(word & 0xFFFF, HIST_INC_MAX)
+
+
+def ahead(a, b):
+    """True when region number a is ahead of b, modulo 256."""
+    return 1 <= (a - b) % REGNUM_MOD <= 127
+
+
+def highest(numbers):
+    """Highest of the numbers modulo 256, or the first when they wrap around."""
+    for number in numbers:
+        if not any(ahead(other, number) for other in numbers):
+            return number
+    return numbers[0]
+
+
+@dataclass
+class Status:
+    regnum: int = 0
+    nch: int = 0
+    nne: int = 0
+    ch_trunc: bool = False
+    ne_trunc: bool = False
+    crc: bool = False
+    regnum_err: bool = False
+    timeout: bool = False
+
+    def word(self):
+        return (
+            (self.regnum << RST_REGNUM)
+            | (self.nch << RST_NCH)
+            | (self.nne << RST_NNE)
+            | (int(self.ch_trunc) << RST_CH_TRUNC)
+            | (int(self.ne_trunc) << RST_NE_TRUNC)
+            | (int(self.crc) << RST_CRC)
+            | (int(self.regnum_err) << RST_REGNUM_ERR)
+            | (int(self.timeout) << RST_TIMEOUT)
+        )
+
+    @property
+    def bad(self):
+        return self.crc or self.regnum_err or self.timeout
+
+
+@dataclass
+class Region:
+    tag: int
+    open_cycle: int
+    wd_limit: int
+    t0: int = None
+    charged: int = 0
+    neutral: int = 0
+    store: dict = field(default_factory=dict)
+    hist: dict = field(default_factory=lambda: {lane: [] for lane in range(LANES)})
+    status: Status = None
+
+    def add(self, lane, word):
+        """Place one candidate and return how many were dropped (charged, neutral)."""
+        if is_neutral(word):
+            index = self.neutral
+            self.neutral += 1
+            if index < NNE:
+                self.store[NCH + index] = word & DATA_MASK
+                return 0, 0
+            return 0, 1
+        index = self.charged
+        self.charged += 1
+        if index < NCH:
+            self.store[index] = word & DATA_MASK
+            self.hist[lane].append((hist_bin(word), hist_inc(word)))
+            return 0, 0
+        return 1, 0
+
+
+@dataclass
+class LaneState:
+    state: str = DISCARD
+    words: list = field(default_factory=list)
+    number: int = 0
+    seen: bool = False
+    delivered: bool = False
+    clean: bool = False
+    crc_err: bool = False
+
+
+@dataclass
+class CycleResult:
+    tready: list
+    accept: list
+    open: bool = False
+    open_tag: int = 0
+    region_open: bool = False
+    t0: bool = False
+    t0_tag: int = 0
+    ev_crc: int = 0
+    ev_discard: int = 0
+    ev_regnum: int = 0
+    ev_watchdog: bool = False
+    ch_drop: int = 0
+    ne_drop: int = 0
+    region: Region = None
+
+
+class LinkRxModel:
+    def __init__(self):
+        self.regions = []
+        self.reset()
+
+    def reset(self):
+        self.running = False
+        self.lanes = [LaneState() for _ in range(LANES)]
+        self.region = None
+        self.next_tag = 0
+        self.last_t0 = None
+        self.reference = None
+
+    def _effective(self, lane, mask):
+        if not (mask >> lane) & 1:
+            return DISABLED
+        state = self.lanes[lane].state
+        return DISCARD if state == DISABLED else state
+
+    def step(self, cycle, tvalid, tdata, tlast, mask, wd_limit):
+        """Advance one cycle. tvalid and tlast are bit masks, tdata a list."""
+        if not self.running:
+            self.running = True
+            return CycleResult(tready=[0] * LANES, accept=[0] * LANES)
+
+        states = [self._effective(lane, mask) for lane in range(LANES)]
+        interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
+        tready = []
+        for lane in range(LANES):
+            last = (tlast >> lane) & 1
+            if states[lane] in (DISABLED, DISCARD):
+                tready.append(1)
+            elif states[lane] == DONE:
+                tready.append(0)
+            else:
+                tready.append(1 if (not last or interval_ok) else 0)
+        accept = [((tvalid >> lane) & 1) and tready[lane] for lane in range(LANES)]
+        result = CycleResult(tready=tready, accept=accept)
+
+        # Words of this cycle
+        next_states = list(states)
+        took = [False] * LANES
+        delivered_now = [False] * LANES
+        candidates = []
+        header_now = {}
+        for lane in range(LANES):
+            if not accept[lane]:
+                continue
+            info = self.lanes[lane]
+            word = tdata[lane]
+            last = (tlast >> lane) & 1
+            state = states[lane]
+            if state == DISCARD:
+                if last:
+                    next_states[lane] = IDLE
+                    result.ev_discard |= 1 << lane
+            elif state == IDLE:
+                if last:
+                    took[lane] = delivered_now[lane] = True
+                    info.clean, info.crc_err = False, True
+                    next_states[lane] = DONE
+                else:
+                    number = word & 0xFF
+                    stale = self.reference is not None and not ahead(number, self.reference)
+                    if stale:
+                        next_states[lane] = DISCARD
+                    else:
+                        took[lane] = True
+                        info.words = [word]
+                        header_now[lane] = number
+                        next_states[lane] = BODY
+            elif state == BODY:
+                took[lane] = True
+                if last:
+                    delivered_now[lane] = True
+                    info.clean = frame_crc(info.words) == word & 0xFFFFFFFF
+                    info.crc_err = not info.clean
+                    next_states[lane] = DONE
+                else:
+                    info.words.append(word)
+                    candidates.append((lane, word))
+            if delivered_now[lane] and info.crc_err:
+                result.ev_crc |= 1 << lane
+
+        for lane, number in header_now.items():
+            self.lanes[lane].number = number
+            self.lanes[lane].seen = True
+        for lane in range(LANES):
+            if delivered_now[lane]:
+                self.lanes[lane].delivered = True
+
+        # Region open
+        if self.region is None and any(took):
+            self.region = Region(tag=self.next_tag, open_cycle=cycle, wd_limit=max(wd_limit, 1))
+            self.next_tag = (self.next_tag + 1) % 8
+            result.open = True
+            result.open_tag = self.region.tag
+        region = self.region
+        result.region_open = region is not None
+
+        for lane, word in candidates:
+            ch_drop, ne_drop = region.add(lane, word)
+            result.ch_drop += ch_drop
+            result.ne_drop += ne_drop
+
+        # Completion and watchdog
+        if region is not None:
+            enabled = [lane for lane in range(LANES) if (mask >> lane) & 1]
+            complete = all(self.lanes[lane].delivered for lane in enabled)
+            expired = cycle - region.open_cycle + 1 >= region.wd_limit
+            timeout = not complete and expired and interval_ok
+            if complete or timeout:
+                result.t0 = True
+                result.t0_tag = region.tag
+                result.region = region
+                self._finish(region, cycle, enabled, timeout, result)
+                for lane in range(LANES):
+                    if next_states[lane] == DONE:
+                        next_states[lane] = IDLE
+                    elif timeout and next_states[lane] in (IDLE, BODY):
+                        next_states[lane] = DISCARD
+
+        for lane in range(LANES):
+            self.lanes[lane].state = next_states[lane]
+        return result
+
+    def _finish(self, region, cycle, enabled, timeout, result):
+        region.t0 = cycle
+        clean = [lane for lane in enabled if self.lanes[lane].delivered and self.lanes[lane].clean]
+        status = Status(timeout=timeout)
+        if clean:
+            numbers = [self.lanes[lane].number for lane in clean]
+            reference = highest(numbers)
+            status.regnum = reference
+            for lane in clean:
+                if self.lanes[lane].number != reference:
+                    status.regnum_err = True
+                    result.ev_regnum |= 1 << lane
+            self.reference = reference
+        else:
+            self.reference = None
+            seen = [lane for lane in enabled if self.lanes[lane].seen]
+            status.regnum = self.lanes[seen[0]].number if seen else 0
+        status.crc = any(self.lanes[lane].crc_err for lane in enabled if self.lanes[lane].delivered)
+        status.nch = min(region.charged, NCH)
+        status.nne = min(region.neutral, NNE)
+        status.ch_trunc = region.charged > NCH
+        status.ne_trunc = region.neutral > NNE
+        region.status = status
+        result.ev_watchdog = timeout
+
+        self.regions.append(region)
+        self.region = None
+        self.last_t0 = cycle
+        for info in self.lanes:
+            info.seen = info.delivered = info.clean = info.crc_err = False

@@ -1,0 +1,744 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from link_rx_model import D_RX, INTERVAL, LANES, NCH, NNE, LinkRxModel, frame_crc
+
+WORD_W = 64
+DATA_W = 58
+IDX_W = 8
+BIN_IDX_W = 8
+BIN_W = 12
+ALL_LANES = (1 << LANES) - 1
+CLOCK_NS = 10
+
+
+# FRAMES
+
+
+def candidate(rng, neutral=None):
+    if neutral is None:
+        neutral = rng.random() < 0.35
+    identity = rng.choice((4, 5, 6, 7)) if neutral else rng.choice((0, 1, 2, 3))
+    pt = rng.randrange(1 << 12) if rng.random() < 0.7 else rng.randrange(1 << 16)
+    fields = (
+        (pt, 0),
+        (rng.randrange(1 << 12), 16),
+        (rng.randrange(1 << 12), 28),
+        (rng.randrange(1 << 10), 40),
+        (identity, 50),
+        (rng.randrange(1 << 5), 53),
+        (rng.randrange(1 << 6), 58),
+    )
+    word = 0
+    for value, lsb in fields:
+        word |= value << lsb
+    return word
+
+
+def candidates(rng, charged, neutral):
+    words = [candidate(rng, False) for _ in range(charged)]
+    words += [candidate(rng, True) for _ in range(neutral)]
+    rng.shuffle(words)
+    return words
+
+
+def frame(rng, number, cands, bad_crc=False, shown_number=None):
+    """Header, candidates and trailer as (data, last) pairs.
+
+    shown_number replaces the header number after the CRC was taken, as a
+    corruption on the link would.
+    """
+    header = (rng.getrandbits(56) << 8) | (number & 0xFF)
+    words = [header] + list(cands)
+    crc = frame_crc(words)
+    if bad_crc:
+        crc ^= 1 << rng.randrange(32)
+    if shown_number is not None:
+        words[0] = (header & ~0xFF) | (shown_number & 0xFF)
+    trailer = (rng.getrandbits(32) << 32) | crc
+    return [(word, 0) for word in words] + [(trailer, 1)]
+
+
+# SOURCES
+
+
+class Source:
+    def __init__(self, rng, idle=0.0):
+        self.rng = rng
+        self.idle = idle
+        self.queue = deque()
+        self.current = None
+
+    def push(self, words, earliest=0):
+        for data, last in words:
+            self.queue.append((data, last, earliest))
+
+    def push_paced(self, words, start, trailer_at=None):
+        for offset, (data, last) in enumerate(words):
+            when = trailer_at if (last and trailer_at is not None) else start + offset
+            self.queue.append((data, last, when))
+
+    def present(self, cycle):
+        if self.current is None and self.queue and self.queue[0][2] <= cycle:
+            if self.rng.random() >= self.idle:
+                self.current = self.queue.popleft()
+        return self.current
+
+    @property
+    def empty(self):
+        return self.current is None and not self.queue
+
+
+# BENCH
+
+
+class Bench:
+    def __init__(self, dut, seed=1, mask=ALL_LANES, wd_limit=0x400, idle=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.sources = [Source(random.Random(seed * 100 + lane), idle) for lane in range(LANES)]
+        self.model = LinkRxModel()
+        self.mask = mask
+        self.wd_limit = wd_limit
+        self.pending_mask = None
+        self.cycle = 0
+        self.in_reset = True
+        self.failures = []
+        self.live = []
+        self.at_h = {}
+        self.model_events = {}
+        self.t0_cycles = []
+        self.open_cycles = []
+        self.statuses = []
+        self.stalls = [0] * LANES
+        self.trailer_stalls = 0
+        self.dut_events = {"crc": [0] * LANES, "discard": [0] * LANES, "regnum": [0] * LANES, "watchdog": 0}
+        self.dut_store = {}
+        self.dut_hist = {}
+
+    def fail(self, text):
+        if len(self.failures) < 50:
+            self.failures.append(f"cycle {self.cycle}: {text}")
+
+    async def start(self, reset_cycles=3, sync=True):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self.dut.rx_tvalid.value = 0
+        self.dut.rx_tlast.value = 0
+        self.dut.rx_tdata.value = 0
+        self.dut.cfg_lane_mask.value = self.mask
+        self.dut.cfg_wd_limit.value = self.wd_limit
+        await RisingEdge(self.dut.clk)
+        await self.reset(reset_cycles)
+        if sync:
+            await self.sync()
+
+    async def sync(self):
+        """Send one tlast word on every lane to end the discard that follows reset."""
+        for source in self.sources:
+            source.push([(0, 1)])
+        await self.drain()
+        self.dut_events["discard"] = [0] * LANES
+        self.stalls = [0] * LANES
+        self.trailer_stalls = 0
+
+    async def reset(self, cycles):
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await self.step()
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.model.reset()
+        self.live = []
+        self.at_h = {}
+        self.model_events = {}
+
+    def request_mask(self, mask):
+        """Change the lane mask the way a commit does, at the end of a cycle with no region open."""
+        self.pending_mask = mask
+
+    async def step(self):
+        # Inputs change at the falling edge so that every simulator and the
+        # bound checker sample them cleanly at the rising edge.
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        present = [source.present(self.cycle) for source in self.sources]
+        tvalid = tlast = tdata = 0
+        words = [0] * LANES
+        for lane, item in enumerate(present):
+            if item is not None:
+                tvalid |= 1 << lane
+                tlast |= item[1] << lane
+                tdata |= item[0] << (WORD_W * lane)
+                words[lane] = item[0]
+        dut.rx_tvalid.value = tvalid
+        dut.rx_tlast.value = tlast
+        dut.rx_tdata.value = tdata
+        dut.cfg_lane_mask.value = self.mask
+        dut.cfg_wd_limit.value = self.wd_limit
+        await ReadOnly()
+
+        tready = dut.rx_tready.value.to_unsigned()
+        region_open = int(dut.rx_region_open.value)
+        t0 = int(dut.rx_t0.value)
+        if self.in_reset:
+            if tready:
+                self.fail(f"tready {tready:#x} in reset")
+            tready = 0
+        else:
+            self.check_control(tvalid, tlast, words, tready)
+        self.check_outputs()
+
+        for lane in range(LANES):
+            if (tvalid >> lane) & 1:
+                if (tready >> lane) & 1:
+                    self.sources[lane].current = None
+                else:
+                    self.stalls[lane] += 1
+                    if (tlast >> lane) & 1:
+                        self.trailer_stalls += 1
+
+        if self.pending_mask is not None and not self.in_reset and (not region_open or t0):
+            self.mask = self.pending_mask
+            self.pending_mask = None
+
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+
+    def check_control(self, tvalid, tlast, words, tready):
+        dut = self.dut
+        expect = self.model.step(self.cycle, tvalid, words, tlast, self.mask, self.wd_limit)
+        expect_ready = sum(bit << lane for lane, bit in enumerate(expect.tready))
+        if tready != expect_ready:
+            self.fail(f"tready {tready:#04x}, model {expect_ready:#04x}")
+        got = (int(dut.rx_open.value), int(dut.rx_region_open.value), int(dut.rx_t0.value))
+        want = (int(expect.open), int(expect.region_open), int(expect.t0))
+        if got != want:
+            self.fail(f"open/region_open/t0 {got}, model {want}")
+        if expect.open:
+            self.open_cycles.append(self.cycle)
+            self.live.append(self.model.region)
+            if dut.rx_open_tag.value.to_unsigned() != expect.open_tag:
+                self.fail(f"open tag {dut.rx_open_tag.value.to_unsigned()}, model {expect.open_tag}")
+        if expect.t0:
+            self.t0_cycles.append(self.cycle)
+            self.at_h[self.cycle + D_RX] = expect.region
+            if dut.rx_t0_tag.value.to_unsigned() != expect.t0_tag:
+                self.fail(f"T0 tag {dut.rx_t0_tag.value.to_unsigned()}, model {expect.t0_tag}")
+        self.model_events[self.cycle] = expect
+        self.model_events.pop(self.cycle - 4, None)
+
+    def region_for_write(self, bank):
+        for region in reversed(self.live):
+            if region.tag % 2 != bank or self.cycle < region.open_cycle + 2:
+                continue
+            if region.t0 is None or self.cycle <= region.t0 + D_RX - 1:
+                return region
+        return None
+
+    def check_outputs(self):
+        dut = self.dut
+        store_we = dut.rx_st_we.value.to_unsigned()
+        hist_we = dut.rx_hist_we.value.to_unsigned()
+        if (store_we or hist_we) and self.in_reset:
+            self.fail("store or histogram write in reset")
+        if store_we:
+            bank = int(dut.rx_st_bank.value)
+            addrs = dut.rx_st_addr.value.to_unsigned()
+            datas = dut.rx_st_data.value.to_unsigned()
+            region = self.region_for_write(bank)
+            if region is None:
+                self.fail(f"store write to bank {bank} outside every region window")
+            else:
+                writes = self.dut_store.setdefault(id(region), {})
+                for lane in range(LANES):
+                    if (store_we >> lane) & 1:
+                        addr = (addrs >> (IDX_W * lane)) & 0xFF
+                        if addr in writes:
+                            self.fail(f"store address {addr} written twice")
+                        writes[addr] = (datas >> (DATA_W * lane)) & ((1 << DATA_W) - 1)
+        if hist_we:
+            hist_set = int(dut.rx_hist_set.value)
+            bins = dut.rx_hist_bin.value.to_unsigned()
+            incs = dut.rx_hist_inc.value.to_unsigned()
+            region = self.region_for_write(hist_set)
+            if region is None:
+                self.fail(f"histogram update to set {hist_set} outside every region window")
+            else:
+                hist = self.dut_hist.setdefault(id(region), {lane: [] for lane in range(LANES)})
+                for lane in range(LANES):
+                    if (hist_we >> lane) & 1:
+                        hist[lane].append(((bins >> (BIN_IDX_W * lane)) & 0xFF, (incs >> (BIN_W * lane)) & 0xFFF))
+
+        stat_valid = int(dut.rx_stat_valid.value)
+        region = self.at_h.pop(self.cycle, None)
+        if stat_valid and region is None:
+            self.fail("status without a T0 four cycles before")
+        if region is not None:
+            if not stat_valid:
+                self.fail(f"no status for tag {region.tag} at H")
+            else:
+                self.check_region(region)
+
+        self.check_events()
+
+    def check_region(self, region):
+        dut = self.dut
+        tag = dut.rx_stat_tag.value.to_unsigned()
+        stat = dut.rx_stat.value.to_unsigned()
+        if tag != region.tag:
+            self.fail(f"status tag {tag}, model {region.tag}")
+        if stat != region.status.word():
+            self.fail(f"status {stat:#09x}, model {region.status.word():#09x} ({region.status})")
+        store = self.dut_store.pop(id(region), {})
+        if store != region.store:
+            missing = sorted(set(region.store) - set(store))
+            extra = sorted(set(store) - set(region.store))
+            wrong = sorted(a for a in set(store) & set(region.store) if store[a] != region.store[a])
+            self.fail(f"tag {region.tag} store differs: missing {missing[:8]}, extra {extra[:8]}, wrong {wrong[:8]}")
+        hist = self.dut_hist.pop(id(region), {lane: [] for lane in range(LANES)})
+        if hist != region.hist:
+            self.fail(f"tag {region.tag} histogram updates differ")
+        self.statuses.append((self.cycle, region))
+        self.live = [item for item in self.live if item is not region]
+
+    # Cycles from the model event to the receiver pulse
+    EVENT_LAG = {"crc": 1, "discard": 1, "watchdog": 1, "regnum": 2, "ch_drop": 2, "ne_drop": 2}
+
+    def check_events(self):
+        dut = self.dut
+        got = {
+            "crc": dut.rx_ev_crc.value.to_unsigned(),
+            "discard": dut.rx_ev_discard.value.to_unsigned(),
+            "regnum": dut.rx_ev_regnum.value.to_unsigned(),
+            "watchdog": int(dut.rx_ev_watchdog.value),
+            "ch_drop": dut.rx_ev_ch_drop.value.to_unsigned(),
+            "ne_drop": dut.rx_ev_ne_drop.value.to_unsigned(),
+        }
+        for lane in range(LANES):
+            for name in ("crc", "discard", "regnum"):
+                self.dut_events[name][lane] += (got[name] >> lane) & 1
+        self.dut_events["watchdog"] += got["watchdog"]
+        for name, lag in self.EVENT_LAG.items():
+            expect = self.model_events.get(self.cycle - lag)
+            if expect is None:
+                continue
+            want = int(getattr(expect, "ev_" + name if not name.endswith("drop") else name))
+            if got[name] != want:
+                self.fail(f"{name} event {got[name]:#x}, model {want:#x}")
+
+    # RUNNING
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    @property
+    def idle(self):
+        return all(source.empty for source in self.sources) and self.model.region is None and not self.at_h
+
+    async def drain(self, limit=20000):
+        for _ in range(limit):
+            if self.idle:
+                break
+            await self.step()
+        else:
+            self.fail("traffic did not drain")
+        await self.run(8)
+
+    def finish(self):
+        assert not self.failures, "\n".join(self.failures)
+
+    def region_results(self):
+        return [region.status for _, region in self.statuses]
+
+
+def push_regions(bench, first_number, count, charged=4, neutral=2, lanes=ALL_LANES):
+    for index in range(count):
+        for lane in range(LANES):
+            if (lanes >> lane) & 1:
+                cands = candidates(bench.rng, charged, neutral)
+                bench.sources[lane].push(frame(bench.rng, first_number + index, cands))
+
+
+def good_numbers(statuses):
+    return [status.regnum for status in statuses if not status.bad]
+
+
+# TESTS
+
+
+@cocotb.test()
+async def test_back_to_back_full(dut):
+    """Full regions at one per 36 cycles keep tready high and T0 exactly 36 apart."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    start = bench.cycle + 2
+    regions = 8
+    for index in range(regions):
+        base = start + INTERVAL * index
+        for lane in range(LANES):
+            words = frame(bench.rng, 40 + index, candidates(bench.rng, 16, 8))
+            # The ten idle cycles of a slot come before the trailer or before the header
+            first = base if index % 2 == 0 else base + INTERVAL - len(words)
+            bench.sources[lane].push_paced(words, first, base + INTERVAL - 1)
+    await bench.drain()
+    bench.finish()
+
+    gaps = {later - earlier for earlier, later in zip(bench.t0_cycles, bench.t0_cycles[1:])}
+    assert len(bench.t0_cycles) == regions, bench.t0_cycles
+    assert gaps == {INTERVAL}, gaps
+    assert sum(bench.stalls) == 0, bench.stalls
+    statuses = bench.region_results()
+    assert all(not status.bad for status in statuses)
+    assert [(status.nch, status.nne) for status in statuses] == [(NCH, NNE)] * regions
+    assert good_numbers(statuses) == list(range(40, 40 + regions))
+
+
+@cocotb.test()
+async def test_aligned_trailers(dut):
+    """Short frames with trailers on all lanes together still keep 36 cycles between T0."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    push_regions(bench, 7, 6, charged=1, neutral=1)
+    await bench.drain()
+    bench.finish()
+
+    gaps = [later - earlier for earlier, later in zip(bench.t0_cycles, bench.t0_cycles[1:])]
+    assert gaps and all(gap == INTERVAL for gap in gaps), gaps
+    assert bench.trailer_stalls > 0
+    assert good_numbers(bench.region_results()) == list(range(7, 13))
+
+
+@cocotb.test()
+async def test_skewed_lanes(dut):
+    """Lanes start apart and stall at random, regions still come out whole."""
+    bench = Bench(dut, seed=13, idle=0.3)
+    await bench.start()
+    for index in range(10):
+        for lane in range(LANES):
+            cands = candidates(bench.rng, bench.rng.randrange(12), bench.rng.randrange(6))
+            bench.sources[lane].push(frame(bench.rng, 200 + index, cands), earliest=lane * 7)
+    await bench.drain()
+    bench.finish()
+    assert good_numbers(bench.region_results()) == [(200 + index) % 256 for index in range(10)]
+
+
+@cocotb.test()
+async def test_truncation(dut):
+    """Charged past 96 and neutral past 48 are dropped in cycle then lane order."""
+    bench = Bench(dut, seed=14, idle=0.2)
+    await bench.start()
+    push_regions(bench, 1, 3, charged=30, neutral=12)
+    push_regions(bench, 4, 1, charged=16, neutral=8)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [(s.nch, s.nne, s.ch_trunc, s.ne_trunc) for s in statuses] == [(NCH, NNE, True, True)] * 3 + [
+        (NCH, NNE, False, False)
+    ]
+    assert not any(status.bad for status in statuses)
+
+
+@cocotb.test()
+async def test_crc_error(dut):
+    """A CRC error on one lane marks its region and leaves the next ones good."""
+    bench = Bench(dut, seed=15, idle=0.1)
+    await bench.start()
+    for index in range(5):
+        for lane in range(LANES):
+            cands = candidates(bench.rng, 5, 3)
+            bench.sources[lane].push(frame(bench.rng, 90 + index, cands, bad_crc=(index == 2 and lane == 3)))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [status.crc for status in statuses] == [False, False, True, False, False]
+    assert [status.regnum for status in statuses] == list(range(90, 95))
+    assert bench.dut_events["crc"] == [0, 0, 0, 1, 0, 0]
+
+
+@cocotb.test()
+async def test_region_number_error(dut):
+    """A clean header with a wrong number marks the region and the lanes realign."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    for index in range(6):
+        for lane in range(LANES):
+            number = 20 + index
+            if index == 2 and lane == 4:
+                number += 1
+            bench.sources[lane].push(frame(bench.rng, number, candidates(bench.rng, 3, 1)))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    # Region 22 ends with reference 23, so every frame numbered 23 is behind it
+    assert [(status.regnum, status.regnum_err) for status in statuses] == [
+        (20, False),
+        (21, False),
+        (23, True),
+        (24, False),
+        (25, False),
+    ]
+    assert bench.dut_events["regnum"] == [1, 1, 1, 1, 0, 1]
+    assert bench.dut_events["discard"] == [1] * LANES
+
+
+@cocotb.test()
+async def test_corrupt_header(dut):
+    """A corrupted header number with a bad CRC costs only its own region."""
+    bench = Bench(dut, seed=17, idle=0.1)
+    await bench.start()
+    for index in range(6):
+        for lane in range(LANES):
+            number = 60 + index
+            shown = number ^ 0x40 if (index == 2 and lane == 3) else None
+            bench.sources[lane].push(frame(bench.rng, number, candidates(bench.rng, 4, 2), shown_number=shown))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [status.bad for status in statuses] == [False, False, True, False, False, False]
+    assert statuses[2].crc and not statuses[2].regnum_err
+    assert [status.regnum for status in statuses] == list(range(60, 66))
+
+
+@cocotb.test()
+async def test_watchdog_silent_lane(dut):
+    """A silent lane is closed by the watchdog, and regions flow once it is masked off."""
+    bench = Bench(dut, seed=18, wd_limit=100)
+    await bench.start()
+    push_regions(bench, 10, 3, lanes=ALL_LANES & ~(1 << 4))
+    await bench.drain()
+    statuses = bench.region_results()
+    assert [status.timeout for status in statuses] == [True] * 3
+    assert bench.dut_events["watchdog"] == 3
+    opens = bench.open_cycles[-3:]
+    assert [t0 - opened + 1 for opened, t0 in zip(opens, bench.t0_cycles[-3:])] == [100] * 3
+
+    bench.request_mask(ALL_LANES & ~(1 << 4))
+    await bench.run(2)
+    push_regions(bench, 13, 3, lanes=ALL_LANES & ~(1 << 4))
+    await bench.drain()
+
+    # The lane comes back in mid-frame and drops the rest of that frame
+    bench.request_mask(ALL_LANES)
+    await bench.run(2)
+    words = frame(bench.rng, 15, candidates(bench.rng, 2, 2))
+    # The first word would pass as a header ahead of the reference
+    words[3] = ((words[3][0] & ~0xFF) | 16, 0)
+    bench.sources[4].push(words[3:])
+    push_regions(bench, 16, 2)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [status.bad for status in statuses[3:]] == [False] * 5
+    assert good_numbers(statuses[3:]) == [13, 14, 15, 16, 17]
+    assert bench.dut_events["discard"][4] == 1
+
+
+@cocotb.test()
+async def test_watchdog_waits_for_interval(dut):
+    """A short watchdog limit right after a region closes at T0 + 36, not before."""
+    bench = Bench(dut, seed=19, wd_limit=20)
+    await bench.start()
+    push_regions(bench, 50, 1, charged=1, neutral=0)
+    push_regions(bench, 51, 1, charged=1, neutral=0, lanes=ALL_LANES & ~(1 << 2))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [status.timeout for status in statuses] == [False, True]
+    assert bench.t0_cycles[1] - bench.t0_cycles[0] == INTERVAL
+    assert bench.open_cycles[1] == bench.t0_cycles[0] + 1
+
+
+@cocotb.test()
+async def test_watchdog_tiny_limits(dut):
+    """Limits of 2, 1 and 0 close a region after exactly that many open cycles, 0 acting as 1."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    for limit in (2, 1, 0):
+        bench.wd_limit = limit
+        await bench.run(INTERVAL)
+        words = frame(bench.rng, 80, candidates(bench.rng, 2, 0))
+        bench.sources[0].push(words[:2])
+        await bench.run(6)
+        bench.sources[0].push(words[2:])
+        await bench.drain()
+    bench.finish()
+
+    lengths = [t0 - opened + 1 for opened, t0 in zip(bench.open_cycles, bench.t0_cycles)]
+    assert lengths == [2, 1, 1], lengths
+    assert all(status.timeout for status in bench.region_results())
+
+
+@cocotb.test()
+async def test_last_words_land(dut):
+    """A charged in bin 0 and a neutral just before the trailer land in the store by T0 + 3."""
+    bench = Bench(dut, seed=26)
+    await bench.start()
+    for index in range(3):
+        for lane in range(LANES):
+            cands = candidates(bench.rng, 2, 1)
+            cands[-2] = candidate(bench.rng, True)
+            cands[-1] = (candidate(bench.rng, False) & ~(0x3FF << 40)) | (0x200 << 40)
+            bench.sources[lane].push(frame(bench.rng, 120 + index, cands))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert good_numbers(statuses) == [120, 121, 122]
+    for _, region in bench.statuses:
+        assert all(updates[-1][0] == 0 for updates in region.hist.values())
+
+
+@cocotb.test()
+async def test_lost_frame(dut):
+    """A frame lost on one lane costs at most two regions."""
+    bench = Bench(dut, seed=20, idle=0.15)
+    await bench.start()
+    for index in range(8):
+        for lane in range(LANES):
+            if index == 3 and lane == 1:
+                continue
+            bench.sources[lane].push(frame(bench.rng, 100 + index, candidates(bench.rng, 3, 2)))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert not any(status.bad for status in statuses[:3])
+    assert not any(status.bad for status in statuses[-3:])
+    assert sum(status.bad for status in statuses) <= 2
+    assert good_numbers(statuses)[-3:] == [105, 106, 107]
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset while lanes sit at different points of a frame, then realign."""
+    bench = Bench(dut, seed=21, idle=0.2)
+    await bench.start()
+    for index in range(10):
+        for lane in range(LANES):
+            bench.sources[lane].push(frame(bench.rng, 150 + index, candidates(bench.rng, 4, 2)), earliest=lane * 5)
+    await bench.run(120)
+    before = len(bench.statuses)
+    await bench.reset(3)
+    await bench.drain()
+    bench.finish()
+
+    after = bench.region_results()[before:]
+    assert len(after) >= 4
+    assert not any(status.bad for status in after[2:])
+    numbers = good_numbers(after[2:])
+    assert numbers == list(range(numbers[0], numbers[0] + len(numbers)))
+    assert numbers[-1] == 159
+
+
+@cocotb.test()
+async def test_open_signals(dut):
+    """rx_open and rx_region_open around first words, stale headers and one-word frames."""
+    bench = Bench(dut, seed=22, mask=0b000011)
+    await bench.start()
+    push_regions(bench, 30, 1, lanes=0b000011)
+    await bench.drain()
+    assert len(bench.open_cycles) == 1
+
+    # A stale header opens nothing
+    bench.sources[0].push(frame(bench.rng, 30, candidates(bench.rng, 1, 0)))
+    await bench.drain()
+    assert len(bench.open_cycles) == 1
+
+    # A one-word frame opens a region and counts as a CRC error
+    bench.sources[1].push([(0x1234, 1)])
+    await bench.run(INTERVAL + 4)
+    assert len(bench.open_cycles) == 2
+    bench.sources[0].push(frame(bench.rng, 31, candidates(bench.rng, 2, 0)))
+    await bench.drain()
+    push_regions(bench, 32, 1, lanes=0b000011)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [status.crc for status in statuses] == [False, True, False]
+    assert [status.regnum for status in statuses] == [30, 31, 32]
+    assert bench.dut_events["discard"][0] == 1
+
+
+@cocotb.test()
+async def test_word_after_reset(dut):
+    """A word held over the end of reset waits one cycle, then is discarded through its tlast."""
+    bench = Bench(dut, seed=23)
+    for lane in range(LANES):
+        bench.sources[lane].push(frame(bench.rng, 70, candidates(bench.rng, 1, 1)))
+    await bench.start(reset_cycles=3, sync=False)
+
+    # Three cycles in reset and one after it
+    await bench.run(2)
+    assert bench.stalls == [4] * LANES, bench.stalls
+    assert bench.open_cycles == []
+
+    push_regions(bench, 71, 2)
+    await bench.drain()
+    bench.finish()
+    assert bench.dut_events["discard"] == [1] * LANES
+    assert good_numbers(bench.region_results()) == [71, 72]
+
+
+@cocotb.test()
+async def test_lane_mask(dut):
+    """Lanes outside the mask keep tready high and their words count for nothing."""
+    bench = Bench(dut, seed=24, mask=ALL_LANES & ~(1 << 2), idle=0.1)
+    await bench.start()
+    push_regions(bench, 5, 3)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert good_numbers(statuses) == [5, 6, 7]
+    assert bench.stalls[2] == 0
+    assert bench.dut_events["discard"][2] == 0
+
+
+async def random_traffic(dut, seed, regions):
+    bench = Bench(dut, seed=seed, idle=0.25, wd_limit=300)
+    await bench.start()
+    rng = bench.rng
+    number = rng.randrange(256)
+    for index in range(regions):
+        for lane in range(LANES):
+            roll = rng.random()
+            if roll < 0.02:
+                continue
+            if roll < 0.04:
+                bench.sources[lane].push([(rng.getrandbits(64), 1)])
+                continue
+            cands = candidates(rng, rng.randrange(24), rng.randrange(12))
+            bench.sources[lane].push(frame(rng, number + index, cands, bad_crc=roll < 0.07))
+        if rng.random() < 0.1:
+            await bench.run(rng.randrange(40))
+    await bench.drain()
+    bench.finish()
+    return bench
+
+
+@cocotb.test()
+async def test_random_a(dut):
+    """Random traffic with stalls, errors and lost frames against the model."""
+    bench = await random_traffic(dut, 101, 40)
+    assert len(bench.statuses) >= 30
+
+
+@cocotb.test()
+async def test_random_b(dut):
+    """Random traffic on a second seed."""
+    bench = await random_traffic(dut, 202, 40)
+    assert len(bench.statuses) >= 30

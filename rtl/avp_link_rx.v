@@ -1,0 +1,505 @@
+// Six-lane receiver that frames regions and writes the store and histograms
+module avp_link_rx (
+  clk,
+  rst_n,
+  rx_tdata,
+  rx_tvalid,
+  rx_tlast,
+  rx_tready,
+  cfg_lane_mask,
+  cfg_wd_limit,
+  rx_open,
+  rx_open_tag,
+  rx_region_open,
+  rx_t0,
+  rx_t0_tag,
+  rx_st_we,
+  rx_st_addr,
+  rx_st_data,
+  rx_st_bank,
+  rx_hist_we,
+  rx_hist_bin,
+  rx_hist_inc,
+  rx_hist_set,
+  rx_stat_valid,
+  rx_stat_tag,
+  rx_stat,
+  rx_ev_crc,
+  rx_ev_regnum,
+  rx_ev_discard,
+  rx_ev_watchdog,
+  rx_ev_ch_drop,
+  rx_ev_ne_drop
+);
+
+  `include "avp_params.vh"
+  `include "avp_word.vh"
+  `include "avp_frame.vh"
+  `include "avp_rec.vh"
+
+  parameter integer LANES = AVP_LANES;
+  parameter integer WORD_W = AVP_WORD_W;
+  parameter integer DATA_W = AVP_DATA_W;
+  parameter integer NCH = AVP_NCH;
+  parameter integer NNE = AVP_NNE;
+  parameter integer IDX_W = AVP_IDX_W;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer REGNUM_W = AVP_REGNUM_W;
+  parameter integer INTERVAL = AVP_INTERVAL;
+  parameter integer BINS = AVP_BINS;
+  parameter integer BIN_W = AVP_BIN_W;
+  parameter integer WD_W = 16;  // WATCHDOG register field
+  parameter integer STAT_W = AVP_RST_W;
+
+  localparam integer BIN_IDX_W = $clog2(BINS);
+  localparam integer LANE_CNT_W = $clog2(LANES + 1);
+  localparam integer GAP_W = $clog2(INTERVAL + 1);
+  localparam [GAP_W:0] GAP_END = INTERVAL[GAP_W:0];
+  localparam integer CNT_W = IDX_W;
+  localparam [LANES-1:0] ONE_LANE = 1;
+  localparam [WD_W:0] WD_AHEAD = 2;  // this cycle and the next one
+  localparam [CNT_W-1:0] NCH_MAX = NCH[CNT_W-1:0];
+  localparam [CNT_W-1:0] NNE_MAX = NNE[CNT_W-1:0];
+  localparam [IDX_W-1:0] NE_BASE = NCH[IDX_W-1:0];
+  localparam [BIN_IDX_W-1:0] BIN_BIAS = 1 << (BIN_IDX_W - 1);  // z0 + 512 in bin units
+  localparam [AVP_PT_W-1:0] PT_SAT = (1 << BIN_W) - 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [LANES*WORD_W-1:0] rx_tdata;
+  input wire [LANES-1:0] rx_tvalid;
+  input wire [LANES-1:0] rx_tlast;
+  output wire [LANES-1:0] rx_tready;
+
+  input wire [LANES-1:0] cfg_lane_mask;
+  input wire [WD_W-1:0] cfg_wd_limit;
+
+  output wire rx_open;
+  output wire [TAG_W-1:0] rx_open_tag;
+  output wire rx_region_open;
+  output wire rx_t0;
+  output wire [TAG_W-1:0] rx_t0_tag;
+
+  output reg [LANES-1:0] rx_st_we;
+  output reg [LANES*IDX_W-1:0] rx_st_addr;
+  output reg [LANES*DATA_W-1:0] rx_st_data;
+  output reg rx_st_bank;
+
+  output reg [LANES-1:0] rx_hist_we;
+  output reg [LANES*BIN_IDX_W-1:0] rx_hist_bin;
+  output reg [LANES*BIN_W-1:0] rx_hist_inc;
+  output reg rx_hist_set;
+
+  output reg rx_stat_valid;
+  output reg [TAG_W-1:0] rx_stat_tag;
+  output reg [STAT_W-1:0] rx_stat;
+
+  output wire [LANES-1:0] rx_ev_crc;
+  output reg [LANES-1:0] rx_ev_regnum;
+  output wire [LANES-1:0] rx_ev_discard;
+  output reg rx_ev_watchdog;
+  output reg [LANE_CNT_W-1:0] rx_ev_ch_drop;
+  output reg [LANE_CNT_W-1:0] rx_ev_ne_drop;
+
+  // REGION STATE
+  reg                       region_open_q;
+  reg  [         TAG_W-1:0] region_tag_q;
+  reg  [         TAG_W-1:0] next_tag_q;
+  reg  [         GAP_W-1:0] gap_q;
+  reg                       interval_ok_q;
+  reg  [          WD_W-1:0] wd_limit_q;
+  reg  [          WD_W-1:0] wd_count_q;
+  reg                       wd_hit_q;
+  reg                       ref_valid_q;
+  reg  [      REGNUM_W-1:0] ref_num_q;
+
+  wire                      region_end;
+  wire                      timeout;
+
+  // LANES
+  wire [         LANES-1:0] take;
+  wire [         LANES-1:0] done;
+  wire [         LANES-1:0] clean;
+  wire [         LANES-1:0] crc_err;
+  wire [         LANES-1:0] hdr_take;
+  wire [         LANES-1:0] hdr_seen;
+  wire [LANES*REGNUM_W-1:0] hdr_num;
+  wire [         LANES-1:0] cand_valid_s1;
+  wire [  LANES*DATA_W-1:0] cand_data_s1;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      avp_lane_rx #(
+        .WORD_W  (WORD_W),
+        .DATA_W  (DATA_W),
+        .REGNUM_W(REGNUM_W)
+      ) u_lane (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ln_tdata        (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tvalid       (rx_tvalid[lane]),
+        .ln_tlast        (rx_tlast[lane]),
+        .ln_tready       (rx_tready[lane]),
+        .ln_enable       (cfg_lane_mask[lane]),
+        .ln_trailer_ok   (interval_ok_q),
+        .ln_ref_valid    (ref_valid_q),
+        .ln_ref_num      (ref_num_q),
+        .ln_region_end   (region_end),
+        .ln_timeout      (timeout),
+        .ln_take         (take[lane]),
+        .ln_done         (done[lane]),
+        .ln_clean        (clean[lane]),
+        .ln_crc_err      (crc_err[lane]),
+        .ln_hdr_take     (hdr_take[lane]),
+        .ln_hdr_seen     (hdr_seen[lane]),
+        .ln_hdr_num      (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_cand_valid_s1(cand_valid_s1[lane]),
+        .ln_cand_data_s1 (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_crc       (rx_ev_crc[lane]),
+        .ln_ev_discard   (rx_ev_discard[lane])
+      );
+    end
+  endgenerate
+
+  // OPEN AND COMPLETION
+  wire            opening;
+  wire            live;
+  wire            complete;
+  wire            wd_expired;
+  wire [WD_W-1:0] wd_limit_in;
+
+  assign opening = !region_open_q && |take;
+  assign live = region_open_q || opening;
+  assign complete = live && &(done | ~cfg_lane_mask);
+
+  // A limit of 0 acts as 1
+  assign wd_limit_in = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
+  assign wd_expired = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
+
+  assign timeout = live && !complete && wd_expired && interval_ok_q;
+  assign region_end = complete || timeout;
+
+  assign rx_open = opening;
+  assign rx_open_tag = next_tag_q;
+  assign rx_region_open = live;
+  assign rx_t0 = region_end;
+  assign rx_t0_tag = region_open_q ? region_tag_q : next_tag_q;
+
+  // REGION AND WATCHDOG REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_open_q <= 1'b0;
+      region_tag_q <= {TAG_W{1'b0}};
+      next_tag_q <= {TAG_W{1'b0}};
+      wd_limit_q <= {WD_W{1'b0}};
+      wd_count_q <= {WD_W{1'b0}};
+      wd_hit_q <= 1'b0;
+    end else begin
+      region_open_q <= live && !region_end;
+
+      if (opening) begin
+        region_tag_q <= next_tag_q;
+        next_tag_q <= next_tag_q + 1'b1;
+        wd_limit_q <= wd_limit_in;
+        wd_count_q <= {{(WD_W - 1) {1'b0}}, 1'b1};
+        wd_hit_q <= ({1'b0, wd_limit_in} <= WD_AHEAD);
+      end else if (region_open_q) begin
+        // The region will have been open wd_count_q + 2 cycles next cycle
+        if (wd_count_q != {WD_W{1'b1}}) wd_count_q <= wd_count_q + 1'b1;
+        wd_hit_q <= wd_hit_q || ({1'b0, wd_count_q} + WD_AHEAD >= {1'b0, wd_limit_q});
+      end
+    end
+  end
+
+  // INTERVAL RULE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= {GAP_W{1'b0}};
+      interval_ok_q <= 1'b1;
+    end else if (region_end) begin
+      gap_q <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+      interval_ok_q <= (INTERVAL <= 1);
+    end else if (!interval_ok_q) begin
+      gap_q <= gap_q + 1'b1;
+      interval_ok_q <= ({1'b0, gap_q} + {{GAP_W{1'b0}}, 1'b1} >= GAP_END);
+    end
+  end
+
+  // REGION NUMBER
+  // The reference is the highest clean number, taken modulo 256. A clean lane
+  // that no other clean lane is ahead of wins, the lowest such lane first.
+  // When the numbers wrap around the circle, no lane wins and the lowest clean
+  // lane gives the number.
+  reg     [   LANES-1:0] top;
+  reg     [   LANES-1:0] pick;
+  reg     [   LANES-1:0] first_clean;
+  reg     [REGNUM_W-1:0] clean_num;
+  reg     [REGNUM_W-1:0] seen_num;
+  reg                    seen_any;
+  reg     [REGNUM_W-1:0] ahead;
+  integer                i;
+  integer                j;
+  integer                k;
+  integer                m;
+
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      top[i] = clean[i];
+      for (j = 0; j < LANES; j = j + 1) begin
+        ahead = hdr_num[j*REGNUM_W+:REGNUM_W] - hdr_num[i*REGNUM_W+:REGNUM_W];
+        if (j != i && clean[j] && ahead != {REGNUM_W{1'b0}} && !ahead[REGNUM_W-1]) top[i] = 1'b0;
+      end
+    end
+
+    pick = top & ~(top - ONE_LANE);
+    first_clean = clean & ~(clean - ONE_LANE);
+    if (top == {LANES{1'b0}}) pick = first_clean;
+
+    clean_num = {REGNUM_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (pick[i]) clean_num = clean_num | hdr_num[i*REGNUM_W+:REGNUM_W];
+    end
+
+    // Fallback number from the lowest lane with a header, this cycle included
+    seen_any = 1'b0;
+    seen_num = {REGNUM_W{1'b0}};
+    for (i = LANES - 1; i >= 0; i = i - 1) begin
+      if (cfg_lane_mask[i] && hdr_take[i]) begin
+        seen_any = 1'b1;
+        seen_num = rx_tdata[i*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W];
+      end else if (cfg_lane_mask[i] && hdr_seen[i]) begin
+        seen_any = 1'b1;
+        seen_num = hdr_num[i*REGNUM_W+:REGNUM_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= 1'b0;
+      ref_num_q   <= {REGNUM_W{1'b0}};
+    end else if (region_end) begin
+      ref_valid_q <= |clean;
+      ref_num_q   <= clean_num;
+    end
+  end
+
+  // REGION FLAGS
+  // Only the reference is needed in the cycle after T0. The flags that
+  // depend on it are formed one cycle later to keep the T0 cycle short.
+  reg  [   LANES-1:0] end_clean_q;
+  reg  [   LANES-1:0] end_crc_q;
+  reg                 end_timeout_q;
+  reg                 end_seen_q;
+  reg  [REGNUM_W-1:0] end_seen_num_q;
+  reg  [   TAG_W-1:0] stat_tag_q;
+  reg                 end_s1;
+  wire [   LANES-1:0] mismatch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_clean_q <= {LANES{1'b0}};
+      end_crc_q <= {LANES{1'b0}};
+      end_timeout_q <= 1'b0;
+      end_seen_q <= 1'b0;
+      end_seen_num_q <= {REGNUM_W{1'b0}};
+      stat_tag_q <= {TAG_W{1'b0}};
+    end else if (region_end) begin
+      end_clean_q <= clean & cfg_lane_mask;
+      end_crc_q <= crc_err & cfg_lane_mask;
+      end_timeout_q <= timeout;
+      end_seen_q <= seen_any;
+      end_seen_num_q <= seen_num;
+      stat_tag_q <= rx_t0_tag;
+    end
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mismatch
+      assign mismatch[lane] = end_clean_q[lane] && (hdr_num[lane*REGNUM_W+:REGNUM_W] != ref_num_q);
+    end
+  endgenerate
+
+  reg                flag_crc_q;
+  reg                flag_regnum_q;
+  reg                flag_timeout_q;
+  reg [REGNUM_W-1:0] stat_num_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_crc_q <= 1'b0;
+      flag_regnum_q <= 1'b0;
+      flag_timeout_q <= 1'b0;
+      stat_num_q <= {REGNUM_W{1'b0}};
+      rx_ev_regnum <= {LANES{1'b0}};
+      rx_ev_watchdog <= 1'b0;
+    end else begin
+      if (end_s1) begin
+        flag_crc_q <= |end_crc_q;
+        flag_regnum_q <= |mismatch;
+        flag_timeout_q <= end_timeout_q;
+        stat_num_q <= (ref_valid_q || !end_seen_q) ? ref_num_q : end_seen_num_q;
+      end
+      rx_ev_regnum   <= end_s1 ? mismatch : {LANES{1'b0}};
+      rx_ev_watchdog <= timeout;
+    end
+  end
+
+  // TRUNCATION
+  // Candidates of the next region reach this stage two cycles after the last
+  // word of the previous one, so one set of counters serves both.
+  reg                   bank_s1;
+  reg [      CNT_W-1:0] ch_count_q;
+  reg [      CNT_W-1:0] ne_count_q;
+  reg                   ch_trunc_q;
+  reg                   ne_trunc_q;
+
+  reg [      LANES-1:0] is_ch;
+  reg [      LANES-1:0] is_ne;
+  reg [      LANES-1:0] keep_ch;
+  reg [      LANES-1:0] keep_ne;
+  reg [LANES*IDX_W-1:0] index;
+  reg [      CNT_W-1:0] ch_seen;
+  reg [      CNT_W-1:0] ne_seen;
+  reg [ LANE_CNT_W-1:0] ch_drop;
+  reg [ LANE_CNT_W-1:0] ne_drop;
+  reg [      CNT_W-1:0] ch_sum;
+  reg [      CNT_W-1:0] ne_sum;
+  reg [      CNT_W-1:0] ch_kept;
+  reg [      CNT_W-1:0] ne_kept;
+
+  always @(*) begin
+    ch_seen = ch_count_q;
+    ne_seen = ne_count_q;
+    ch_drop = {LANE_CNT_W{1'b0}};
+    ne_drop = {LANE_CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      is_ne[k] = cand_valid_s1[k] && cand_data_s1[k*DATA_W+AVP_ID_LSB+AVP_ID_NEUTRAL_BIT];
+      is_ch[k] = cand_valid_s1[k] && !is_ne[k];
+      keep_ch[k] = is_ch[k] && (ch_seen < NCH_MAX);
+      keep_ne[k] = is_ne[k] && (ne_seen < NNE_MAX);
+      index[k*IDX_W+:IDX_W] = is_ne[k] ? NE_BASE + ne_seen : ch_seen;
+      ch_drop = ch_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ch[k] && !keep_ch[k]};
+      ne_drop = ne_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ne[k] && !keep_ne[k]};
+      ch_seen = ch_seen + {{(CNT_W - 1) {1'b0}}, is_ch[k]};
+      ne_seen = ne_seen + {{(CNT_W - 1) {1'b0}}, is_ne[k]};
+    end
+    ch_sum  = ch_seen;
+    ne_sum  = ne_seen;
+    ch_kept = (ch_sum > NCH_MAX) ? NCH_MAX : ch_sum;
+    ne_kept = (ne_sum > NNE_MAX) ? NNE_MAX : ne_sum;
+  end
+
+  reg [AVP_RST_NCH_W-1:0] stat_nch_q;
+  reg [AVP_RST_NNE_W-1:0] stat_nne_q;
+  reg                     stat_ch_trunc_q;
+  reg                     stat_ne_trunc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_s1 <= 1'b0;
+      bank_s1 <= 1'b0;
+      ch_count_q <= {CNT_W{1'b0}};
+      ne_count_q <= {CNT_W{1'b0}};
+      ch_trunc_q <= 1'b0;
+      ne_trunc_q <= 1'b0;
+      stat_nch_q <= {AVP_RST_NCH_W{1'b0}};
+      stat_nne_q <= {AVP_RST_NNE_W{1'b0}};
+      stat_ch_trunc_q <= 1'b0;
+      stat_ne_trunc_q <= 1'b0;
+    end else begin
+      end_s1  <= region_end;
+      bank_s1 <= rx_t0_tag[0];
+      if (end_s1) begin
+        ch_count_q <= {CNT_W{1'b0}};
+        ne_count_q <= {CNT_W{1'b0}};
+        ch_trunc_q <= 1'b0;
+        ne_trunc_q <= 1'b0;
+        stat_nch_q <= ch_kept[AVP_RST_NCH_W-1:0];
+        stat_nne_q <= ne_kept[AVP_RST_NNE_W-1:0];
+        stat_ch_trunc_q <= ch_trunc_q || (ch_sum > NCH_MAX);
+        stat_ne_trunc_q <= ne_trunc_q || (ne_sum > NNE_MAX);
+      end else begin
+        ch_count_q <= ch_kept;
+        ne_count_q <= ne_kept;
+        ch_trunc_q <= ch_trunc_q || (ch_sum > NCH_MAX);
+        ne_trunc_q <= ne_trunc_q || (ne_sum > NNE_MAX);
+      end
+    end
+  end
+
+  // STORE AND HISTOGRAM WRITES
+  reg [LANES*BIN_IDX_W-1:0] hist_bin;
+  reg [    LANES*BIN_W-1:0] hist_inc;
+  reg [      BIN_IDX_W-1:0] z0_coarse;
+  reg [       AVP_PT_W-1:0] pt;
+
+  always @(*) begin
+    for (m = 0; m < LANES; m = m + 1) begin
+      z0_coarse = cand_data_s1[m*DATA_W+AVP_Z0_LSB+AVP_Z0_W-1-:BIN_IDX_W];
+      pt = cand_data_s1[m*DATA_W+AVP_PT_LSB+:AVP_PT_W];
+      hist_bin[m*BIN_IDX_W+:BIN_IDX_W] = z0_coarse + BIN_BIAS;
+      hist_inc[m*BIN_W+:BIN_W] = (pt > PT_SAT) ? PT_SAT[BIN_W-1:0] : pt[BIN_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_st_we <= {LANES{1'b0}};
+      rx_hist_we <= {LANES{1'b0}};
+      rx_st_bank <= 1'b0;
+      rx_hist_set <= 1'b0;
+      rx_ev_ch_drop <= {LANE_CNT_W{1'b0}};
+      rx_ev_ne_drop <= {LANE_CNT_W{1'b0}};
+    end else begin
+      rx_st_we <= keep_ch | keep_ne;
+      rx_hist_we <= keep_ch;
+      rx_st_bank <= bank_s1;
+      rx_hist_set <= bank_s1;
+      rx_ev_ch_drop <= ch_drop;
+      rx_ev_ne_drop <= ne_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    rx_st_addr  <= index;
+    rx_st_data  <= cand_data_s1;
+    rx_hist_bin <= hist_bin;
+    rx_hist_inc <= hist_inc;
+  end
+
+  // STATUS AT H
+  reg               end_s2;
+  reg               end_s3;
+  wire [STAT_W-1:0] stat_word;
+
+  assign stat_word[AVP_RST_REGNUM+:REGNUM_W] = stat_num_q;
+  assign stat_word[AVP_RST_NCH+:AVP_RST_NCH_W] = stat_nch_q;
+  assign stat_word[AVP_RST_NNE+:AVP_RST_NNE_W] = stat_nne_q;
+  assign stat_word[AVP_RST_CH_TRUNC] = stat_ch_trunc_q;
+  assign stat_word[AVP_RST_NE_TRUNC] = stat_ne_trunc_q;
+  assign stat_word[AVP_RST_CRC] = flag_crc_q;
+  assign stat_word[AVP_RST_REGNUM_ERR] = flag_regnum_q;
+  assign stat_word[AVP_RST_TIMEOUT] = flag_timeout_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_s2 <= 1'b0;
+      end_s3 <= 1'b0;
+      rx_stat_valid <= 1'b0;
+      rx_stat_tag <= {TAG_W{1'b0}};
+      rx_stat <= {STAT_W{1'b0}};
+    end else begin
+      end_s2 <= end_s1;
+      end_s3 <= end_s2;
+      rx_stat_valid <= end_s3;
+      if (end_s3) begin
+        rx_stat_tag <= stat_tag_q;
+        rx_stat <= stat_word;
+      end
+    end
+  end
+
+endmodule
