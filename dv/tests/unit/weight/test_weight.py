@@ -1,0 +1,359 @@
+"""Unit tests of the weight unit against the local reference."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import ref_weight as ref
+
+LANES = 2
+ALPHA_W = 16
+IDX_W = 8
+
+
+def random_word(rng, eta=None, pt=None):
+    word = rng.getrandbits(ref.DATA_W)
+    if eta is not None:
+        word &= ~(((1 << ref.ETA_W) - 1) << ref.ETA_LSB)
+        word |= (eta & ((1 << ref.ETA_W) - 1)) << ref.ETA_LSB
+    if pt is not None:
+        word &= ~((1 << ref.PT_W) - 1)
+        word |= pt
+    return word
+
+
+def random_record(rng, bank, bypass=0):
+    sigma = [rng.uniform(1.0, 6.0) for _ in range(ref.ZONES)]
+    return ref.Record(
+        bypass=bypass,
+        bank=bank,
+        bounds=sorted(rng.randrange(0, 2049) for _ in range(ref.ZONES - 1)),
+        mean=[rng.randint(2000, 14000) for _ in range(ref.ZONES)],
+        ivar=[min(0xFFFF, int(65536 / (s * s))) for s in sigma],
+        thr=[rng.choice([0, rng.randint(0, 200), rng.randint(0, 4000)]) for _ in range(ref.ZONES)],
+    )
+
+
+def random_slot(rng, record, kind=None):
+    kind = rng.choice([ref.KIND_NEUTRAL] * 6 + [ref.KIND_EMPTY, ref.KIND_PU]) if kind is None else kind
+    mode = rng.random()
+    eta = rng.randint(-2048, 2047)
+    word = random_word(rng, eta=eta, pt=rng.choice([rng.randrange(1 << 16), rng.randrange(4096), 0xFFFF]))
+    zone = ref.zone_of(word, record.bounds)
+    if mode < 0.05:
+        alpha = -32768
+    elif mode < 0.08:
+        alpha = rng.choice([32767, -32768, record.mean[zone]])
+    else:
+        spread = 1024.0 * (65536.0 / record.ivar[zone]) ** 0.5
+        alpha = int(round(record.mean[zone] + rng.gauss(0.0, 1.0) * spread * rng.choice([0.05, 0.5, 1.0, 3.0])))
+        alpha = max(-32768, min(32767, alpha))
+    incone = int(rng.random() < 0.9)
+    return ref.Slot(kind=kind, alpha=alpha, incone=incone, word=word, idx=rng.randrange(144))
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.drive = {}
+        self.expected = {}
+        self.observed = {}
+        self.readback = {}
+        self.records = [ref.Record() for _ in range(ref.TAGS)]
+        self.tables = [[0] * ref.CDF_SIZE, [0] * ref.CDF_SIZE]
+        self.exponents = set()
+
+    def idle_slots(self):
+        dut = self.dut
+        dut.al_v.value = 0
+        dut.al_tag.value = 0
+        dut.al_group.value = 0
+        dut.al_pair.value = 0
+        dut.al_alpha.value = 0
+        dut.al_incone.value = 0
+        dut.bc_slot_v.value = 0
+        dut.bc_slot_tag.value = 0
+        dut.bc_slot_kind.value = 0
+        dut.bc_slot_word.value = 0
+        dut.bc_slot_idx.value = 0
+
+    def idle_table(self):
+        dut = self.dut
+        dut.cfg_cdf_we.value = 0
+        dut.cfg_cdf_re.value = 0
+        dut.cfg_cdf_bank.value = 0
+        dut.cfg_cdf_addr.value = 0
+        dut.cfg_cdf_wdata.value = 0
+
+    async def reset(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        self.idle_slots()
+        self.idle_table()
+        dut.cfg_rec_flat.value = ref.pack_records(self.records)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    def set_records(self, records):
+        self.records = records
+        self.dut.cfg_rec_flat.value = ref.pack_records(records)
+
+    async def step(self, slots=None, table_op=None):
+        """One cycle: sample the outputs, then drive a slot pair and a table access."""
+        await FallingEdge(self.dut.clk)
+        self.sample()
+        if slots is None:
+            self.idle_slots()
+        else:
+            self.drive_slots(*slots)
+        if table_op is None:
+            self.idle_table()
+        else:
+            self.drive_table(*table_op)
+        self.cycle += 1
+
+    def drive_slots(self, tag, pair_slots):
+        dut = self.dut
+        record = self.records[tag]
+        alpha = incone = kind = word = idx = 0
+        for lane, slot in enumerate(pair_slots):
+            alpha |= (slot.alpha & 0xFFFF) << (lane * ALPHA_W)
+            incone |= slot.incone << lane
+            kind |= slot.kind << (2 * lane)
+            word |= slot.word << (lane * ref.DATA_W)
+            idx |= slot.idx << (lane * IDX_W)
+        dut.al_v.value = 1
+        dut.al_tag.value = tag
+        dut.al_group.value = 0
+        dut.al_pair.value = 0
+        dut.al_alpha.value = alpha
+        dut.al_incone.value = incone
+        dut.bc_slot_v.value = 1
+        dut.bc_slot_tag.value = tag
+        dut.bc_slot_kind.value = kind
+        dut.bc_slot_word.value = word
+        dut.bc_slot_idx.value = idx
+        table = self.tables[record.bank]
+        results = [ref.weigh(slot, record, table) for slot in pair_slots]
+        for slot in pair_slots:
+            if not record.bypass:
+                diff = slot.alpha - record.mean[ref.zone_of(slot.word, record.bounds)]
+                index = ref.cdf_index(diff, diff * diff * record.ivar[ref.zone_of(slot.word, record.bounds)])
+                self.exponents.add(index >> 5)
+        self.expected[self.cycle + ref.LATENCY] = (tag, pair_slots, results)
+
+    def drive_table(self, write, bank, addr, data=0):
+        dut = self.dut
+        dut.cfg_cdf_we.value = int(write)
+        dut.cfg_cdf_re.value = int(not write)
+        dut.cfg_cdf_bank.value = bank
+        dut.cfg_cdf_addr.value = addr
+        dut.cfg_cdf_wdata.value = data
+        if write:
+            self.tables[bank][addr] = data
+        else:
+            self.readback[self.cycle + ref.READBACK_LATENCY] = self.tables[bank][addr]
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        if not (dut.wt_v.value.is_resolvable and dut.wt_cdf_rvalid.value.is_resolvable):
+            self.observed[cycle] = "X"
+            return
+        if int(dut.wt_cdf_rvalid.value):
+            got = int(dut.wt_cdf_rdata.value)
+            want = self.readback.pop(cycle, None)
+            assert got == want, f"cycle {cycle}: readback {got}, expected {want}"
+        else:
+            assert cycle not in self.readback, f"cycle {cycle}: readback missing"
+        if int(dut.wt_v.value):
+            key = int(dut.wt_key.value)
+            word = int(dut.wt_word.value)
+            idx = int(dut.wt_idx.value)
+            self.observed[cycle] = (
+                int(dut.wt_tag.value),
+                int(dut.wt_keep.value),
+                [(key >> (16 * lane)) & 0xFFFF for lane in range(LANES)],
+                [(word >> (ref.DATA_W * lane)) & ((1 << ref.DATA_W) - 1) for lane in range(LANES)],
+                [(idx >> (IDX_W * lane)) & 0xFF for lane in range(LANES)],
+            )
+
+    async def drain(self):
+        for _ in range(ref.LATENCY + 3):
+            await self.step()
+
+    def check(self):
+        errors = []
+        kept = 0
+        for cycle in sorted(set(self.expected) | set(self.observed)):
+            want = self.expected.get(cycle)
+            got = self.observed.get(cycle)
+            if want is None or got is None or got == "X":
+                errors.append(f"cycle {cycle}: expected {want is not None}, got {got is not None}")
+                continue
+            tag, slots, results = want
+            got_tag, got_keep, got_key, got_word, got_idx = got
+            if got_tag != tag:
+                errors.append(f"cycle {cycle}: tag {got_tag}, expected {tag}")
+            for lane, (slot, (keep, key, word)) in enumerate(zip(slots, results)):
+                kept += keep
+                label = f"cycle {cycle} lane {lane}"
+                if (got_keep >> lane) & 1 != keep:
+                    errors.append(f"{label}: keep {(got_keep >> lane) & 1}, expected {keep}")
+                if got_idx[lane] != slot.idx:
+                    errors.append(f"{label}: idx {got_idx[lane]}, expected {slot.idx}")
+                if slot.kind == ref.KIND_NEUTRAL and (got_key[lane], got_word[lane]) != (key, word):
+                    errors.append(f"{label}: key {got_key[lane]} word {got_word[lane]:#x}, expected {key} {word:#x}")
+        for line in errors[:10]:
+            self.dut._log.error(line)
+        assert not errors, f"{len(errors)} mismatches"
+        assert not self.readback, f"{len(self.readback)} readbacks missing"
+        self.dut._log.info(
+            f"{len(self.expected)} slot pairs matched, {kept} kept, {len(self.exponents)} of 32 sign and exponent codes"
+        )
+        return kept
+
+
+async def load_table(bench, bank, table):
+    for addr, value in enumerate(table):
+        await bench.step(table_op=(True, bank, addr, value))
+
+
+def random_table(rng):
+    return [rng.randint(0, ref.WEIGHT_ONE) for _ in range(ref.CDF_SIZE)]
+
+
+async def run_traffic(bench, rng, count, tags, density=0.8, table_ops=None):
+    table_ops = list(table_ops or [])
+    for _ in range(count):
+        slots = None
+        if rng.random() < density:
+            tag = rng.choice(tags)
+            record = bench.records[tag]
+            slots = (tag, [random_slot(rng, record) for _ in range(LANES)])
+        await bench.step(slots=slots, table_op=table_ops.pop(0) if table_ops else None)
+    for op in table_ops:
+        await bench.step(table_op=op)
+
+
+@cocotb.test()
+async def test_table_readback(dut):
+    """Both banks written through the table port and read back two cycles later."""
+    rng = random.Random(601)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, ref.standard_table())
+    await load_table(bench, 1, random_table(rng))
+    for _ in range(300):
+        op = None
+        if rng.random() < 0.7:
+            op = (rng.random() < 0.3, rng.randrange(2), rng.randrange(ref.CDF_SIZE), rng.randint(0, 256))
+        await bench.step(table_op=op)
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_weights(dut):
+    """Random alphas, constants and thresholds on both banks, with writes to the idle bank."""
+    rng = random.Random(602)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, ref.standard_table())
+    await load_table(bench, 1, random_table(rng))
+    bench.set_records([random_record(rng, bank=tag % 2) for tag in range(ref.TAGS)])
+    await run_traffic(bench, rng, 1500, list(range(ref.TAGS)), density=0.85)
+    await bench.drain()
+
+    # Bank 1 is rewritten while regions read bank 0, then read
+    bench.set_records([random_record(rng, bank=0) for _ in range(ref.TAGS)])
+    new_table = ref.standard_table()[::-1]
+    writes = [(True, 1, addr, value) for addr, value in enumerate(new_table)]
+    await run_traffic(bench, rng, 1024, list(range(ref.TAGS)), density=1.0, table_ops=writes)
+    await bench.drain()
+    bench.set_records([random_record(rng, bank=1) for _ in range(ref.TAGS)])
+    await run_traffic(bench, rng, 600, list(range(ref.TAGS)), density=1.0)
+    await bench.drain()
+    assert bench.check() > 0
+    assert len(bench.exponents) == 32, "not every sign and exponent code was reached"
+
+
+@cocotb.test()
+async def test_bypass(dut):
+    """Bypass regions keep every neutral with its word unchanged, mixed with weighted regions."""
+    rng = random.Random(603)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, ref.standard_table())
+    records = [random_record(rng, bank=0, bypass=tag % 2) for tag in range(ref.TAGS)]
+    for record in records:
+        record.thr = [0xFFFF] * ref.ZONES
+    bench.set_records(records)
+    await run_traffic(bench, rng, 800, list(range(ref.TAGS)), density=0.9)
+    await bench.drain()
+    assert bench.check() > 0
+
+
+@cocotb.test()
+async def test_zero_incone(dut):
+    """Slots without a pair in the cone get weight 0 and weighted pT 0."""
+    rng = random.Random(604)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, [ref.WEIGHT_ONE] * ref.CDF_SIZE)
+    records = [random_record(rng, bank=0) for _ in range(ref.TAGS)]
+    for tag, record in enumerate(records):
+        record.thr = [0 if tag < 4 else 1] * ref.ZONES
+    bench.set_records(records)
+    for _ in range(300):
+        tag = rng.randrange(ref.TAGS)
+        slots = [random_slot(rng, records[tag], kind=ref.KIND_NEUTRAL) for _ in range(LANES)]
+        for slot in slots:
+            slot.incone = 0
+        await bench.step(slots=(tag, slots))
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_threshold_edge(dut):
+    """A neutral whose weighted pT equals the threshold is kept, one below it is dropped."""
+    rng = random.Random(605)
+    bench = Bench(dut)
+    await bench.reset()
+    table = ref.standard_table()
+    await load_table(bench, 0, table)
+    base = random_record(rng, bank=0)
+    plans = []
+    for _ in range(200):
+        slots = [random_slot(rng, base, kind=ref.KIND_NEUTRAL) for _ in range(LANES)]
+        for slot in slots:
+            slot.incone = 1
+        zone = ref.zone_of(slots[0].word, base.bounds)
+        wpt = ref.weigh(slots[0], base, table)[1]
+        plans.append((zone, wpt, slots))
+
+    # Tags 0..3 put the threshold at the weighted pT, tags 4..7 one above it
+    for index in range(0, len(plans), ref.TAGS):
+        batch = plans[index : index + ref.TAGS]
+        records = []
+        for tag in range(ref.TAGS):
+            record = ref.Record(bank=0, bounds=base.bounds, mean=base.mean, ivar=base.ivar, thr=[0xFFFF] * 4)
+            if tag < len(batch):
+                zone, wpt, _ = batch[tag]
+                record.thr = list(record.thr)
+                record.thr[zone] = min(wpt + (tag >= 4), 0xFFFF)
+            records.append(record)
+        bench.set_records(records)
+        for tag, (_, _, slots) in enumerate(batch):
+            await bench.step(slots=(tag, slots))
+        await bench.drain()
+    kept = bench.check()
+    expected_kept = sum(1 for index in range(len(plans)) if index % ref.TAGS < 4)
+    assert kept >= expected_kept, f"{kept} kept, at least {expected_kept} expected at the edge"

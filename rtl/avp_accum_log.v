@@ -1,0 +1,296 @@
+// Slot sum accumulators and the two-slot log unit
+module avp_accum_log (
+  clk,
+  rst_n,
+  sq_acc_v,
+  sq_acc_tag,
+  ar_v,
+  ar_tag,
+  ar_group,
+  ar_first,
+  ar_last,
+  ar_row_sum,
+  ar_row_incone,
+  al_v,
+  al_tag,
+  al_group,
+  al_pair,
+  al_alpha,
+  al_incone
+);
+
+  `include "avp_params.vh"
+  `include "avp_num.vh"
+
+  parameter integer ROWS    = AVP_ROWS;
+  parameter integer GROUPS  = AVP_GROUPS;
+  parameter integer TAG_W   = AVP_TAG_W;
+  parameter integer SUM_W   = AVP_SUM_W;
+  parameter integer ALPHA_W = AVP_ALPHA_W;
+  parameter integer FRAC_W  = AVP_LOG_IDX_W;
+  parameter integer MSB_W   = AVP_LOG_MSB_W;
+  parameter integer GROUP_W = 2;
+  parameter integer PAIR_W  = 3;
+
+  localparam integer SLOTS = ROWS * GROUPS;
+  localparam integer PAIRS = ROWS / 2;
+  localparam integer LANES = 2;
+  localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
+  localparam integer LAST_PAIR_I = PAIRS - 1;
+  localparam integer TOP_BIT_I   = SUM_W - 1;
+  localparam [PAIR_W-1:0] LAST_PAIR = LAST_PAIR_I[PAIR_W-1:0];
+  localparam [MSB_W-1:0]  TOP_BIT   = TOP_BIT_I[MSB_W-1:0];
+
+  input  wire                     clk;
+  input  wire                     rst_n;
+  input  wire                     sq_acc_v;
+  input  wire [TAG_W-1:0]         sq_acc_tag;
+  input  wire                     ar_v;
+  input  wire [TAG_W-1:0]         ar_tag;
+  input  wire [GROUP_W-1:0]       ar_group;
+  input  wire                     ar_first;
+  input  wire                     ar_last;
+  input  wire [ROWS*SUM_W-1:0]    ar_row_sum;
+  input  wire [ROWS-1:0]          ar_row_incone;
+  output reg                      al_v;
+  output reg  [TAG_W-1:0]         al_tag;
+  output reg  [GROUP_W-1:0]       al_group;
+  output reg  [PAIR_W-1:0]        al_pair;
+  output reg  [LANES*ALPHA_W-1:0] al_alpha;
+  output reg  [LANES-1:0]         al_incone;
+
+  // The beats carry their own group and first flags, so the acc strobe is only checked
+  wire al_unused = &{1'b0, sq_acc_v, sq_acc_tag};
+
+  // SLOT SUMS
+
+  wire [SLOTS*SUM_W-1:0] al_slot_sum;
+  wire [SLOTS-1:0]       al_slot_over;
+  wire [SLOTS-1:0]       al_slot_incone;
+
+  genvar g;
+  genvar r;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire al_group_en;
+      wire al_group_gclk;
+
+      assign al_group_en = ar_v && (ar_group == g);
+
+      // Group clock gate
+      avp_clock_gate u_gate (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(al_group_en),
+        .test_en(1'b0),
+        .gclk(al_group_gclk)
+      );
+
+      for (r = 0; r < ROWS; r = r + 1) begin : g_row
+        reg  [SUM_W-1:0] sum_q;
+        reg              over_q;
+        reg              incone_q;
+        wire [SUM_W-1:0] row_sum;
+        wire [SUM_W:0]   sum_add;
+
+        assign row_sum = ar_row_sum[r*SUM_W+:SUM_W];
+        assign sum_add = {1'b0, sum_q} + {1'b0, row_sum};
+
+        // Loaded at the first beat so that a gated row never keeps the previous region.
+        // Overflow is kept as a sticky bit and applied at the read to keep the saturation
+        // mux out of this loop. Terms are never negative, so the result is the same.
+        always @(posedge al_group_gclk) begin
+          if (ar_first) begin
+            sum_q    <= row_sum;
+            over_q   <= 1'b0;
+            incone_q <= ar_row_incone[r];
+          end else begin
+            sum_q    <= sum_add[SUM_W-1:0];
+            over_q   <= over_q | sum_add[SUM_W];
+            incone_q <= incone_q | ar_row_incone[r];
+          end
+        end
+
+        assign al_slot_sum[(g*ROWS+r)*SUM_W+:SUM_W] = sum_q;
+        assign al_slot_over[g*ROWS+r]               = over_q;
+        assign al_slot_incone[g*ROWS+r]             = incone_q;
+      end
+    end
+  endgenerate
+
+  // PAIR READ SEQUENCE
+
+  reg               al_rd_v;
+  reg [TAG_W-1:0]   al_rd_tag;
+  reg [GROUP_W-1:0] al_rd_group;
+  reg [PAIR_W-1:0]  al_rd_pair;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_rd_v     <= 1'b0;
+      al_rd_tag   <= {TAG_W{1'b0}};
+      al_rd_group <= {GROUP_W{1'b0}};
+      al_rd_pair  <= {PAIR_W{1'b0}};
+    end else if (ar_v && ar_last) begin
+      al_rd_v     <= 1'b1;
+      al_rd_tag   <= ar_tag;
+      al_rd_group <= ar_group;
+      al_rd_pair  <= {PAIR_W{1'b0}};
+    end else if (al_rd_v) begin
+      al_rd_v    <= (al_rd_pair != LAST_PAIR);
+      al_rd_pair <= al_rd_pair + 1'b1;
+    end
+  end
+
+  // STAGE 1 SELECT AND LEADING ONE
+
+  reg               al_v_s1;
+  reg [TAG_W-1:0]   al_tag_s1;
+  reg [GROUP_W-1:0] al_group_s1;
+  reg [PAIR_W-1:0]  al_pair_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_v_s1     <= 1'b0;
+      al_tag_s1   <= {TAG_W{1'b0}};
+      al_group_s1 <= {GROUP_W{1'b0}};
+      al_pair_s1  <= {PAIR_W{1'b0}};
+    end else begin
+      al_v_s1     <= al_rd_v;
+      al_tag_s1   <= al_rd_tag;
+      al_group_s1 <= al_rd_group;
+      al_pair_s1  <= al_rd_pair;
+    end
+  end
+
+  // STAGES 2 TO 4 CONTROL
+
+  reg               al_v_s2;
+  reg [TAG_W-1:0]   al_tag_s2;
+  reg [GROUP_W-1:0] al_group_s2;
+  reg [PAIR_W-1:0]  al_pair_s2;
+  reg               al_v_s3;
+  reg [TAG_W-1:0]   al_tag_s3;
+  reg [GROUP_W-1:0] al_group_s3;
+  reg [PAIR_W-1:0]  al_pair_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_v_s2     <= 1'b0;
+      al_tag_s2   <= {TAG_W{1'b0}};
+      al_group_s2 <= {GROUP_W{1'b0}};
+      al_pair_s2  <= {PAIR_W{1'b0}};
+      al_v_s3     <= 1'b0;
+      al_tag_s3   <= {TAG_W{1'b0}};
+      al_group_s3 <= {GROUP_W{1'b0}};
+      al_pair_s3  <= {PAIR_W{1'b0}};
+      al_v        <= 1'b0;
+      al_tag      <= {TAG_W{1'b0}};
+      al_group    <= {GROUP_W{1'b0}};
+      al_pair     <= {PAIR_W{1'b0}};
+    end else begin
+      al_v_s2     <= al_v_s1;
+      al_tag_s2   <= al_tag_s1;
+      al_group_s2 <= al_group_s1;
+      al_pair_s2  <= al_pair_s1;
+      al_v_s3     <= al_v_s2;
+      al_tag_s3   <= al_tag_s2;
+      al_group_s3 <= al_group_s2;
+      al_pair_s3  <= al_pair_s2;
+      al_v        <= al_v_s3;
+      al_tag      <= al_tag_s3;
+      al_group    <= al_group_s3;
+      al_pair     <= al_pair_s3;
+    end
+  end
+
+  // LOG LANES
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [SUM_W-1:0]   slot_raw;
+      wire               slot_over;
+      wire [SUM_W-1:0]   slot_sum;
+      wire               slot_incone;
+      reg  [MSB_W-1:0]   lead;
+      integer            bit_pos;
+
+      reg  [SUM_W-1:0]   sum_s1;
+      reg  [MSB_W-1:0]   msb_s1;
+      reg                incone_s1;
+
+      wire [SUM_W-1:0]   norm;
+      wire               unused_norm;
+      reg  [FRAC_W-1:0]  frac_s2;
+      reg  [MSB_W-1:0]   msb_s2;
+      reg                zero_s2;
+      reg                incone_s2;
+
+      wire [ALPHA_W-1:0] plog;
+      wire [ALPHA_W-1:0] mlog;
+      reg  [ALPHA_W-1:0] plog_s3;
+      reg  [ALPHA_W-1:0] mlog_s3;
+      reg                zero_s3;
+      reg                incone_s3;
+
+      // Pair select and saturation
+      assign slot_raw    = al_slot_sum[(al_rd_group*ROWS+2*al_rd_pair+l)*SUM_W+:SUM_W];
+      assign slot_over   = al_slot_over[al_rd_group*ROWS+2*al_rd_pair+l];
+      assign slot_sum    = slot_over ? SUM_MAX : slot_raw;
+      assign slot_incone = al_slot_incone[al_rd_group*ROWS+2*al_rd_pair+l];
+
+      // Leading one
+      always @(*) begin
+        lead = {MSB_W{1'b0}};
+        for (bit_pos = 0; bit_pos < SUM_W; bit_pos = bit_pos + 1) begin
+          if (slot_sum[bit_pos]) begin
+            lead = bit_pos[MSB_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        sum_s1    <= slot_sum;
+        msb_s1    <= lead;
+        incone_s1 <= slot_incone;
+      end
+
+      // Normalize, the ten bits below the leading one
+      assign norm        = sum_s1 << (TOP_BIT - msb_s1);
+      assign unused_norm = &{1'b0, norm[SUM_W-1], norm[SUM_W-2-FRAC_W:0]};
+
+      always @(posedge clk) begin
+        frac_s2   <= norm[SUM_W-2-:FRAC_W];
+        msb_s2    <= msb_s1;
+        zero_s2   <= (sum_s1 == {SUM_W{1'b0}});
+        incone_s2 <= incone_s1;
+      end
+
+      // Table lookup
+      avp_ptab_rom u_ptab (
+        .al_msb(msb_s2),
+        .al_plog(plog)
+      );
+
+      avp_log_rom u_ltab (
+        .al_frac(frac_s2),
+        .al_log(mlog)
+      );
+
+      always @(posedge clk) begin
+        plog_s3   <= plog;
+        mlog_s3   <= mlog;
+        zero_s3   <= zero_s2;
+        incone_s3 <= incone_s2;
+      end
+
+      // Alpha
+      always @(posedge clk) begin
+        al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s3 ? AVP_ALPHA_MIN : plog_s3 + mlog_s3;
+        al_incone[l]                 <= incone_s3;
+      end
+    end
+  endgenerate
+
+endmodule
