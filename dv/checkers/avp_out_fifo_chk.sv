@@ -1,0 +1,38 @@
+// Output FIFO checks: no write when full, AXI4-Stream hold rules, quiet in reset
+module avp_out_fifo_chk #(
+  parameter int DEPTH = 8,
+  parameter int WIDTH = 64,
+  parameter int CNT_W = 4
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             of_wr_en,
+  input logic [CNT_W-1:0] of_count,
+  input logic [WIDTH-1:0] of_tdata,
+  input logic             of_tvalid,
+  input logic             of_tready,
+  input logic             of_tlast
+);
+
+  // OCCUPANCY
+  a_no_write_full : assert property (@(posedge clk) disable iff (!rst_n)
+    of_wr_en |-> 32'(of_count) < DEPTH)
+  else $error("output FIFO written while full");
+
+  a_count_range : assert property (@(posedge clk) disable iff (!rst_n) 32'(of_count) <= DEPTH);
+
+  // STREAM
+  a_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    of_tvalid && !of_tready |=> of_tvalid && $stable(of_tdata) && $stable(of_tlast))
+  else $error("output word changed before it was taken");
+
+  // Sampled on the falling edge, so the first rising edge after power-up is not judged
+  a_quiet_in_reset : assert property (@(negedge clk) !rst_n |-> !of_tvalid);
+
+endmodule
+
+bind avp_out_fifo avp_out_fifo_chk #(
+  .DEPTH(DEPTH),
+  .WIDTH(WIDTH),
+  .CNT_W(CNT_W)
+) u_chk (.*);
