@@ -31,26 +31,34 @@ module avp_seq (
   parameter integer TAG_W  = AVP_TAG_W;
   parameter integer TAGS   = AVP_TAGS;
   parameter integer STAT_W = AVP_RST_W;
-  parameter integer SLOTS  = 5;           // regions in flight, AVP_SCH_LAST / AVP_INTERVAL rounded up
+  parameter integer SLOTS  = 5;           // regions in flight, above AVP_SCH_LAST / AVP_INTERVAL
   parameter integer CNT_W  = 8;
+  parameter integer OFS_CLS   = AVP_SCH_CH_RD;
+  parameter integer OFS_BC    = AVP_SCH_BC_START;
+  parameter integer OFS_ACC   = AVP_SCH_ACC;
+  parameter integer OFS_ALPHA = AVP_SCH_ALPHA;
+  parameter integer OFS_SORT  = AVP_SCH_SORT_OPEN;
+  parameter integer OFS_DRAIN = AVP_SCH_DRAIN;
+  parameter integer OFS_OUTRD = AVP_SCH_OUT_RD;
+  parameter integer OFS_LAST  = AVP_SCH_LAST;
 
-  localparam integer SLOT_W = 3;
+  localparam integer SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
-  localparam integer CNT_LAST_AT = AVP_SCH_LAST;
+  localparam integer CNT_LAST_AT = OFS_LAST;
   localparam [CNT_W-1:0]  CNT_LAST = CNT_LAST_AT[CNT_W-1:0];
-  localparam integer CNT_CLS_AT = AVP_SCH_CH_RD - 1;
+  localparam integer CNT_CLS_AT = OFS_CLS - 1;
   localparam [CNT_W-1:0]  CNT_CLS = CNT_CLS_AT[CNT_W-1:0];
-  localparam integer CNT_BC_AT = AVP_SCH_BC_START - 1;
+  localparam integer CNT_BC_AT = OFS_BC - 1;
   localparam [CNT_W-1:0]  CNT_BC = CNT_BC_AT[CNT_W-1:0];
-  localparam integer CNT_ACC_AT = AVP_SCH_ACC - 1;
+  localparam integer CNT_ACC_AT = OFS_ACC - 1;
   localparam [CNT_W-1:0]  CNT_ACC = CNT_ACC_AT[CNT_W-1:0];
-  localparam integer CNT_ALPHA_AT = AVP_SCH_ALPHA - 1;
+  localparam integer CNT_ALPHA_AT = OFS_ALPHA - 1;
   localparam [CNT_W-1:0]  CNT_ALPHA = CNT_ALPHA_AT[CNT_W-1:0];
-  localparam integer CNT_SORT_AT = AVP_SCH_SORT_OPEN - 1;
+  localparam integer CNT_SORT_AT = OFS_SORT - 1;
   localparam [CNT_W-1:0]  CNT_SORT = CNT_SORT_AT[CNT_W-1:0];
-  localparam integer CNT_DRAIN_AT = AVP_SCH_DRAIN - 1;
+  localparam integer CNT_DRAIN_AT = OFS_DRAIN - 1;
   localparam [CNT_W-1:0]  CNT_DRAIN = CNT_DRAIN_AT[CNT_W-1:0];
-  localparam integer CNT_OUTRD_AT = AVP_SCH_OUT_RD - 1;
+  localparam integer CNT_OUTRD_AT = OFS_OUTRD - 1;
   localparam [CNT_W-1:0]  CNT_OUTRD = CNT_OUTRD_AT[CNT_W-1:0];
   localparam integer SLOT_LAST_AT = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_AT[SLOT_W-1:0];
@@ -94,7 +102,11 @@ module avp_seq (
       sq_next_slot <= {SLOT_W{1'b0}};
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (sq_slot_v[slot]) begin
+        if (rx_stat_valid && sq_next_slot == slot[SLOT_W-1:0]) begin
+          sq_slot_v[slot]                   <= 1'b1;
+          sq_slot_cnt[slot*CNT_W +: CNT_W]  <= {{(CNT_W-1){1'b0}}, 1'b1};
+          sq_slot_tag[slot*TAG_W +: TAG_W]  <= rx_stat_tag;
+        end else if (sq_slot_v[slot]) begin
           sq_slot_cnt[slot*CNT_W +: CNT_W] <= sq_slot_cnt[slot*CNT_W +: CNT_W] + 1'b1;
           if (sq_slot_cnt[slot*CNT_W +: CNT_W] == CNT_LAST) begin
             sq_slot_v[slot] <= 1'b0;
@@ -105,9 +117,6 @@ module avp_seq (
       // Slots are reused round robin, a slot frees AVP_SCH_LAST cycles after H,
       // which is less than SLOTS region intervals.
       if (rx_stat_valid) begin
-        sq_slot_v[sq_next_slot]                   <= 1'b1;
-        sq_slot_cnt[sq_next_slot*CNT_W +: CNT_W]  <= {{(CNT_W-1){1'b0}}, 1'b1};
-        sq_slot_tag[sq_next_slot*TAG_W +: TAG_W]  <= rx_stat_tag;
         if (sq_next_slot == SLOT_LAST) begin
           sq_next_slot <= {SLOT_W{1'b0}};
         end else begin

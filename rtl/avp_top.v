@@ -121,6 +121,11 @@ module avp_top (
     .rst_n_out(sys_rst_n)
   );
 
+  // No scan chain in this release, so the clock gates never bypass their enable
+  wire dft_test_en;
+
+  assign dft_test_en = 1'b0;
+
   // LANE BUSES
   wire [LANES*WORD-1:0] rx_tdata;
   wire [LANES-1:0]      rx_tvalid;
@@ -468,6 +473,7 @@ module avp_top (
   avp_bcast u_bcast (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .test_en     (dft_test_en),
     .cfg_rec_flat(cfg_rec_flat),
     .sq_stat_flat(sq_stat_flat),
     .sq_cls_v    (sq_cls_v),
@@ -527,8 +533,6 @@ module avp_top (
   );
 
   avp_power u_power (
-    .clk        (clk),
-    .rst_n      (sys_rst_n),
     .bc_beat_v  (bc_beat_v),
     .bc_row_v   (bc_row_v),
     .bc_col_v   (bc_col_v),
@@ -541,6 +545,7 @@ module avp_top (
   avp_pair_array u_pair_array (
     .clk          (clk),
     .rst_n        (sys_rst_n),
+    .test_en      (dft_test_en),
     .bc_beat_v    (bc_beat_v),
     .bc_tag       (bc_tag),
     .bc_group     (bc_group),
@@ -626,6 +631,7 @@ module avp_top (
   avp_sort u_sort (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .test_en     (dft_test_en),
     .bc_chg_n    (bc_chg_n),
     .bc_chg_tag  (bc_chg_tag),
     .bc_chg_word (bc_chg_word),
@@ -685,6 +691,7 @@ module avp_top (
     .clk            (clk),
     .rst_n          (sys_rst_n),
     .rx_stat_valid  (rx_stat_valid),
+    .rx_stat_tag    (rx_stat_tag),
     .rx_stat        (rx_stat),
     .rx_ev_crc      (rx_ev_crc),
     .rx_ev_regnum   (rx_ev_regnum),
@@ -693,6 +700,7 @@ module avp_top (
     .rx_ev_ch_drop  (rx_ev_ch_drop),
     .rx_ev_ne_drop  (rx_ev_ne_drop),
     .bc_info_v      (bc_info_v),
+    .bc_info_tag    (bc_info_tag),
     .bc_nbr_n       (bc_nbr_n),
     .bc_pv_n        (bc_pv_n),
     .bc_capped      (bc_capped),
