@@ -1,83 +1,44 @@
 #!/usr/bin/env python3
-"""Build and run the accumulator and log unit tests, from the repository root."""
-
-import os
-import pathlib
 import sys
-import xml.etree.ElementTree as ET
+from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+REPO_ROOT = Path(__file__).resolve().parents[4]
+sys.path.insert(0, str(REPO_ROOT / "dv"))
 
-UNIT = "avp_accum_log"
+import simrun  # noqa: E402
+
 SEED = 5501
-
-ROOT = pathlib.Path.cwd()
-TEST_DIR = pathlib.Path(__file__).resolve().parent
-SOURCES = [
-    "rtl/avp_clock_gate.v",
-    "rtl/avp_log_rom.v",
-    "rtl/avp_ptab_rom.v",
-    "rtl/avp_accum_log.v",
-    "dv/checkers/avp_accum_log_chk.sv",
+RUNS = [
+    (
+        "avp_accum_log",
+        "test_accum_log",
+        [
+            "rtl/avp_clock_gate.v",
+            "rtl/avp_log_rom.v",
+            "rtl/avp_ptab_rom.v",
+            "rtl/avp_accum_log.v",
+        ],
+    ),
 ]
 
 
-def count_results(xml_path):
-    passed = 0
-    failed = 0
-    for case in ET.parse(xml_path).getroot().iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-        else:
-            passed += 1
-    return passed, failed
-
-
 def main():
-    sys.dont_write_bytecode = True
-    sys.path.insert(0, str(TEST_DIR))
-    sim = os.environ.get("SIM", "verilator")
-    build_dir = pathlib.Path(os.environ.get("BUILD_DIR", "build/accum_log")).resolve()
-    build_args = []
-    plusargs = []
-    if sim == "verilator":
-        build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
-        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
-    try:
-        passed, failed = run(sim, build_dir, build_args, plusargs)
-    except (RuntimeError, OSError, ET.ParseError) as error:
-        print(f"run failed: {error}")
-        passed, failed = 0, 1
-    if passed + failed == 0:
-        failed = 1
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
-
-
-def run(sim, build_dir, build_args, plusargs):
-    runner = get_runner(sim)
-    runner.build(
-        sources=[ROOT / path for path in SOURCES],
-        includes=[ROOT / "rtl/include"],
-        hdl_toplevel=UNIT,
-        build_args=build_args,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        waves=False,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_accum_log",
-        hdl_toplevel=UNIT,
-        test_dir=build_dir,
-        build_dir=build_dir,
-        seed=SEED,
-        plusargs=plusargs,
-        extra_env={"PYTHONDONTWRITEBYTECODE": "1"},
-        waves=False,
-    )
-    return count_results(results)
+    sim = simrun.sim_from_env()
+    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "accum_log") / sim
+    result = simrun.Result()
+    for toplevel, test_module, sources in RUNS:
+        result += simrun.run(
+            sim=sim,
+            toplevel=toplevel,
+            sources=[REPO_ROOT / source for source in sources],
+            includes=[REPO_ROOT / "rtl" / "include"],
+            test_module=test_module,
+            build_dir=build_root / test_module,
+            seed=SEED,
+            test_dir=Path(__file__).resolve().parent,
+        )
+    simrun.finish(result)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()

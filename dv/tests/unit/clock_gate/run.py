@@ -1,44 +1,42 @@
 #!/usr/bin/env python3
-import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+REPO_ROOT = Path(__file__).resolve().parents[4]
+sys.path.insert(0, str(REPO_ROOT / "dv"))
 
-HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[3]
-TOPLEVEL = "clock_gate_tb"
-SOURCES = ["rtl/avp_clock_gate.v", "dv/tests/unit/clock_gate/clock_gate_tb.v"]
+import simrun  # noqa: E402
+
 SEED = 1
+RUNS = [
+    (
+        "clock_gate_tb",
+        "test_clock_gate",
+        [
+            "rtl/avp_clock_gate.v",
+            "dv/tests/unit/clock_gate/clock_gate_tb.v",
+        ],
+    ),
+]
 
 
 def main():
-    sim = os.environ.get("SIM", "verilator")
-    build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "clock_gate")).resolve()
-    build_args = ["--assert", "-Wno-SYNCASYNCNET"] if sim == "verilator" else []
-
-    runner = get_runner(sim)
-    runner.build(
-        sources=[ROOT / source for source in SOURCES],
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=build_args,
-        waves=False,
-    )
-    results = runner.test(
-        test_module="test_clock_gate",
-        hdl_toplevel=TOPLEVEL,
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
-        seed=SEED,
-        extra_env={"CLOCK_GATE_TRACE": str(build_dir / "trace.txt")},
-        waves=False,
-    )
-    total, failed = get_results(results)
-    print(f"{total - failed} passed, {failed} failed")
-    return 1 if failed or total == 0 else 0
+    sim = simrun.sim_from_env()
+    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "clock_gate") / sim
+    result = simrun.Result()
+    for toplevel, test_module, sources in RUNS:
+        result += simrun.run(
+            sim=sim,
+            toplevel=toplevel,
+            sources=[REPO_ROOT / source for source in sources],
+            includes=[REPO_ROOT / "rtl" / "include"],
+            test_module=test_module,
+            build_dir=build_root / test_module,
+            seed=SEED,
+            test_dir=Path(__file__).resolve().parent,
+        )
+    simrun.finish(result)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()

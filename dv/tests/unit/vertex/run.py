@@ -1,50 +1,44 @@
 #!/usr/bin/env python3
-import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+REPO_ROOT = Path(__file__).resolve().parents[4]
+sys.path.insert(0, str(REPO_ROOT / "dv"))
 
-HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[3]
-TOPLEVEL = "avp_vertex"
-SOURCES = [
-    "rtl/avp_clock_gate.v",
-    "rtl/avp_hist_bank.v",
-    "rtl/avp_vertex_argmax.v",
-    "rtl/avp_vertex.v",
-    "dv/checkers/avp_vertex_chk.sv",
-]
+import simrun  # noqa: E402
+
 SEED = 1
+RUNS = [
+    (
+        "avp_vertex",
+        "test_vertex",
+        [
+            "rtl/avp_clock_gate.v",
+            "rtl/avp_hist_bank.v",
+            "rtl/avp_vertex_argmax.v",
+            "rtl/avp_vertex.v",
+        ],
+    ),
+]
 
 
 def main():
-    sim = os.environ.get("SIM", "verilator")
-    build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "vertex")).resolve()
-    build_args = ["--assert", "-Wno-SYNCASYNCNET"] if sim == "verilator" else []
-
-    runner = get_runner(sim)
-    runner.build(
-        sources=[ROOT / source for source in SOURCES],
-        includes=[ROOT / "rtl" / "include"],
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=build_args,
-        waves=False,
-    )
-    results = runner.test(
-        test_module="test_vertex",
-        hdl_toplevel=TOPLEVEL,
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
-        seed=SEED,
-        waves=False,
-    )
-    total, failed = get_results(results)
-    print(f"{total - failed} passed, {failed} failed")
-    return 1 if failed or total == 0 else 0
+    sim = simrun.sim_from_env()
+    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "vertex") / sim
+    result = simrun.Result()
+    for toplevel, test_module, sources in RUNS:
+        result += simrun.run(
+            sim=sim,
+            toplevel=toplevel,
+            sources=[REPO_ROOT / source for source in sources],
+            includes=[REPO_ROOT / "rtl" / "include"],
+            test_module=test_module,
+            build_dir=build_root / test_module,
+            seed=SEED,
+            test_dir=Path(__file__).resolve().parent,
+        )
+    simrun.finish(result)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()
