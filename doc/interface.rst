@@ -209,8 +209,9 @@ The CRC is the common CRC-32 (reflected polynomial 0xEDB88320, initial value
 0xFFFFFFFF, final XOR 0xFFFFFFFF, input and output reflected). It runs over the
 header and the candidate words in order, each word taken as eight bytes with
 bits 7:0 first. It equals zlib's ``crc32`` of the words written
-little-endian. A frame whose first word carries tlast has no header and no CRC,
-and is treated as a CRC error on its lane.
+little-endian. A frame whose first word carries tlast has no candidates and no
+CRC. It opens a region like a header, counts as its lane's trailer under the
+36-cycle rule, and is a CRC error on its lane.
 
 Regions
 -------
@@ -311,9 +312,12 @@ input word.
      - Zero
 
 A region is bad when bit 35, 36 or 37 is set. The region number is the highest
-number among the region's frames that passed their CRC, compared modulo 256.
-When none passed it is the number in the header of the lowest enabled lane that
-delivered one.
+number among the region's frames that passed their CRC, compared modulo 256:
+it is the number of the lowest lane among those frames whose number no other
+of them is ahead of (``(m - n) mod 256`` between 1 and 127 means m is ahead of
+n). When the numbers wrap so that no such lane exists, it is the number of the
+lowest of those lanes. When no frame passed, it is the number in the header of
+the lowest enabled lane that delivered one.
 
 Latency and output flow
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -330,9 +334,9 @@ an eight-word elastic FIFO.
   the whole frame is lost (no word of it was written), the lost-frame counter
   counts it, the sticky ``STATUS.LOST`` bit of the lane is set, and the lane's
   next trailer carries bit 40.
-- The sustained-backpressure flag of a lane is high while tready has been low
-  for more than ``BP_LIMIT`` consecutive cycles with tvalid high, and it falls
-  with the next transfer. Each rise is counted.
+- The sustained-backpressure flag of a lane is set in the cycle after the
+  (``BP_LIMIT`` + 1)-th consecutive cycle with tvalid high and tready low, and
+  it is cleared in the cycle after the next transfer. Each rise is counted.
 
 Errors and recovery
 -------------------
@@ -351,10 +355,13 @@ Errors and recovery
        region number counts a region number error.
    * - Region open for ``WATCHDOG`` cycles
      - The region is closed as bad with bit 37 and the watchdog counter counts
-       it. The close happens no earlier than 36 cycles after the previous T0,
+       it. For a region opened in cycle o the close happens in cycle
+       o + WATCHDOG - 1, or 36 cycles after the previous T0 if that is later,
        and the closing cycle is the region's T0. Each lane that had not
        delivered its trailer discards its words up to and including its next
-       tlast.
+       tlast. A header accepted in the closing cycle belongs to the closed
+       region, so its lane discards that frame. A lane that was already
+       discarding stops at its current tlast.
    * - A frame behind the last region number
      - At every completion the region number becomes the reference R, unless
        no frame of the region passed its CRC, which clears the reference. A
@@ -402,7 +409,8 @@ to a read-only register and a write that the commit rule refuses complete with
      - RW shadow
      - 0x00004001
      - 0 BYPASS, 1 AMODE (charged plus neutral), 2 PUMODE (running
-       estimate), 14:8 K (0 to 64, larger values act as 64)
+       estimate), 14:8 K (0 to 64, larger values read back as written and
+       act as 64)
    * - 0x00C
      - COMMIT
      - W, R
@@ -422,7 +430,8 @@ to a read-only register and a write that the commit rule refuses complete with
      - CONE2
      - RW shadow
      - 0x2059
-     - 14:0 cone radius squared in (pi/720)^2; writes above 14400 store 14400
+     - 14:0 cone radius squared in (pi/720)^2; a field value above 14400
+       stores 14400
    * - 0x01C
      - FLOOR2
      - RW shadow
@@ -486,7 +495,7 @@ to a read-only register and a write that the commit rule refuses complete with
      - CDF0..1023
      - RW shadow table
      - undefined
-     - 8:0 weight of CDF code i; writes above 256 store 256
+     - 8:0 weight of CDF code i; a field value above 256 stores 256
 
 The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
 
