@@ -9,9 +9,16 @@ rtl/avp_lane_rx.v
 rtl/avp_crc32_64.v
 rtl/avp_seq.v
 rtl/avp_vertex.v
+rtl/avp_hist_bank.v
+rtl/avp_vertex_argmax.v
 rtl/avp_event_store.v
 rtl/avp_classify.v
 rtl/avp_bcast.v
+rtl/avp_bcast_beat.v
+rtl/avp_bcast_bins.v
+rtl/avp_bcast_nbr.v
+rtl/avp_bcast_place.v
+rtl/avp_bcast_slot.v
 rtl/avp_power.v
 rtl/avp_pair_array.v
 rtl/avp_pair_row.v
@@ -22,6 +29,7 @@ rtl/avp_log_rom.v
 rtl/avp_ptab_rom.v
 rtl/avp_weight.v
 rtl/avp_sort.v
+rtl/avp_sort_array.v
 rtl/avp_chg_fifo.v
 rtl/avp_pack.v
 rtl/avp_out_fifo.v
