@@ -128,6 +128,8 @@ module avp_sort_array (
   // k lands where its beat bits change from 0 to 1. Both are two-input terms.
   always @(*) begin
     sa_take = {KMAX * SRC{1'b0}};
+    sa_hi   = 1'b0;
+    sa_lo   = 1'b0;
     for (p = 0; p < KMAX; p = p + 1) begin
       for (m = 0; m <= INS; m = m + 1) begin
         if (p >= m) begin

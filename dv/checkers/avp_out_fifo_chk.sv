@@ -26,8 +26,15 @@ module avp_out_fifo_chk #(
     of_tvalid && !of_tready |=> of_tvalid && $stable(of_tdata) && $stable(of_tlast))
   else $error("output word changed before it was taken");
 
-  // Sampled on the falling edge, so the first rising edge after power-up is not judged
-  a_quiet_in_reset : assert property (@(negedge clk) !rst_n |-> !of_tvalid);
+  // Judged only after the first rising edge, because registers power up random
+  // and an asynchronous reset that starts low gives no edge to clear them
+  logic chk_clocked;
+
+  initial chk_clocked = 1'b0;
+
+  always @(posedge clk) chk_clocked <= 1'b1;
+
+  a_quiet_in_reset : assert property (@(negedge clk) chk_clocked && !rst_n |-> !of_tvalid);
 
 endmodule
 

@@ -33,7 +33,15 @@ module avp_pack_chk #(
     so_dr_v && pk_rd_run |-> so_dr_tag[SLOT_W-1:0] != pk_slot_s1)
   else $error("drain writes the delay buffer slot being read");
 
-  a_quiet_in_reset : assert property (@(negedge clk) !rst_n |-> m_tvalid == '0);
+  // Judged only after the first rising edge, because registers power up random
+  // and an asynchronous reset that starts low gives no edge to clear them
+  logic chk_clocked;
+
+  initial chk_clocked = 1'b0;
+
+  always @(posedge clk) chk_clocked <= 1'b1;
+
+  a_quiet_in_reset : assert property (@(negedge clk) chk_clocked && !rst_n |-> m_tvalid == '0);
 
   // PER LANE
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
