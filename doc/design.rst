@@ -407,6 +407,41 @@ two rounded log tables add at most 2^-10 in alpha. The sum of these is about
 the step in weight is at most 0.242 / 32 of full scale, and a table filled with
 the CDF at the middle of each step is within 1/256 of the CDF.
 
+Engine timing
+-------------
+
+The pair engine, one engine row and the whole array were synthesized on
+their own at the ASAP7 slow corner (RVT cells, 2,222 ps clock with 100 ps
+uncertainty) to settle the engine's pipeline depth before the rest of the
+design leaned on it. The engine has ten stages and the row adds a three-level
+carry-save tree, so a beat's row sums leave the array 14 cycles after it
+enters. The slack is the synthesis estimate before placement. The figures come
+from ``make synth-engine``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Registers
+     - Worst setup slack (ps)
+   * - ``avp_pair_engine``
+     - 3,186
+     - 355
+     - +115
+   * - ``avp_pair_row``
+     - 24,775
+     - 3,167
+     - +84
+   * - ``avp_pair_array``
+     - 403,941
+     - 52,436
+     - +5
+
+The row adds only the low half of its sum, and the array output stage adds the
+high half and saturates. A full-width add in the last tree stage missed the
+clock by 31 ps in the whole-array run.
+
 Buffers
 -------
 

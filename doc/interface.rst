@@ -371,7 +371,9 @@ Errors and recovery
    * - Charged beyond 96 or neutral beyond 48
      - Dropped and counted, trailer bit 32 or 33. The region is not bad.
    * - More than 96 neighbor entries (charged plus neutral mode)
-     - Entries past 96 are not used, trailer bit 34, counted.
+     - Entries past 96 are not used, trailer bit 34, counted. The list and
+       its flag are formed in every mode, so bypass with AMODE set can show
+       bit 34 too.
 
 Because only CRC-clean numbers set the reference, one corrupted header costs
 only its own region. After a lost frame or a reset the lanes agree again

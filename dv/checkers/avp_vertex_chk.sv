@@ -35,7 +35,7 @@ module avp_vertex_chk #(
   // SET OWNERSHIP
   a_write_before_readout :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sq_vtx_v |-> !$past((|rx_hist_we) && rx_hist_set == sq_vtx_tag[0]));
+    sq_vtx_v |-> !($past(|rx_hist_we) && $past(rx_hist_set) == sq_vtx_tag[0]));
 
   a_no_write_in_readout :
   assert property (@(posedge clk) disable iff (!rst_n)
