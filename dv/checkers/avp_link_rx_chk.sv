@@ -17,7 +17,10 @@ module avp_link_rx_chk (
   rx_hist_we,
   rx_hist_set,
   rx_stat_valid,
-  rx_stat_tag
+  rx_stat_tag,
+  rx_ev_ch_drop,
+  rx_ev_ne_drop,
+  cand_valid_s1
 );
 
   `include "avp_params.vh"
@@ -50,6 +53,9 @@ module avp_link_rx_chk (
   input logic rx_hist_set;
   input logic rx_stat_valid;
   input logic [TAG_W-1:0] rx_stat_tag;
+  input logic [$clog2(LANES+1)-1:0] rx_ev_ch_drop;
+  input logic [$clog2(LANES+1)-1:0] rx_ev_ne_drop;
+  input logic [LANES-1:0] cand_valid_s1;  // candidate taken in the previous cycle
 
   // RESET
   // Sampled without disable, so the edges inside reset are checked too
@@ -216,6 +222,107 @@ module avp_link_rx_chk (
   a_hist_set :
   assert property (@(posedge clk) disable iff (!rst_n) |rx_st_we |-> rx_hist_set == rx_st_bank)
   else $error("histogram set and store bank differ");
+
+  // COMPUTE SIDE HOLD
+  // The compute side reads a bank from H to H + INTERVAL - 1 whatever the
+  // next regions do, so this window is checked apart from the reopen rule.
+  int unsigned hold_left[2];
+  logic [1:0]  bank_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left[0] <= 0;
+      hold_left[1] <= 0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (rx_stat_valid && 32'(rx_stat_tag[0]) == bank) hold_left[bank] <= INTERVAL - 1;
+        else if (hold_left[bank] != 0) hold_left[bank] <= hold_left[bank] - 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_held[bank] = hold_left[bank] != 0 || (rx_stat_valid && 32'(rx_stat_tag[0]) == bank);
+    end
+  end
+
+  a_store_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_st_we |-> !bank_held[rx_st_bank])
+  else $error("store write to bank %0d inside the compute hold", rx_st_bank);
+
+  a_hist_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_hist_we |-> !bank_held[rx_hist_set])
+  else $error("histogram update to set %0d inside the compute hold", rx_hist_set);
+
+  // REGION TAIL
+  // Writes in the three cycles after T0 are the region's last ones.
+  logic [2:0] tail_q;
+  logic [2:0] tail_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+      tail_bank_q <= '0;
+    end else begin
+      tail_q <= {tail_q[1:0], rx_t0};
+      tail_bank_q <= {tail_bank_q[1:0], rx_t0_tag[0]};
+    end
+  end
+
+  a_tail_store_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |tail_q && |rx_st_we |-> rx_st_bank == |(tail_q & tail_bank_q))
+  else $error("store write after T0 not in the bank of the closed region");
+
+  a_tail_hist_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |tail_q && |rx_hist_we |-> rx_hist_set == |(tail_q & tail_bank_q))
+  else $error("histogram update after T0 not in the set of the closed region");
+
+  // CANDIDATE TO WRITE
+  logic [LANES-1:0] cand_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cand_q <= '0;
+    else cand_q <= cand_valid_s1;
+  end
+
+  a_write_from_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_st_we & ~cand_q) == '0)
+  else $error("store write on lanes %b without a candidate two cycles before", rx_st_we & ~cand_q);
+
+  a_candidate_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cand_q & ~rx_st_we) != '0 |-> rx_ev_ch_drop != '0 || rx_ev_ne_drop != '0)
+  else $error("candidate on lanes %b neither written nor dropped", cand_q & ~rx_st_we);
+
+  // REGION TAGS
+  logic             seen_open;
+  logic [TAG_W-1:0] open_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_open  <= 1'b0;
+      open_tag_q <= '0;
+    end else if (rx_open) begin
+      seen_open  <= 1'b1;
+      open_tag_q <= rx_open_tag;
+    end
+  end
+
+  a_first_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_open && !seen_open |-> rx_open_tag == '0)
+  else $error("first region after reset has tag %0d", rx_open_tag);
+
+  a_tag_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_open && seen_open |-> rx_open_tag == TAG_W'(open_tag_q + 1'b1))
+  else $error("region tag %0d does not follow %0d", rx_open_tag, open_tag_q);
+
+  a_t0_tag_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 && !rx_open |-> rx_t0_tag == open_tag_q)
+  else $error("T0 tag %0d differs from the open tag %0d", rx_t0_tag, open_tag_q);
 
 endmodule
 

@@ -17,12 +17,15 @@ module avp_pack_chk #(
   input logic [SLOT_W-1:0]       pk_slot_s1,
   input logic [LANES*WORD_W-1:0] m_tdata,
   input logic [LANES-1:0]        m_tvalid,
+  input logic [LANES-1:0]        m_tready,
   input logic [LANES-1:0]        m_tlast,
   input logic [LANES-1:0]        pk_bp_flag,
   input logic [LANES-1:0]        pk_ev_bp,
   input logic [LANES-1:0]        pk_ev_drop,
   input logic [LANES-1:0]        pk_ev_lost
 );
+
+  `include "avp_frame.vh"
 
   // FRAMES
   a_frames_apart : assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,6 +63,53 @@ module avp_pack_chk #(
     a_drop_or_lost : assert property (@(posedge clk) disable iff (!rst_n)
       !(pk_ev_drop[lane] && pk_ev_lost[lane]));
   end
+
+  // FIRST WORD
+  // A lane whose FIFO is empty three cycles after outrd shows the frame's
+  // first word in the next cycle.
+  a_first_word : assert property (@(posedge clk) disable iff (!rst_n)
+    $past(sq_outrd_v, 4) |-> (m_tvalid | $past(m_tvalid)) == '1)
+  else $error("no word on lanes %b four cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
+
+  // WORDS AGAINST THE TRAILER
+  // Candidate words that left since the previous trailer must match the
+  // trailer count, and a count short of the lane share must carry the flag.
+  logic [LANES*8-1:0] words_out;
+  logic [LANES-1:0]   count_bad;
+  logic [LANES-1:0]   flag_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_out <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (m_tvalid[lane] && m_tready[lane]) begin
+          words_out[lane*8+:8] <= m_tlast[lane] ? 8'd0 : words_out[lane*8+:8] + 8'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [7:0] sent;
+      logic [7:0] total;
+      logic [7:0] share;
+      sent  = m_tdata[lane*WORD_W+AVP_OTR_LCNT_LSB+:8];
+      total = m_tdata[lane*WORD_W+AVP_OTR_RCNT_LSB+:8];
+      share = (lane % 2 == 0) ? 8'((total + 8'd1) >> 1) : 8'(total >> 1);
+      count_bad[lane] = m_tvalid[lane] && m_tready[lane] && m_tlast[lane] &&
+          sent != words_out[lane*8+:8];
+      flag_bad[lane] = m_tvalid[lane] && m_tready[lane] && m_tlast[lane] &&
+          m_tdata[lane*WORD_W+AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED] != (sent != share);
+    end
+  end
+
+  a_trailer_count : assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0)
+  else $error("trailer word count differs from the words sent on lanes %b", count_bad);
+
+  a_drop_flag : assert property (@(posedge clk) disable iff (!rst_n) flag_bad == '0)
+  else $error("dropped flag does not match a short count on lanes %b", flag_bad);
 
 endmodule
 

@@ -1,0 +1,362 @@
+// Formal harness for the receiver interval, bank ownership and latency
+module avp_link_rx_fv #(
+  parameter integer LANES    = 2,
+  parameter integer NCH      = 2,
+  parameter integer NNE      = 1,
+  parameter integer INTERVAL = 6,
+  parameter integer WD_W     = 4,
+  parameter integer WORD_W   = 64,
+  parameter integer LANE_W   = $clog2(LANES)
+) (
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [LANES*WORD_W-1:0] rx_tdata,
+  input logic [LANES-1:0]        rx_tvalid,
+  input logic [LANES-1:0]        rx_tlast,
+  input logic [LANES-1:0]        cfg_lane_mask,
+  input logic [WD_W-1:0]         cfg_wd_limit,
+  input logic                    pick_region,
+  input logic                    pick_word,
+  input logic [LANE_W-1:0]       watch_lane
+);
+
+  `include "avp_params.vh"
+  `include "avp_word.vh"
+  `include "avp_sched.vh"
+  `include "avp_rec.vh"
+
+  localparam integer TAG_W  = 3;
+  localparam integer IDX_W  = AVP_IDX_W;
+  localparam integer DATA_W = AVP_DATA_W;
+  localparam integer BIN_IDX_W = 8;
+  localparam integer BIN_W  = AVP_BIN_W;
+  localparam integer LANE_CNT_W = $clog2(LANES + 1);
+  localparam integer HOLD_END = AVP_D_RX + INTERVAL - 1;  // last cycle of the compute side's hold
+
+  logic [LANES-1:0]           rx_tready;
+  logic                       rx_open;
+  logic [TAG_W-1:0]           rx_open_tag;
+  logic                       rx_region_open;
+  logic                       rx_t0;
+  logic [TAG_W-1:0]           rx_t0_tag;
+  logic [LANES-1:0]           rx_st_we;
+  logic [LANES*IDX_W-1:0]     rx_st_addr;
+  logic [LANES*DATA_W-1:0]    rx_st_data;
+  logic                       rx_st_bank;
+  logic [LANES-1:0]           rx_hist_we;
+  logic [LANES*BIN_IDX_W-1:0] rx_hist_bin;
+  logic [LANES*BIN_W-1:0]     rx_hist_inc;
+  logic                       rx_hist_set;
+  logic                       rx_stat_valid;
+  logic [TAG_W-1:0]           rx_stat_tag;
+  logic [AVP_RST_W-1:0]       rx_stat;
+  logic [LANES-1:0]           rx_ev_crc;
+  logic [LANES-1:0]           rx_ev_regnum;
+  logic [LANES-1:0]           rx_ev_discard;
+  logic                       rx_ev_watchdog;
+  logic [LANE_CNT_W-1:0]      rx_ev_ch_drop;
+  logic [LANE_CNT_W-1:0]      rx_ev_ne_drop;
+
+  avp_link_rx #(
+    .LANES   (LANES),
+    .NCH     (NCH),
+    .NNE     (NNE),
+    .TAG_W   (TAG_W),
+    .INTERVAL(INTERVAL),
+    .WD_W    (WD_W)
+  ) dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_tdata      (rx_tdata),
+    .rx_tvalid     (rx_tvalid),
+    .rx_tlast      (rx_tlast),
+    .rx_tready     (rx_tready),
+    .cfg_lane_mask (cfg_lane_mask),
+    .cfg_wd_limit  (cfg_wd_limit),
+    .rx_open       (rx_open),
+    .rx_open_tag   (rx_open_tag),
+    .rx_region_open(rx_region_open),
+    .rx_t0         (rx_t0),
+    .rx_t0_tag     (rx_t0_tag),
+    .rx_st_we      (rx_st_we),
+    .rx_st_addr    (rx_st_addr),
+    .rx_st_data    (rx_st_data),
+    .rx_st_bank    (rx_st_bank),
+    .rx_hist_we    (rx_hist_we),
+    .rx_hist_bin   (rx_hist_bin),
+    .rx_hist_inc   (rx_hist_inc),
+    .rx_hist_set   (rx_hist_set),
+    .rx_stat_valid (rx_stat_valid),
+    .rx_stat_tag   (rx_stat_tag),
+    .rx_stat       (rx_stat),
+    .rx_ev_crc     (rx_ev_crc),
+    .rx_ev_regnum  (rx_ev_regnum),
+    .rx_ev_discard (rx_ev_discard),
+    .rx_ev_watchdog(rx_ev_watchdog),
+    .rx_ev_ch_drop (rx_ev_ch_drop),
+    .rx_ev_ne_drop (rx_ev_ne_drop)
+  );
+
+  // ENVIRONMENT
+  // Reset is held in the first cycle, then released for good.
+  logic                    started;
+  logic [LANES-1:0]        stall_q;
+  logic [LANES*WORD_W-1:0] data_q;
+  logic [LANES-1:0]        last_q;
+  logic                    cfg_open_q;
+  logic [LANES-1:0]        mask_q;
+  logic [WD_W-1:0]         wd_limit_q;
+
+  initial started = 1'b0;
+  initial stall_q = '0;
+  initial cfg_open_q = 1'b1;
+
+  always @(posedge clk) begin
+    started    <= 1'b1;
+    stall_q    <= rst_n ? (rx_tvalid & ~rx_tready) : '0;
+    data_q     <= rx_tdata;
+    last_q     <= rx_tlast;
+    cfg_open_q <= !rx_region_open || rx_t0;
+    mask_q     <= cfg_lane_mask;
+    wd_limit_q <= cfg_wd_limit;
+  end
+
+  // Sources hold a word until it is taken. The configuration changes only
+  // where a commit can take effect, before a first word or at T0.
+  always @(*) begin
+    assume (rst_n == started);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (stall_q[lane]) begin
+        assume (rx_tvalid[lane]);
+        assume (rx_tdata[lane*WORD_W+:WORD_W] == data_q[lane*WORD_W+:WORD_W]);
+        assume (rx_tlast[lane] == last_q[lane]);
+      end
+    end
+    if (!cfg_open_q) begin
+      assume (cfg_lane_mask == mask_q);
+      assume (cfg_wd_limit == wd_limit_q);
+    end
+  end
+
+  // CANDIDATES TAKEN BY THE LANES
+  logic [LANES-1:0] candidate;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cand
+    assign candidate[lane] = dut.g_lane[lane].u_lane.candidate;
+  end
+
+  // T0 SPACING
+  logic [7:0] since_t0;
+  logic       seen_t0;
+
+  initial since_t0 = 8'd0;
+  initial seen_t0 = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_t0) begin
+      since_t0 <= 8'd1;
+      seen_t0  <= 1'b1;
+    end else if (since_t0 != 8'hFF) begin
+      since_t0 <= since_t0 + 8'd1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && rx_t0 && seen_t0) begin
+      assert (since_t0 >= INTERVAL);
+    end
+  end
+
+  // STATUS AT H
+  logic [AVP_D_RX-1:0]       t0_pipe;
+  logic [AVP_D_RX*TAG_W-1:0] t0_tag_pipe;
+
+  initial t0_pipe = '0;
+
+  always @(posedge clk) begin
+    t0_pipe     <= {t0_pipe[AVP_D_RX-2:0], rst_n && rx_t0};
+    t0_tag_pipe <= {t0_tag_pipe[(AVP_D_RX-1)*TAG_W-1:0], rx_t0_tag};
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (rx_stat_valid == t0_pipe[AVP_D_RX-1]);
+      if (rx_stat_valid) begin
+        assert (rx_stat_tag == t0_tag_pipe[(AVP_D_RX-1)*TAG_W+:TAG_W]);
+      end
+    end
+  end
+
+  // REGION TAGS
+  // The first region after reset has tag 0 and every later one the next tag.
+  logic             seen_open;
+  logic [TAG_W-1:0] open_tag_q;
+
+  initial seen_open = 1'b0;
+  initial open_tag_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_open) begin
+      seen_open  <= 1'b1;
+      open_tag_q <= rx_open_tag;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && rx_open) begin
+      assert (rx_open_tag == (seen_open ? open_tag_q + 1'b1 : '0));
+    end
+    if (rst_n && rx_t0) begin
+      assert (rx_t0_tag == (rx_open ? rx_open_tag : open_tag_q));
+    end
+    if (rst_n && |candidate) begin
+      assert (rx_region_open && !rx_open);
+    end
+  end
+
+  // WATCHED REGION FROM ITS T0
+  logic             watching;
+  logic [7:0]       age;
+  logic [TAG_W-1:0] watch_tag;
+
+  initial watching = 1'b0;
+  initial age = 8'd0;
+  initial watch_tag = '0;
+
+  always @(posedge clk) begin
+    if (!watching && rst_n && rx_t0 && pick_region) begin
+      watching  <= 1'b1;
+      age       <= 8'd1;
+      watch_tag <= rx_t0_tag;
+    end else if (watching && age != 8'hFF) begin
+      age <= age + 8'd1;
+    end
+  end
+
+  always @(*) begin
+    if (watching && rst_n) begin
+      if (age < AVP_D_RX) begin
+        if (|rx_st_we) assert (rx_st_bank == watch_tag[0]);
+        if (|rx_hist_we) assert (rx_hist_set == watch_tag[0]);
+      end
+      if (age >= AVP_D_RX && age <= HOLD_END) begin
+        if (|rx_st_we) assert (rx_st_bank != watch_tag[0]);
+        if (|rx_hist_we) assert (rx_hist_set != watch_tag[0]);
+      end
+    end
+  end
+
+  // WATCHED CANDIDATE
+  // A candidate taken in cycle c is written in c + 2, to the bank of the
+  // region that was open when it was taken, unless it was truncated.
+  logic [LANE_W-1:0] watch_lane_q;
+
+  logic [LANES-1:0]  cand_q1;
+  logic [LANES-1:0]  cand_q2;
+  logic [1:0]        word_pipe;
+  logic [DATA_W-1:0] word_q1;
+  logic [DATA_W-1:0] word_q2;
+  logic [TAG_W-1:0]  word_tag_q1;
+  logic [TAG_W-1:0]  word_tag_q2;
+  logic              word_seen;
+
+  initial cand_q1 = '0;
+  initial cand_q2 = '0;
+  initial word_pipe = 2'b00;
+  initial word_seen = 1'b0;
+
+  always @(posedge clk) begin
+    watch_lane_q <= watch_lane;
+  end
+
+  always @(*) begin
+    assume (watch_lane < LANES);
+    if (started) assume (watch_lane == watch_lane_q);
+  end
+
+  always @(posedge clk) begin
+    cand_q1     <= rst_n ? candidate : '0;
+    cand_q2     <= cand_q1;
+    word_q1     <= rx_tdata[watch_lane*WORD_W+:DATA_W];
+    word_q2     <= word_q1;
+    word_tag_q1 <= open_tag_q;
+    word_tag_q2 <= word_tag_q1;
+    word_pipe   <= {word_pipe[0], rst_n && !word_seen && candidate[watch_lane] && pick_word};
+    if (rst_n && candidate[watch_lane] && pick_word) word_seen <= 1'b1;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert ((rx_st_we & ~cand_q2) == '0);
+      assert ((rx_hist_we & ~rx_st_we) == '0);
+    end
+    if (rst_n && word_pipe[1]) begin
+      assert (rx_st_we[watch_lane] || rx_ev_ch_drop != '0 || rx_ev_ne_drop != '0);
+      if (rx_st_we[watch_lane]) begin
+        assert (rx_st_data[watch_lane*DATA_W+:DATA_W] == word_q2);
+        assert (rx_st_bank == word_tag_q2[0]);
+        assert (rx_hist_we[watch_lane] == !word_q2[AVP_ID_LSB+AVP_ID_NEUTRAL_BIT]);
+        assert (rx_hist_set == word_tag_q2[0]);
+      end
+    end
+  end
+
+  // REACHABILITY
+  // Each bound above is met exactly by some trace.
+  always @(*) begin
+    if (rst_n) begin
+      cover (rx_t0 && seen_t0 && since_t0 == INTERVAL);
+      cover (watching && age == AVP_D_RX && |rx_st_we);
+      cover (watching && age == HOLD_END + 1 && |rx_st_we && rx_st_bank == watch_tag[0]);
+      cover (watching && age == HOLD_END + 1 && |rx_hist_we && rx_hist_set == watch_tag[0]);
+      cover (watching && age == 2 && |rx_st_we);
+      cover (word_pipe[1] && rx_st_we[watch_lane] && rx_hist_we[watch_lane]);
+      cover (word_pipe[1] && !rx_st_we[watch_lane]);
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  // Harness counters against the matching receiver registers
+  logic             settled;
+  logic [LANES*3-1:0] lane_state;
+  logic [LANES-1:0] lane_running;
+
+  initial settled = 1'b0;
+
+  always @(posedge clk) begin
+    settled <= started;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_state
+    assign lane_state[lane*3+:3] = dut.g_lane[lane].u_lane.state_q;
+    assign lane_running[lane]    = dut.g_lane[lane].u_lane.running_q;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.next_tag_q == (seen_open ? open_tag_q + 1'b1 : '0));
+      if (dut.region_open_q) assert (seen_open && dut.region_tag_q == open_tag_q);
+      if (!seen_t0) begin
+        assert (dut.interval_ok_q);
+      end else begin
+        assert (dut.interval_ok_q == (since_t0 >= INTERVAL));
+        if (since_t0 < INTERVAL) assert (dut.gap_q == since_t0);
+      end
+      assert ({dut.end_s3, dut.end_s2, dut.end_s1} == t0_pipe[AVP_D_RX-2:0]);
+      for (int stage = 0; stage < AVP_D_RX - 1; stage++) begin
+        if (t0_pipe[stage]) assert (dut.stat_tag_q == t0_tag_pipe[stage*TAG_W+:TAG_W]);
+      end
+      assert (dut.cand_valid_s1 == cand_q1);
+      for (int lane = 0; lane < LANES; lane++) begin
+        assert (lane_state[lane*3+:3] <= 3'd4);
+        assert (lane_running[lane] == settled);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
+      end
+      if (word_pipe[0]) begin
+        assert (dut.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
+        assert (dut.bank_s1 == word_tag_q1[0]);
+      end
+    end
+  end
+
+endmodule
