@@ -104,10 +104,11 @@ The block has one clock domain and one reset. ``rst_n`` clears every control
 register, every region in flight, the output FIFOs, the counters and the
 configuration, which returns to the reset values of the register map (bypass
 mode). The CDF table RAMs are not cleared and their contents are undefined
-after reset. The release of ``rst_n`` is synchronized inside the block and
-takes effect on the second rising edge of ``clk`` after ``rst_n`` rises. Until
-then no input lane asserts tready, no output lane asserts tvalid and no APB
-transfer completes (``apb_pready`` low). A request presented in the first cycle
+after reset. The release of ``rst_n`` is synchronized inside the block. The
+internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises,
+and the registers leave their reset state on the third. Before the cycle that
+follows the third rising edge no input lane asserts tready, no output lane
+asserts tvalid and no APB transfer completes (``apb_pready`` low). A request presented in the first cycle
 after reset ends is held by its master and completes normally.
 
 After reset each input lane discards its words up to and including its first
@@ -254,7 +255,9 @@ pileup mean and inverse variance, and a weight from the CDF table. A neutral
 with no neighbor inside the cone gets weight zero. The weighted pT is
 ``(pT * w + 128) >> 8``, and a neutral is kept when its weighted pT is at least
 its zone's threshold. In bypass mode every kept candidate, PU charged included,
-passes unchanged with weight 256 and no threshold. The exact integer
+passes unchanged with weight 256 and no threshold. No charged is marked PV in
+bypass, so the PV counter counts none and the neighbor list holds only the
+neutrals of the charged plus neutral mode. The exact integer
 arithmetic is given in the microarchitecture notes (section Numeric formats).
 
 The running pileup estimate (``CTRL.PUMODE`` = 1) is not built yet. While it
@@ -371,9 +374,7 @@ Errors and recovery
    * - Charged beyond 96 or neutral beyond 48
      - Dropped and counted, trailer bit 32 or 33. The region is not bad.
    * - More than 96 neighbor entries (charged plus neutral mode)
-     - Entries past 96 are not used, trailer bit 34, counted. The list and
-       its flag are formed in every mode, so bypass with AMODE set can show
-       bit 34 too.
+     - Entries past 96 are not used, trailer bit 34, counted.
 
 Because only CRC-clean numbers set the reference, one corrupted header costs
 only its own region. After a lost frame or a reset the lanes agree again
@@ -505,8 +506,10 @@ Commit
 ~~~~~~
 
 Software writes the shadow registers and the shadow CDF table and then writes
-COMMIT. The request is pending until the end of a cycle in which no region is
-open, which is before a region's first word or at its T0. At that point the
+COMMIT. The request is pending from the cycle in which the COMMIT write completes
+until the end of a cycle in which no region is open, which is before a
+region's first word or at its T0. A commit written while no region is open
+therefore takes effect at the end of the write's own cycle. At that point the
 shadow registers become the configuration in force. The receiver decides tready
 for a first word from the configuration in force, and a region copies its
 record from that same configuration when it opens, so every region runs with
@@ -560,7 +563,8 @@ counter then reads as the number of events of that cycle.
    * - 8
      - Watchdog closures
    * - 9
-     - Input frames discarded by the recovery rules and by lane mask entry
+     - Input frames discarded after reset, by the recovery rules and by lane
+       mask entry
    * - 10, 11
      - Output candidate words dropped, lane 0 and 1
    * - 12, 13

@@ -153,6 +153,7 @@ module avp_config (
   wire [REC_W-1:0]               cfg_reset_rec;
   wire                           cfg_commit_window;
   wire                           cfg_commit_fire;
+  wire                           cfg_commit_write;
   wire                           cfg_bank_busy;
   wire [TAGS-1:0]                cfg_region_bank;
   wire                           cfg_apb_start;
@@ -245,7 +246,8 @@ module avp_config (
   // A first word of another region in the T0 cycle would still open a region, so it blocks the commit.
   assign cfg_commit_window = (!rx_region_open || rx_t0) &&
       !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
-  assign cfg_commit_fire = cfg_pending && cfg_commit_window;
+  assign cfg_commit_write = cfg_reg_write && (cfg_word == AVP_REG_COMMIT[ADDR_W-1:2]) && apb_pwdata[0];
+  assign cfg_commit_fire = (cfg_pending || cfg_commit_write) && cfg_commit_window;
 
   // REGIONS READING THE SHADOW BANK
   genvar region;
@@ -531,8 +533,8 @@ module avp_config (
         cfg_wd_limit <= cfg_sh_watchdog;
         cfg_bp_limit <= cfg_sh_bp_limit;
       end else begin
-        if (cfg_reg_write && cfg_word == AVP_REG_COMMIT[ADDR_W-1:2]) begin
-          cfg_pending <= cfg_pending | apb_pwdata[0];
+        if (cfg_commit_write) begin
+          cfg_pending <= 1'b1;
         end
         if (cfg_cdf_we) begin
           cfg_tbl_written <= 1'b1;

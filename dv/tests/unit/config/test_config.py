@@ -282,12 +282,11 @@ async def test_commit_meets_first_word(dut):
     await bench.write(bench_address("WATCHDOG"), 0x77)
     await bench.write(bench_address("CONE2"), 1000)
 
-    # first word in the first pending cycle
+    # first word in the cycle of the commit write
     task = cocotb.start_soon(bench.apb.write(COMMIT, 1))
     while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
         await FallingEdge(dut.clk)
     bench.model.write(COMMIT, 1)
-    await FallingEdge(dut.clk)
     await bench.open_region(4)
     await task
     bench.check_records()
