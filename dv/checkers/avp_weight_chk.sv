@@ -66,8 +66,7 @@ module avp_weight_chk #(
   // FIXED LATENCY
 
   a_latency : assert property (@(posedge clk) disable iff (!rst_n)
-    al_v |-> ##LATENCY wt_v && wt_tag == $past(al_tag, LATENCY)
-                       && wt_idx == $past(bc_slot_idx, LATENCY));
+    al_v |-> ##LATENCY wt_v && wt_tag == $past(al_tag, LATENCY));
 
   a_no_extra : assert property (@(posedge clk) disable iff (!rst_n)
     wt_v |-> $past(al_v, LATENCY));
@@ -77,21 +76,36 @@ module avp_weight_chk #(
 
   // OUTPUT FIELDS
 
+  logic [LANES*KIND_W-1:0] kind_delay [LATENCY];
+
+  always @(posedge clk) begin
+    kind_delay[0] <= bc_slot_kind;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      kind_delay[stage] <= kind_delay[stage-1];
+    end
+  end
+
+  // Empty slots carry words that were never written, so only filled slots are
+  // compared; in four-state simulation those words are unknown.
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     wire [WGT_W:0] out_weight = wt_word[l*DATA_W+Z0_LSB+:WGT_W+1];
     wire [WGT_W:0] weight_one = {1'b0, WGT_ONE};
+    wire           out_filled = kind_delay[LATENCY-1][l*KIND_W+:KIND_W] != '0;
+
+    a_idx : assert property (@(posedge clk) disable iff (!rst_n)
+      wt_v && out_filled |-> wt_idx[l*IDX_W+:IDX_W] == $past(bc_slot_idx[l*IDX_W+:IDX_W], LATENCY));
 
     a_keep_neutral : assert property (@(posedge clk) disable iff (!rst_n)
       wt_keep[l] |-> $past(bc_slot_kind[l*KIND_W+:KIND_W], LATENCY) == KIND_NEUTRAL);
 
     a_weight_range : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v && !out_bypass |-> out_weight <= weight_one);
+      wt_v && !out_bypass && out_filled |-> out_weight <= weight_one);
 
     a_key_is_pt : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v |-> wt_key[l*PT_W+:PT_W] == wt_word[l*DATA_W+:PT_W]);
+      wt_v && out_filled |-> wt_key[l*PT_W+:PT_W] == wt_word[l*DATA_W+:PT_W]);
 
     a_bypass_word : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v && out_bypass |-> wt_word[l*DATA_W+:DATA_W] == $past(bc_slot_word[l*DATA_W+:DATA_W], LATENCY));
+      wt_v && out_bypass && out_filled |-> wt_word[l*DATA_W+:DATA_W] == $past(bc_slot_word[l*DATA_W+:DATA_W], LATENCY));
   end
 
   // CDF TABLE PORT

@@ -1,0 +1,240 @@
+from dataclasses import replace
+
+from .region import Record
+
+# REGISTER MAP
+ID = 0x000
+VERSION = 0x004
+CTRL = 0x008
+COMMIT = 0x00C
+LANE_MASK = 0x010
+WATCHDOG = 0x014
+CONE2 = 0x018
+FLOOR2 = 0x01C
+ZONE_B0 = 0x020
+Z0_WIN0 = 0x030
+PU_MEAN0 = 0x040
+PU_IVAR0 = 0x050
+THRESH0 = 0x060
+EST_SHIFT = 0x070
+BP_LIMIT = 0x074
+STATUS = 0x080
+LAST_OCC = 0x084
+CNT0 = 0x100
+CDF0 = 0x1000
+
+ID_VALUE = 0x41565055
+VERSION_VALUE = 0x00010000
+COUNTERS = 30
+CDF_ENTRIES = 1024
+CONE2_MAX = 14400
+COUNTER_MAX = 0xFFFFFFFF
+
+SHADOW_RESET = {
+    CTRL: 0x00004001,
+    LANE_MASK: 0x3F,
+    WATCHDOG: 0x400,
+    CONE2: 0x2059,
+    FLOOR2: 0x4,
+    ZONE_B0: 0x158,
+    ZONE_B0 + 4: 0x23D,
+    ZONE_B0 + 8: 0x2B0,
+    **{Z0_WIN0 + 4 * z: 0x10 for z in range(4)},
+    **{PU_MEAN0 + 4 * z: 0 for z in range(4)},
+    **{PU_IVAR0 + 4 * z: 0xFFFF for z in range(4)},
+    **{THRESH0 + 4 * z: 0 for z in range(4)},
+    EST_SHIFT: 3,
+    BP_LIMIT: 0x40,
+}
+
+SHADOW_MASK = {
+    CTRL: 0x7F07,
+    LANE_MASK: 0x3F,
+    WATCHDOG: 0xFFFF,
+    CONE2: 0x7FFF,
+    FLOOR2: 0x7FFF,
+    EST_SHIFT: 0xF,
+    BP_LIMIT: 0xFFFF,
+    **{ZONE_B0 + 4 * i: 0xFFF for i in range(3)},
+    **{Z0_WIN0 + 4 * z: 0x3FF for z in range(4)},
+    **{PU_MEAN0 + 4 * z: 0xFFFF for z in range(4)},
+    **{PU_IVAR0 + 4 * z: 0xFFFF for z in range(4)},
+    **{THRESH0 + 4 * z: 0xFFFF for z in range(4)},
+}
+
+# COUNTER INDICES
+CNT_REGIONS = 0
+CNT_BAD = 1
+CNT_CH_KEPT = 2
+CNT_CH_TRUNC = 3
+CNT_NE_KEPT = 4
+CNT_NE_TRUNC = 5
+CNT_PV = 6
+CNT_CAPPED = 7
+CNT_WATCHDOG = 8
+CNT_DISCARD = 9
+CNT_DROP0 = 10
+CNT_LOST0 = 12
+CNT_BP0 = 14
+CNT_ENGINE = 16
+CNT_ARRAY = 17
+CNT_CRC0 = 18
+CNT_REGNUM0 = 24
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def store_value(address, data):
+    value = data & SHADOW_MASK[address]
+    if address == CONE2:
+        value = min(value, CONE2_MAX)
+    return value
+
+
+class Config:
+    """Shadow registers, configuration in force, CDF banks, counters and status."""
+
+    def __init__(self):
+        self.cdf_banks = [[None] * CDF_ENTRIES, [None] * CDF_ENTRIES]
+        self.reset()
+
+    def reset(self):
+        self.shadow = dict(SHADOW_RESET)
+        self.active = dict(SHADOW_RESET)
+        self.pending = False
+        self.active_bank = 0
+        self.table_written = False
+        self.counters = [0] * COUNTERS
+        self.lost = [False, False]
+        self.backpressure = [False, False]
+        self.region_open = False
+        self.last_occ = 0
+        # The tables are not cleared by reset, so their contents are unknown.
+        self.cdf_banks = [[None] * CDF_ENTRIES, [None] * CDF_ENTRIES]
+
+    # VIEWS OF THE CONFIGURATION IN FORCE
+    @property
+    def lane_mask(self):
+        return self.active[LANE_MASK]
+
+    @property
+    def watchdog(self):
+        return max(self.active[WATCHDOG], 1)
+
+    @property
+    def bp_limit(self):
+        return self.active[BP_LIMIT]
+
+    def record(self):
+        regs = self.active
+        ctrl = regs[CTRL]
+        bank = self.cdf_banks[self.active_bank]
+        return Record(
+            bypass=bool(ctrl & 1),
+            amode=bool(ctrl & 2),
+            pumode=bool(ctrl & 4),
+            k=(ctrl >> 8) & 0x7F,
+            cone2=regs[CONE2],
+            floor2=regs[FLOOR2],
+            zone_bounds=tuple(regs[ZONE_B0 + 4 * i] for i in range(3)),
+            z0_windows=tuple(regs[Z0_WIN0 + 4 * z] for z in range(4)),
+            pu_means=tuple(signed16(regs[PU_MEAN0 + 4 * z]) for z in range(4)),
+            pu_ivars=tuple(regs[PU_IVAR0 + 4 * z] for z in range(4)),
+            thresholds=tuple(regs[THRESH0 + 4 * z] for z in range(4)),
+            cdf=list(bank),
+            cdf_bank=self.active_bank,
+        )
+
+    # COMMIT
+    def try_commit(self):
+        """Apply a pending commit. Returns the lanes that enter the mask."""
+        if not self.pending:
+            return 0
+        old_mask = self.active[LANE_MASK]
+        self.active = dict(self.shadow)
+        self.pending = False
+        if self.table_written:
+            self.active_bank ^= 1
+            self.table_written = False
+        return self.active[LANE_MASK] & ~old_mask
+
+    # COUNTERS
+    def count(self, index, amount=1):
+        self.counters[index] = min(self.counters[index] + amount, COUNTER_MAX)
+
+    # APB
+    def status_word(self):
+        value = int(self.pending)
+        value |= int(self.region_open) << 1
+        value |= self.active_bank << 2
+        value |= int(self.table_written) << 3
+        value |= int(self.lost[0]) << 4 | int(self.lost[1]) << 5
+        value |= int(self.backpressure[0]) << 6 | int(self.backpressure[1]) << 7
+        return value
+
+    def is_shadow(self, address):
+        return address in SHADOW_MASK
+
+    def is_table(self, address):
+        return CDF0 <= address < CDF0 + 4 * CDF_ENTRIES
+
+    def is_counter(self, address):
+        return CNT0 <= address < CNT0 + 4 * COUNTERS
+
+    def read(self, address):
+        """Returns (data, slverr)."""
+        address &= 0x1FFC
+        if address == ID:
+            return ID_VALUE, False
+        if address == VERSION:
+            return VERSION_VALUE, False
+        if address == COMMIT:
+            return int(self.pending), False
+        if self.is_shadow(address):
+            return self.shadow[address], False
+        if address == STATUS:
+            return self.status_word(), False
+        if address == LAST_OCC:
+            return self.last_occ, False
+        if self.is_counter(address):
+            return self.counters[(address - CNT0) // 4], False
+        if self.is_table(address):
+            value = self.cdf_banks[self.active_bank ^ 1][(address - CDF0) // 4]
+            return value, False
+        return 0, True
+
+    def write(self, address, data):
+        """Returns slverr. A commit write leaves the request pending in this cycle."""
+        address &= 0x1FFC
+        data &= 0xFFFFFFFF
+        if address == COMMIT:
+            if data & 1:
+                self.pending = True
+            return False
+        if self.is_shadow(address):
+            if self.pending:
+                return True
+            self.shadow[address] = store_value(address, data)
+            return False
+        if self.is_table(address):
+            if self.pending:
+                return True
+            self.cdf_banks[self.active_bank ^ 1][(address - CDF0) // 4] = min(data & 0x1FF, 256)
+            self.table_written = True
+            return False
+        if address == STATUS:
+            for lane in range(2):
+                if data >> (4 + lane) & 1:
+                    self.lost[lane] = False
+            return False
+        if self.is_counter(address):
+            self.counters[(address - CNT0) // 4] = 0
+            return False
+        return True
+
+
+def record_with(record, **changes):
+    return replace(record, **changes)

@@ -1,0 +1,96 @@
+from dataclasses import dataclass
+
+from . import fields as F
+from . import region as R
+from .config import Config, CNT_REGIONS, CNT_BAD, CNT_CH_KEPT, CNT_CH_TRUNC, CNT_NE_KEPT, \
+    CNT_NE_TRUNC, CNT_PV, CNT_CAPPED, CNT_WATCHDOG, CNT_ENGINE, CNT_ARRAY, CNT_CRC0, CNT_REGNUM0
+from .packer import OutputLane
+from .receiver import Receiver
+
+FIRST_WRITE = F.LATENCY - 1
+
+
+@dataclass
+class ApbAccess:
+    address: int
+    write: bool
+    data: int = 0
+
+
+class AvpModel:
+    """Whole block, stepped once per cycle with what the port monitors saw."""
+
+    def __init__(self):
+        self.config = Config()
+        self.receiver = Receiver(self.config)
+        self.outputs = [OutputLane(lane, self.config) for lane in range(F.OUT_LANES)]
+        self.regions = []
+        self.errors = self.receiver.errors
+
+    def reset(self):
+        self.config.reset()
+        self.receiver.reset()
+        for lane in self.outputs:
+            lane.reset()
+
+    def apb(self, access):
+        if access.write:
+            return 0, self.config.write(access.address, access.data)
+        return self.config.read(access.address)
+
+    def step(self, cycle, accepted, in_ready=None, out_ready=(True, True), access=None):
+        """Returns (apb_result, transfers, closed_region)."""
+        apb_result = self.apb(access) if access is not None else None
+        if in_ready is not None:
+            self.receiver.check_ready(cycle, in_ready)
+
+        closed = self.receiver.step(cycle, accepted)
+        result = self._complete(closed) if closed is not None else None
+        self.config.region_open = self.receiver.open
+
+        # COMMIT AT THE END OF AN IDLE CYCLE OR T0
+        if not self.receiver.open and not self.receiver.opened_now:
+            entering = self.config.try_commit()
+            for index in range(F.LANES):
+                if (entering >> index) & 1:
+                    self.receiver.lanes[index].discarding = True
+                    self.config.count(9)
+
+        transfers = [lane.step(cycle, out_ready[i]) for i, lane in enumerate(self.outputs)]
+        return apb_result, transfers, result
+
+    def _complete(self, closed):
+        record = closed.record
+        result = R.process_region(closed.number, closed.charged, closed.neutrals, record,
+                                  closed.flags, closed.bad)
+        result.t0 = closed.t0
+        result.closed = closed
+        self.regions.append(result)
+
+        # COUNTERS
+        config = self.config
+        config.count(CNT_REGIONS)
+        if closed.bad:
+            config.count(CNT_BAD)
+        config.count(CNT_CH_KEPT, len(closed.charged))
+        config.count(CNT_CH_TRUNC, closed.charged_truncated)
+        config.count(CNT_NE_KEPT, len(closed.neutrals))
+        config.count(CNT_NE_TRUNC, closed.neutral_truncated)
+        config.count(CNT_PV, len(result.pv))
+        if result.capped:
+            config.count(CNT_CAPPED)
+        if closed.timeout:
+            config.count(CNT_WATCHDOG)
+        for lane in closed.crc_lanes:
+            config.count(CNT_CRC0 + lane)
+        for lane in closed.regnum_lanes:
+            config.count(CNT_REGNUM0 + lane)
+        config.count(CNT_ENGINE, R.engine_cycles(result))
+        config.count(CNT_ARRAY, F.ENGINE_CYCLES_PER_REGION)
+        config.last_occ = (len(closed.charged) | len(closed.neutrals) << 8
+                           | len(result.pv) << 16 | len(result.neighbors) << 24)
+
+        # OUTPUT FRAMES
+        for lane in self.outputs:
+            lane.schedule(closed.t0 + FIRST_WRITE, result.lane_words(lane.lane), result)
+        return result

@@ -1,0 +1,97 @@
+from collections import deque
+
+from . import fields as F
+from .model import ApbAccess
+
+
+def ready_by_rule(model, cycle, heads):
+    """Input tready as the interface rules allow it at the most, for model-only runs."""
+    receiver = model.receiver
+    mask = model.config.lane_mask
+    ready = []
+    for index, head in enumerate(heads):
+        lane = receiver.lanes[index]
+        if not (mask >> index) & 1:
+            ready.append(True)
+        elif receiver.open and lane.delivered:
+            ready.append(False)
+        elif (head is not None and head[1] and not lane.discarding and receiver.last_t0 is not None
+              and cycle < receiver.last_t0 + F.INTERVAL):
+            ready.append(False)
+        else:
+            ready.append(True)
+    return ready
+
+
+class StreamRunner:
+    """Feeds word queues and APB accesses to the model with rule-based flow control."""
+
+    def __init__(self, model, cycle=0):
+        self.model = model
+        self.cycle = cycle
+        self.queues = [deque() for _ in range(F.LANES)]
+        self.apb = deque()
+        self.apb_results = []
+        self.transfers = [[], []]
+        self.transfer_cycles = [[], []]
+        self.accept_cycles = [[] for _ in range(F.LANES)]
+        self.out_ready = lambda cycle, lane: True
+
+    def send(self, lane, words):
+        last = len(words) - 1
+        for position, word in enumerate(words):
+            self.queues[lane].append((word, position == last))
+
+    def send_frames(self, frames):
+        for lane, words in enumerate(frames):
+            if words:
+                self.send(lane, words)
+
+    def write(self, address, data):
+        self.apb.append(ApbAccess(address, True, data))
+
+    def read(self, address):
+        self.apb.append(ApbAccess(address, False))
+
+    def idle(self):
+        return not any(self.queues) and not self.apb
+
+    def step(self):
+        heads = [queue[0] if queue else None for queue in self.queues]
+        ready = ready_by_rule(self.model, self.cycle, heads)
+        accepted = []
+        for index, head in enumerate(heads):
+            if head is not None and ready[index]:
+                accepted.append(self.queues[index].popleft())
+                self.accept_cycles[index].append(self.cycle)
+            else:
+                accepted.append(None)
+        access = self.apb.popleft() if self.apb else None
+        out_ready = [self.out_ready(self.cycle, lane) for lane in range(F.OUT_LANES)]
+        result, transfers, _ = self.model.step(self.cycle, accepted, ready, out_ready, access)
+        if access is not None:
+            self.apb_results.append((access, result))
+        for lane, transfer in enumerate(transfers):
+            if transfer is not None:
+                self.transfers[lane].append(transfer)
+                self.transfer_cycles[lane].append(self.cycle)
+        self.cycle += 1
+
+    def run(self, cycles):
+        for _ in range(cycles):
+            self.step()
+
+    def run_until_idle(self, tail=F.LATENCY + 80):
+        while not self.idle():
+            self.step()
+        self.run(tail)
+
+    def frames(self, lane):
+        """Output transfers of one lane cut into frames at tlast."""
+        frames, current = [], []
+        for word, last in self.transfers[lane]:
+            current.append(word)
+            if last:
+                frames.append(current)
+                current = []
+        return frames

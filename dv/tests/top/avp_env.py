@@ -1,0 +1,580 @@
+import logging
+import random
+import re
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from pyuvm import (ConfigDB, uvm_component, uvm_driver, uvm_env, uvm_sequence, uvm_sequence_item, uvm_sequencer,
+                   uvm_test)
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
+
+from avp_model import ApbAccess, AvpModel, standard_cdf_table  # noqa: E402
+from avp_model import config as C  # noqa: E402
+from avp_model import fields as F  # noqa: E402
+from workload import RegionGenerator, frame  # noqa: E402
+
+CLOCK_PS = 2222
+DEFAULT_MEANS = (9000, 9000, 4700, 4700)
+DEFAULT_IVARS = (5350, 5350, 28000, 28000)
+SYNC_EDGES = 3
+STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
+
+
+def as_int(handle):
+    value = handle.value
+    try:
+        return int(value)
+    except ValueError:
+        return None
+
+
+# COVERAGE
+def _occupancy_bins(count, top):
+    if count == 0:
+        return "empty"
+    if count < top // 4:
+        return "low"
+    if count < top:
+        return "mid"
+    return "full"
+
+
+@CoverPoint("top.region.charged", xf=lambda result, spacing: _occupancy_bins(result.kept_charged, F.NCH),
+            bins=["empty", "low", "mid", "full"])
+@CoverPoint("top.region.neutral", xf=lambda result, spacing: _occupancy_bins(result.kept_neutral, F.NNE),
+            bins=["empty", "low", "mid", "full"])
+@CoverPoint("top.region.mode", xf=lambda result, spacing: "bypass" if result.record.bypass else
+            ("charged_neutral" if result.record.amode else "default"),
+            bins=["bypass", "default", "charged_neutral"])
+@CoverPoint("top.region.flag", xf=lambda result, spacing: sorted(result.flags) or [0],
+            bins=[0, F.FLG_CH_TRUNC, F.FLG_NE_TRUNC, F.FLG_CAPPED, F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT,
+                  F.FLG_BYPASS], rel=lambda value, bin_value: bin_value in value)
+@CoverPoint("top.region.spacing", xf=lambda result, spacing: "first" if spacing is None else
+            ("36" if spacing == F.INTERVAL else "longer"), bins=["first", "36", "longer"])
+@CoverPoint("top.region.k_cut", xf=lambda result, spacing: len(result.ranked) > result.count,
+            bins=[False, True])
+@CoverCross("top.region.mode_x_spacing", items=["top.region.mode", "top.region.spacing"])
+def sample_region(result, spacing):
+    pass
+
+
+@CoverPoint("top.output.trailer_flag", xf=lambda word: [b for b in (39, 40, 41) if (word >> b) & 1] or [0],
+            bins=[0, 39, 40, 41], rel=lambda value, bin_value: bin_value in value)
+def sample_trailer(word):
+    pass
+
+
+@CoverPoint("top.config.commit_when", xf=lambda relation: relation,
+            bins=["idle", "first_word", "t0", "open"])
+def sample_commit(relation):
+    pass
+
+
+COVER_POINTS = ["top.region", "top.output.trailer_flag", "top.config.commit_when"]
+
+
+# SEQUENCE ITEMS AND DRIVER
+class RegionItem(uvm_sequence_item):
+    def __init__(self, name, frames, gap=0):
+        super().__init__(name)
+        self.frames = frames
+        self.gap = gap
+
+
+class RegionSequence(uvm_sequence):
+    def __init__(self, name, items):
+        super().__init__(name)
+        self.items = items
+
+    async def body(self):
+        for item in self.items:
+            await self.start_item(item)
+            await self.finish_item(item)
+
+
+class RegionDriver(uvm_driver):
+    """Puts the frames of a region on the six input lanes."""
+
+    def build_phase(self):
+        self.bench = ConfigDB().get(self, "", "bench")
+
+    async def run_phase(self):
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            if item.gap:
+                await ClockCycles(self.bench.clk, item.gap)
+            while any(source.queue_occupancy_frames > 1 for source in self.bench.sources):
+                await RisingEdge(self.bench.clk)
+            for source, words in zip(self.bench.sources, item.frames):
+                if words:
+                    source.send_nowait(AxiStreamFrame(list(words)))
+            self.seq_item_port.item_done()
+
+
+# BENCH
+class Bench:
+    """Signal handles and the cocotbext drivers of the top level."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clk = dut.clk
+        # Hold reset from time zero, because the stream drivers sample tready
+        # at the first clock edge and a four-state simulator shows X there.
+        dut.rst_n.value = 0
+        for name in [f"s{lane}_axis" for lane in range(F.LANES)] + [f"m{lane}_axis" for lane in range(F.OUT_LANES)]:
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+        self.sources = [AxiStreamSource(AxiStreamBus.from_prefix(dut, f"s{lane}_axis"), dut.clk, byte_lanes=1)
+                        for lane in range(F.LANES)]
+        self.sinks = [AxiStreamSink(AxiStreamBus.from_prefix(dut, f"m{lane}_axis"), dut.clk, byte_lanes=1)
+                      for lane in range(F.OUT_LANES)]
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, timeout_max=4000)
+        # The scoreboard judges PSLVERR against the model, so the master must not raise on it.
+        self.apb.pslverr_present = False
+        self.apb.log.setLevel(logging.WARNING)
+
+        self.in_valid = [getattr(dut, f"s{lane}_axis_tvalid") for lane in range(F.LANES)]
+        self.in_ready = [getattr(dut, f"s{lane}_axis_tready") for lane in range(F.LANES)]
+        self.in_data = [getattr(dut, f"s{lane}_axis_tdata") for lane in range(F.LANES)]
+        self.in_last = [getattr(dut, f"s{lane}_axis_tlast") for lane in range(F.LANES)]
+        self.out_valid = [getattr(dut, f"m{lane}_axis_tvalid") for lane in range(F.OUT_LANES)]
+        self.out_ready = [getattr(dut, f"m{lane}_axis_tready") for lane in range(F.OUT_LANES)]
+        self.out_data = [getattr(dut, f"m{lane}_axis_tdata") for lane in range(F.OUT_LANES)]
+        self.out_last = [getattr(dut, f"m{lane}_axis_tlast") for lane in range(F.OUT_LANES)]
+
+    def sink_backpressure(self, share, seed):
+        rng = random.Random(seed)
+
+        def pauses():
+            while True:
+                yield rng.random() < share
+
+        for sink in self.sinks:
+            sink.set_pause_generator(pauses())
+
+    def sink_release(self):
+        for sink in self.sinks:
+            sink.clear_pause_generator()
+            sink.pause = False
+
+    def source_gaps(self, share, seed):
+        rng = random.Random(seed)
+
+        def pauses():
+            while True:
+                yield rng.random() < share
+
+        for source in self.sources:
+            source.set_pause_generator(pauses())
+
+    def source_steady(self):
+        for source in self.sources:
+            source.clear_pause_generator()
+            source.pause = False
+
+
+# SCOREBOARD AND MONITORS
+class Scoreboard(uvm_component):
+    """Samples every port once per cycle, steps the model and compares."""
+
+    def build_phase(self):
+        self.bench = ConfigDB().get(self, "", "bench")
+        self.model = AvpModel()
+        self.errors = []
+        self.cycle = 0
+        self.high_edges = 0
+        self.live = False
+        self.expected = [deque(), deque()]
+        self.observed = [deque(), deque()]
+        self.latency_checks = deque()
+        self.apb_log = deque(maxlen=64)
+        self.apb_waits = 0
+        self.frames_checked = 0
+        self.words_checked = 0
+        self.latency_checked = 0
+        self.last_t0 = None
+        self.t0_cycles = []
+        self.results = []
+        self.commit_writes = []
+        self.check_commit_reads = False
+
+    def error(self, text):
+        if len(self.errors) < 200:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+            self.logger.error(f"cycle {self.cycle}: {text}")
+
+    async def run_phase(self):
+        while True:
+            await FallingEdge(self.bench.clk)
+            self.cycle += 1
+            self.sample()
+
+    def reset_model(self):
+        self.model.reset()
+        for queue in self.expected + self.observed:
+            queue.clear()
+        self.latency_checks.clear()
+        self.last_t0 = None
+        self.apb_waits = 0
+
+    def quiet_check(self):
+        bench = self.bench
+        for lane, handle in enumerate(bench.in_ready):
+            if as_int(handle) != 0:
+                self.error(f"s{lane} tready is not low in reset")
+        for lane, handle in enumerate(bench.out_valid):
+            if as_int(handle) != 0:
+                self.error(f"m{lane} tvalid is not low in reset")
+        if as_int(bench.dut.apb_pready) != 0:
+            self.error("apb_pready is not low in reset")
+
+    def sample(self):
+        bench = self.bench
+        dut = bench.dut
+        if as_int(dut.rst_n) != 1:
+            if self.live or self.high_edges:
+                self.reset_model()
+            self.live = False
+            self.high_edges = 0
+            self.quiet_check()
+            return
+        if not self.live:
+            self.high_edges += 1
+            if self.high_edges < SYNC_EDGES:
+                self.quiet_check()
+                return
+            self.live = True
+
+        # INPUT LANES
+        accepted, in_ready = [], []
+        for lane in range(F.LANES):
+            ready = as_int(bench.in_ready[lane])
+            valid = as_int(bench.in_valid[lane])
+            if ready is None:
+                self.error(f"s{lane} tready is unknown")
+                ready = 0
+            in_ready.append(bool(ready))
+            if ready and valid:
+                accepted.append((as_int(bench.in_data[lane]), bool(as_int(bench.in_last[lane]))))
+            else:
+                accepted.append(None)
+
+        # OUTPUT LANES
+        out_ready, transfers = [], []
+        for lane in range(F.OUT_LANES):
+            ready = bool(as_int(bench.out_ready[lane]))
+            valid = as_int(bench.out_valid[lane])
+            if valid is None:
+                self.error(f"m{lane} tvalid is unknown")
+                valid = 0
+            out_ready.append(ready)
+            data = as_int(bench.out_data[lane]) if valid else None
+            if valid and data is None:
+                self.error(f"m{lane} tdata is unknown with tvalid high")
+            transfers.append((data, bool(as_int(bench.out_last[lane]))) if valid and ready else None)
+        self._latency(transfers)
+
+        # APB
+        access = None
+        if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1:
+            self.apb_waits += 1
+            address = as_int(dut.apb_paddr) & 0x1FFC
+            if self.apb_waits == 2 and not self.model.config.is_table(address):
+                self.error(f"APB access to register {address:#06x} took a wait state")
+        if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
+            self.apb_waits = 0
+            write = bool(as_int(dut.apb_pwrite))
+            access = ApbAccess(as_int(dut.apb_paddr), write, as_int(dut.apb_pwdata) if write else 0)
+            dut_result = (0 if write else as_int(dut.apb_prdata), bool(as_int(dut.apb_pslverr)))
+
+        # MODEL
+        pending_before = self.model.config.pending or (access is not None and access.write
+                                                       and access.address & 0x1FFC == C.COMMIT)
+        try:
+            apb_result, expected, result = self.model.step(self.cycle, accepted, in_ready, out_ready, access)
+        except ValueError as problem:
+            self.error(f"model: {problem}")
+            return
+        self._commit_relation(pending_before)
+        for text in self.model.errors:
+            self.error(f"input rule: {text}")
+        self.model.errors.clear()
+        if result is not None:
+            self._region(result)
+        for lane, lane_model in enumerate(self.model.outputs):
+            while lane_model.first_words:
+                t0, cycle = lane_model.first_words.popitem()
+                self.latency_checks.append((cycle + 1, lane, t0, lane_model.fifo[-1][0] if lane_model.fifo else None))
+        if access is not None:
+            self._apb(access, dut_result, apb_result)
+
+        # SCOREBOARD
+        for lane in range(F.OUT_LANES):
+            if expected[lane] is not None:
+                self.expected[lane].append(expected[lane])
+            if transfers[lane] is not None:
+                self.observed[lane].append(transfers[lane])
+            self._compare(lane)
+
+    def _region(self, result):
+        spacing = None if self.last_t0 is None else result.t0 - self.last_t0
+        self.last_t0 = result.t0
+        self.results.append(result)
+        self.t0_cycles.append(result.t0)
+        sample_region(result, spacing)
+
+    def _commit_relation(self, pending_before):
+        if not pending_before or self.model.config.pending:
+            return
+        sample_commit("t0" if self.model.receiver.last_t0 == self.cycle else "idle")
+
+    def note_commit_write(self):
+        receiver = self.model.receiver
+        if receiver.opened_now:
+            sample_commit("first_word")
+        elif receiver.open:
+            sample_commit("open")
+
+    def _latency(self, transfers):
+        bench = self.bench
+        while self.latency_checks and self.latency_checks[0][0] <= self.cycle:
+            cycle, lane, t0, word = self.latency_checks.popleft()
+            if cycle < self.cycle:
+                continue
+            valid = as_int(bench.out_valid[lane])
+            data = as_int(bench.out_data[lane])
+            self.latency_checked += 1
+            if valid != 1:
+                self.error(f"m{lane}: no word presented {F.LATENCY} cycles after T0 {t0}")
+            elif word is not None and data != word:
+                self.error(f"m{lane}: word {data:#018x} presented at T0 + {F.LATENCY}, expected {word:#018x}")
+
+    def _apb(self, access, dut_result, model_result):
+        address = access.address & 0x1FFC
+        self.apb_log.append((self.cycle, access, dut_result, model_result))
+        if access.write and address == C.COMMIT:
+            self.note_commit_write()
+            self.commit_writes.append(self.cycle)
+        if dut_result[1] != model_result[1]:
+            self.error(f"APB {'write' if access.write else 'read'} {address:#06x}: pslverr {int(dut_result[1])}, "
+                       f"expected {int(model_result[1])}")
+        elif not access.write and (address in STATIC_REGISTERS or self.model.config.is_table(address)
+                                   or (address == C.COMMIT and self.check_commit_reads)):
+            if model_result[0] is not None and dut_result[0] != model_result[0]:
+                self.error(f"APB read {address:#06x}: {dut_result[0]:#x}, expected {model_result[0]:#x}")
+
+    def _compare(self, lane):
+        expected, observed = self.expected[lane], self.observed[lane]
+        while expected and observed:
+            want, seen = expected.popleft(), observed.popleft()
+            self.words_checked += 1
+            if want[1]:
+                self.frames_checked += 1
+                sample_trailer(want[0])
+            if want != seen:
+                self.error(f"m{lane}: word {seen[0]:#018x} last {int(seen[1])}, expected {want[0]:#018x} "
+                           f"last {int(want[1])}")
+
+    def idle(self):
+        model = self.model
+        return (not model.receiver.open and all(not lane.frames and lane.current is None and not lane.fifo
+                                                for lane in model.outputs))
+
+    def leftovers(self):
+        return [len(queue) for queue in self.expected + self.observed]
+
+
+# REGISTER ACCESS
+class Registers:
+    def __init__(self, bench, scoreboard):
+        self.apb = bench.apb
+        self.scoreboard = scoreboard
+
+    async def write(self, address, data):
+        await self.apb.write(address, data)
+
+    async def read(self, address):
+        data = await self.apb.read(address)
+        return int.from_bytes(data, "little")
+
+    def last_model(self, address):
+        for cycle, access, dut_result, model_result in reversed(self.scoreboard.apb_log):
+            if access.address & 0x1FFC == address:
+                return dut_result, model_result
+        return None, None
+
+    async def read_checked(self, address, label=""):
+        value = await self.read(address)
+        dut_result, model_result = self.last_model(address)
+        if model_result is None:
+            self.scoreboard.error(f"no APB access to {address:#06x} was seen")
+        elif value != model_result[0]:
+            self.scoreboard.error(f"{label or hex(address)} reads {value:#x}, model {model_result[0]:#x}")
+        return value
+
+    async def counters(self, indices):
+        for index in indices:
+            await self.read_checked(C.CNT0 + 4 * index, f"counter {index}")
+
+    async def load_default_mode(self, table=None, means=DEFAULT_MEANS, ivars=DEFAULT_IVARS, k=64,
+                                amode=False, thresholds=(0, 0, 0, 0)):
+        table = standard_cdf_table() if table is None else table
+        for index, value in enumerate(table):
+            self.apb.write_nowait(C.CDF0 + 4 * index, value)
+        for zone in range(4):
+            self.apb.write_nowait(C.PU_MEAN0 + 4 * zone, means[zone] & 0xFFFF)
+            self.apb.write_nowait(C.PU_IVAR0 + 4 * zone, ivars[zone])
+            self.apb.write_nowait(C.THRESH0 + 4 * zone, thresholds[zone])
+        await self.write(C.CTRL, (k << 8) | (2 if amode else 0))
+        await self.write(C.COMMIT, 1)
+        await self.wait_commit()
+
+    async def wait_commit(self, limit=5000):
+        """Wait until both the model and the design have applied the commit."""
+        for _ in range(limit):
+            if not self.scoreboard.model.config.pending and not await self.read(C.COMMIT):
+                return
+            await RisingEdge(self.scoreboard.bench.clk)
+        self.scoreboard.error("commit still pending")
+
+
+# ENVIRONMENT
+class AvpEnv(uvm_env):
+    def build_phase(self):
+        self.bench = Bench(cocotb.top)
+        ConfigDB().set(None, "*", "bench", self.bench)
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = RegionDriver("driver", self)
+        self.scoreboard = Scoreboard("scoreboard", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.registers = Registers(self.bench, self.scoreboard)
+
+
+class AvpTest(uvm_test):
+    """Clock, reset, region helpers and the final checks shared by the tests."""
+
+    seed = 1
+
+    def build_phase(self):
+        self.env = AvpEnv("env", self)
+        self.generator = RegionGenerator(self.seed)
+        self.rng = random.Random(self.seed)
+        self.next_number = 0
+
+    def end_of_elaboration_phase(self):
+        self.bench = self.env.bench
+        self.scoreboard = self.env.scoreboard
+        self.registers = self.env.registers
+        self.dut = self.bench.dut
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.dut.rst_n.value = 0
+        await Timer(CLOCK_PS // 2, unit="ps")
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        await self.reset()
+        await self.body()
+        await self.drain()
+        self.final_checks()
+        self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+    # RESET
+    async def reset(self, cycles=4, sync=True):
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await ClockCycles(self.dut.clk, SYNC_EDGES + 1)
+        if sync:
+            await self.send_sync()
+
+    async def send_sync(self):
+        """One-word frames that end the discard state every lane enters at reset."""
+        await self.send([[0]] * F.LANES)
+
+    # STIMULUS
+    async def send(self, frames, gap=0):
+        sequence = RegionSequence("regions", [RegionItem("region", frames, gap)])
+        await sequence.start(self.env.sequencer)
+
+    def number(self):
+        number = self.next_number
+        self.next_number = (number + 1) % 256
+        return number
+
+    def frames_of(self, words, lanes=F.LANES, number=None, mask=0x3F, shuffle=True):
+        number = self.number() if number is None else number
+        enabled = [lane for lane in range(lanes) if (mask >> lane) & 1]
+        split = {lane: [] for lane in enabled}
+        for position, word in enumerate(words):
+            lane = self.rng.choice(enabled) if shuffle else enabled[position % len(enabled)]
+            split[lane].append(word)
+        return [frame(number, split[lane], upper=self.rng.getrandbits(56)) if lane in split else None
+                for lane in range(F.LANES)]
+
+    async def send_region(self, words, gap=0, **options):
+        await self.send(self.frames_of(words, **options), gap)
+
+    async def send_generated(self, occupancy, count=1, gap=0):
+        for _ in range(count):
+            region = self.generator.region(occupancy)
+            await self.send_region(region["words"], gap)
+
+    async def drain(self, limit=20000):
+        self.bench.sink_release()
+        for _ in range(limit):
+            if all(source.empty() and not source.active for source in self.bench.sources) and self.scoreboard.idle():
+                break
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 20)
+
+    async def wait_regions(self, total, limit=20000):
+        """Wait until the test has seen total regions complete since its start."""
+        for _ in range(limit):
+            if len(self.scoreboard.results) >= total:
+                return
+            await RisingEdge(self.dut.clk)
+        self.scoreboard.error(f"only {len(self.scoreboard.results)} of {total} regions completed")
+
+    def final_checks(self):
+        board = self.scoreboard
+        if any(board.leftovers()):
+            board.error(f"output words left unmatched (expected, observed): {board.leftovers()}")
+        self.logger.info(f"{len(board.results)} regions, {board.frames_checked} frames, "
+                         f"{board.words_checked} words, {board.latency_checked} latency checks")
+        for name in COVER_POINTS:
+            item = coverage_db[name]
+            self.logger.info(f"coverage {name}: {item.coverage} of {item.size} bins")
+        build = Path.cwd()
+        coverage_db.export_to_yaml(str(build / f"coverage_{type(self).__name__}.yml"))
+        assert not board.errors, f"{len(board.errors)} errors, first: {board.errors[0]}"
+        assert board.frames_checked > 0, "no output frame was checked"
+
+
+# REGISTER HEADER
+def header_registers(path):
+    """Addresses and reset values of the registers that the C header lists."""
+    text = Path(path).read_text()
+    defines = dict(re.findall(r"#define\s+(AVP_\w+)\s+\(?(0x[0-9A-Fa-f]+)u?\)?", text))
+    registers = {}
+    for name, value in defines.items():
+        if not name.startswith("AVP_REG_"):
+            continue
+        base = name[len("AVP_REG_"):]
+        reset = defines.get(f"AVP_{base}_RESET") or defines.get(f"AVP_{base.rstrip('0123456789')}_RESET")
+        registers[base] = (int(value, 16), int(reset, 16) if reset else None)
+    return registers

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO_ROOT / "dv"))
+
+import simrun  # noqa: E402
+
+TOP = "avp_top"
+FILE_LIST = Path("rtl") / "avp_top.f"
+CHECKER_LIST = Path("dv") / "checkers" / "checkers.f"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level cocotb tests of the block.")
+    parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    sim = simrun.sim_from_env()
+    build_dir = simrun.build_dir_from_env("build/top")
+    if "BUILD_DIR" not in os.environ:
+        build_dir = build_dir / sim
+
+    # DESIGN AND CHECKERS
+    if not (REPO_ROOT / FILE_LIST).is_file():
+        print(f"design file list {FILE_LIST} is missing")
+        simrun.finish(simrun.Result(failed=["top.file_list"]))
+    sources, includes = simrun.filelist_sources(FILE_LIST)
+    if (REPO_ROOT / CHECKER_LIST).is_file():
+        checkers, checker_includes = simrun.filelist_sources(CHECKER_LIST)
+        sources += [checker for checker in checkers if checker not in sources]
+        includes += checker_includes
+    missing = [source for source in sources if not source.is_file()]
+    if missing:
+        for source in missing:
+            print(f"missing design file {source.relative_to(REPO_ROOT)}")
+        simrun.finish(simrun.Result(failed=["top.sources"]))
+
+    result = simrun.run(
+        sim=sim,
+        toplevel=TOP,
+        sources=sources,
+        includes=includes or [REPO_ROOT / "rtl" / "include"],
+        test_module="test_top",
+        build_dir=build_dir,
+        seed=args.seed,
+        test_dir=Path(__file__).resolve().parent,
+        testcase=args.tests or None,
+    )
+    simrun.finish(result)
+
+
+if __name__ == "__main__":
+    main()
