@@ -25,61 +25,70 @@ test that runs in CI yet.
      - High
      - Readout at 32 bins per cycle, vertex valid at H + 17, broadcast from
        H + 44 only after the list is complete.
-     - COVERAGE_DR01
+     - Top-level tests ``StoreAndPairCorners`` (PV charged at the last
+       store indices) and ``DefaultModeOccupancies`` (back to back); schedule
+       assertions in the classifier and scheduler checkers
    * - DR-02
      - The completing trailer's data and a candidate accepted just before T0
        reach the store and histogram after the compute side starts reading.
      - Medium
      - Bank and histogram handover at H = T0 + 4; every write lands by
        H - 1; compute offsets count from H.
-     - COVERAGE_DR02
+     - Top-level test ``VertexCorners`` (charged and neutral one cycle
+       before T0); receiver proof in ``make formal`` (writes land by T0 + 3,
+       no write to a bank from its H)
    * - DR-03
      - A region with no neighbor entries keeps the array off, so its slot sums
        hold the previous region's values.
      - High
      - Slot sums are loaded at the group's first beat whatever the gating, and
        a per-slot in-cone bit marks a slot with no neighbors.
-     - COVERAGE_DR03
+     - Top-level test ``StoreAndPairCorners`` (neutrals with only PU
+       charged after a full region, neutral with no neighbor)
    * - DR-04
      - The weight slope is 0.80 per sigma at the pileup mean, so an alpha
        error of 0.01 at sigma 1 alone costs 2.04/256.
      - Medium
      - Alpha budget of 0.005 sigma at the smallest allowed sigma (1.0 in
        every zone); formats sized from it.
-     - COVERAGE_DR04
+     - Top-level test ``Accuracy`` (shares within 2/256 and 0.04)
    * - DR-05
      - About 120,000 storage flops clock at every occupancy because ASAP7 has
        no enable flop.
      - Medium
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
-     - COVERAGE_DR05
+     - Storage gates are built; the gate-level power run is not yet
+       covered
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
      - High
      - The watchdog closes the region as bad; missing lanes discard to their
        next tlast; a commit applies whenever no region is open.
-     - COVERAGE_DR06
+     - Top-level test ``WatchdogSilentLane``; receiver unit test
    * - DR-07
      - Trailers on all six lanes in one cycle complete a region 26 cycles
        after the previous one while the store bank is still in use.
      - High
      - No trailer on any lane is accepted earlier than 36 cycles after the
        previous T0.
-     - COVERAGE_DR07
+     - Top-level test ``AlignedTrailers``; T0 spacing assertion in the
+       receiver checker; receiver proof in ``make formal``
    * - DR-08
      - A reset or a lost frame leaves lanes one frame apart for good.
      - High
      - Discard through the first tlast after reset; realignment by region
        number.
-     - COVERAGE_DR08
+     - Top-level tests ``ResetMidTraffic`` and ``LostInputFrame``;
+       receiver unit test
    * - DR-09
      - Region n's first weights leave while region n - 1's sort window is open.
      - High
      - The sort window opens with the region's first weight and lasts 36
        cycles; a region's weights span 32 cycles.
-     - COVERAGE_DR09
+     - Top-level test ``DefaultModeOccupancies`` (back-to-back full
+       regions at 36-cycle spacing); sorter unit test
    * - DR-10
      - A lane mask commit in the cycle of a first word splits a lane's frame
        across two configurations.
@@ -87,7 +96,7 @@ test that runs in CI yet.
      - A commit takes effect only at the end of a cycle with no region open
        or at T0; tready for a first word comes from the configuration in
        force.
-     - COVERAGE_DR10
+     - Top-level test ``CommitTiming``; configuration unit test
    * - DR-11
      - The running estimate restarts at region open but folds after the
        weights, so it depends on region spacing, and bad regions fold.
@@ -107,21 +116,22 @@ test that runs in CI yet.
      - Medium
      - A candidate is written only with two free entries; a frame with no
        room for its trailer is counted as lost with a sticky flag.
-     - COVERAGE_DR13
+     - Top-level test ``OutputBackpressure``; packer unit test and
+       packer proof in ``make formal``
    * - DR-14
      - Six insertions per cycle into the 64-entry array need a compare and a
        13-way select in one loop, about 1.8 ns.
      - High
      - Keys are compared one cycle ahead and the compare bits move with the
        entries, so the loop holds only the select.
-     - COVERAGE_DR14
+     - Sorter synthesis at 450 MHz, see ``make synth``
    * - DR-15
      - In the charged plus neutral mode 48 neutrals and 60 PV charged need
        more pairs than 36 beats provide.
      - Medium
      - The 96-entry neighbor cap is part of the algorithm, PV charged first,
        flagged and counted; the model applies the same selection.
-     - COVERAGE_DR15
+     - Top-level test ``ChargedPlusNeutralCap``
    * - DR-16
      - The pair array and the vertex finder are each far past the layout size
        limit.
@@ -136,7 +146,7 @@ test that runs in CI yet.
      - High
      - The reference number is set at completion from CRC-clean frames only;
        a CRC error costs only its own region.
-     - COVERAGE_DR17
+     - Top-level test ``CrcAndNumberErrors``; receiver unit test
    * - DR-18
      - In the running-estimate mode a zone with one PU slot per region has a
        region variance of zero, and the running variance collapses.
@@ -157,11 +167,12 @@ test that runs in CI yet.
      - High
      - A watchdog close waits until 36 cycles after the previous T0, and the
        closing cycle is the region's T0.
-     - COVERAGE_DR20
+     - Top-level test ``WatchdogShortLimit``; receiver unit test
    * - DR-21
      - Writes made while a commit is pending leak into that commit, giving a
        mix of two settings that was never committed.
      - Medium
      - Shadow register and table writes are refused with PSLVERR while a
        commit is pending; the pending state is readable.
-     - COVERAGE_DR21
+     - Top-level test ``WritesRefusedWhilePending``; configuration unit
+       test
