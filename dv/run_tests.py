@@ -27,6 +27,7 @@ class Job:
     script: Path
     build_dir: Path
     log: Path
+    shard: str = None
     passed: list = field(default_factory=list)
     failed: list = field(default_factory=list)
     skipped: list = field(default_factory=list)
@@ -40,11 +41,17 @@ class Job:
         return f"{self.suite}:{test}@{self.sim}"
 
 
+# The top-level tests are split into shards that build and run side by side
+TOP_SHARDS = 4
+
+
 def find_suites():
-    suites = []
+    """Suite name, runner script, shard label or None, and whether it runs once without a simulator."""
+    suites = [("model", REPO_ROOT / "dv" / "model" / "run.py", None, True)]
     for script in sorted(TEST_ROOT.glob("unit/*/run.py")):
-        suites.append((f"unit/{script.parent.name}", script))
-    suites.append(("top", TEST_ROOT / "top" / "run.py"))
+        suites.append((f"unit/{script.parent.name}", script, None, False))
+    for shard in range(1, TOP_SHARDS + 1):
+        suites.append((f"top/{shard}", TEST_ROOT / "top" / "run.py", f"{shard}/{TOP_SHARDS}", False))
     return suites
 
 
@@ -67,6 +74,8 @@ def run_job(job, timeout):
     # RUN ONE SCRIPT ON ONE SIMULATOR
     job.build_dir.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, SIM=job.sim, BUILD_DIR=str(job.build_dir))
+    if job.shard:
+        env["TOP_SHARD"] = job.shard
     start = time.monotonic()
     if not job.script.is_file():
         job.log.write_text(f"{job.script.relative_to(REPO_ROOT)} does not exist\n")
@@ -152,13 +161,13 @@ def main():
 
     # PLAN
     plan = []
-    for suite, script in find_suites():
+    for suite, script, shard, once in find_suites():
         if args.only and not fnmatch.fnmatch(suite, args.only):
             continue
-        for sim in sims:
+        for sim in (["python"] if once else sims):
             folder = build / suite / sim
-            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log"))
-    plan.sort(key=lambda job: job.suite != "top")
+            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log", shard))
+    plan.sort(key=lambda job: not job.suite.startswith("top"))
     print(f"run_tests: {len(plan)} runs on {', '.join(sims)} with {jobs} in parallel")
     sys.stdout.flush()
 

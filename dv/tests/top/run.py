@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -19,6 +20,16 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+
+    # A shard "i/N" takes every N-th test of the module, starting with the i-th
+    tests = args.tests
+    shard = os.environ.get("TOP_SHARD")
+    if shard and not tests:
+        index, count = (int(part) for part in shard.split("/"))
+        names = re.findall(r"^class (\w+)\(AvpTest\):", (Path(__file__).parent / "test_top.py").read_text(), re.M)
+        tests = names[index - 1::count]
+        if not tests:
+            simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
 
     sim = simrun.sim_from_env()
     build_dir = simrun.build_dir_from_env("build/top")
@@ -49,7 +60,7 @@ def main():
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
-        testcase=args.tests or None,
+        testcase=tests or None,
     )
     simrun.finish(result)
 
