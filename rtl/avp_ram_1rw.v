@@ -17,21 +17,71 @@ module avp_ram_1rw (
   input  wire              we;
   input  wire [ADDR_W-1:0] addr;
   input  wire [WIDTH-1:0]  wdata;
-  output reg  [WIDTH-1:0]  rdata;
+  output wire [WIDTH-1:0]  rdata;
 
-  // BEHAVIORAL ARRAY, MAPPED TO A MACRO IN LAYOUT
-  reg [WIDTH-1:0] mem [0:DEPTH-1];
+`ifdef AVP_RAM_MACROS
+  localparam USE_MACRO = (DEPTH == 1024) && (WIDTH == 9) && (ADDR_W == 10);
+`else
+  localparam USE_MACRO = 1'b0;
+`endif
 
-  always @(posedge clk) begin
-    if (en && we) begin
-      mem[addr] <= wdata;
+  generate
+    if (USE_MACRO) begin : g_macro
+
+      // FOUR 256x32 MACROS, ONE PER ADDRESS QUARTER
+      localparam integer BANKS = 4;
+
+      wire [BANKS*32-1:0] bank_rdata;
+      reg  [1:0]          read_bank;                 // bank of the last read
+      reg                 read_done;                 // read in the previous cycle
+      reg  [WIDTH-1:0]    held;
+
+      genvar k;
+      for (k = 0; k < BANKS; k = k + 1) begin : g_bank
+        fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en && (addr[9:8] == k)),
+          .we_in  (we),
+          .addr_in(addr[7:0]),
+          .wd_in  ({{(32 - WIDTH) {1'b0}}, wdata}),
+          .rd_out (bank_rdata[k*32+:32])
+        );
+      end
+
+      // HOLD THE LAST READ
+      // The macro output is not defined after a write or an idle cycle, so
+      // the word is kept here to give the same data as the behavioral array.
+      always @(posedge clk) begin
+        read_done <= en && !we;
+        if (en && !we) begin
+          read_bank <= addr[9:8];
+        end
+        held <= rdata;
+      end
+
+      assign rdata = read_done ? bank_rdata[read_bank*32+:WIDTH] : held;
+
+    end else begin : g_array
+
+      // BEHAVIORAL ARRAY
+      reg [WIDTH-1:0] mem [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (en && we) begin
+          mem[addr] <= wdata;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (en && !we) begin
+          rdata_q <= mem[addr];
+        end
+      end
+
+      assign rdata = rdata_q;
+
     end
-  end
-
-  always @(posedge clk) begin
-    if (en && !we) begin
-      rdata <= mem[addr];
-    end
-  end
+  endgenerate
 
 endmodule

@@ -1,0 +1,35 @@
+// Simulation model of the PDK one-port RAM macro fakeram7_256x32
+// The module takes the name of the library cell, not of its file.
+/* verilator lint_off DECLFILENAME */
+module fakeram7_256x32 (
+  clk,
+  ce_in,
+  we_in,
+  addr_in,
+  wd_in,
+  rd_out
+);
+
+  input  wire        clk;
+  input  wire        ce_in;
+  input  wire        we_in;
+  input  wire [7:0]  addr_in;
+  input  wire [31:0] wd_in;
+  output reg  [31:0] rd_out;
+
+  reg [31:0] mem [0:255];
+
+  // The read data is left unknown after a write or an idle cycle, so that a
+  // user which relies on the output holding is caught in simulation.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {32{1'bx}};
+    end
+  end
+
+endmodule
