@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-if [ $# -ne 4 ]; then
-  echo "usage: tools/synth.sh TOP FILELIST SDC OUTPUT_DIR" >&2
+if [ $# -lt 4 ]; then
+  echo "usage: tools/synth.sh TOP FILELIST SDC OUTPUT_DIR [PARAMETER=VALUE ...]" >&2
   exit 2
 fi
 top=$1
 filelist=$2
 sdc=$3
 out=$4
+shift 4
 
 if ! command -v gatesyn >/dev/null; then
   echo "synth: gatesyn is not on PATH" >&2
@@ -21,7 +22,8 @@ for file in "$filelist" "$sdc"; do
   fi
 done
 
-# ASAP7 SLOW CORNER, REGULAR VT
+# ASAP7 SLOW CORNER, REGULAR VT, THEN THE RAM MACROS
+# The first library sets the time unit, so the macros, which are in ns, go last.
 lib_dir=${ASAP7_LIB_DIR:-${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}/platforms/asap7/lib/NLDM}
 libs=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
@@ -29,48 +31,50 @@ libs=(
   "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_256x32.lib"
+  "$lib_dir/fakeregfile_128x64.lib"
 )
-lib_args=()
 for lib in "${libs[@]}"; do
   [ -f "$lib" ] || { echo "synth: $lib is missing" >&2; exit 1; }
-  lib_args+=(--lib "$lib")
 done
 
-# The RAM wrappers stay black boxes until they map to the PDK's macros,
-# because arrays over 4,096 bits are refused as registers. Their pins are
-# then timed from the tool's default budget, and their area is not counted.
 mkdir -p "$out"
 status=0
-gatesyn \
-  --top "$top" \
-  "${lib_args[@]}" \
-  --dont-use '*x1p*_ASAP7*' \
-  --dont-use '*xp*_ASAP7*' \
-  --dont-use 'SDF*' \
-  --dont-use 'ICG*' \
-  --sdc "$sdc" \
-  --reset rst_n \
-  --same-polarity \
-  --blackbox avp_ram_1rw \
-  --blackbox avp_ram_1r1w \
-  --threads "$(nproc)" \
-  -I rtl/include \
-  -f "$filelist" \
-  --stat "$out/cells.txt" \
-  -o "$out/$top.v" > "$out/synth.log" 2>&1 || status=$?
+SYNTH_LIBS="${libs[*]}" SYNTH_THREADS=${SYNTH_THREADS:-4} \
+  gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$out" "$@" > "$out/synth.log" 2>&1 || status=$?
 
 # SUMMARY
 summary=$(grep -E '^Note: \[FLOW-040\]' "$out/synth.log" | tail -n 1 || true)
 latest=$(grep -E '^Note: \[FLOW-046\]' "$out/synth.log" | tail -n 1 || true)
 {
   echo "top: $top"
+  echo "parameters: ${*:-default}"
   echo "corner: ASAP7 slow, RVT"
   echo "status: $status"
   echo "result: ${summary#*] }"
   echo "latest path: ${latest#*] }"
+  if [ -f "$out/worst_slack.txt" ]; then
+    echo "worst slack, ideal clock: $(tr -s ' \n' ' ' < "$out/worst_slack.txt")"
+  fi
 } > "$out/report.txt"
-grep -E '^(ERROR|Warning)' "$out/synth.log" || true
+# WORST ENDPOINTS, AND THE WORST OF EACH UNIT
+if [ -f "$out/paths_end.txt" ]; then
+  awk -F'[ ,]+' '/^Endpoint / {
+      unit = ($2 ~ /^u_/) ? substr($2, 1, index($2, ".") - 1) : "(port)"
+      line = sprintf("%9s  %-16s %s from %s", $4, unit, $2, $NF)
+      if (count < 10) { print line > worst; count++ }
+      if (!(unit in seen)) { seen[unit] = 1; print line > per_unit }
+    }' worst="$out/paths_worst10.txt" per_unit="$out/paths_per_unit.txt" "$out/paths_end.txt"
+fi
+
+grep -E '^(ERROR|Warning)' "$out/synth.log" | grep -v 'SV-276\|SV-248' || true
 cat "$out/report.txt"
+if [ -f "$out/paths_worst10.txt" ]; then
+  echo "worst endpoints, ideal clock (slack ps, unit, endpoint, start):"
+  cat "$out/paths_worst10.txt"
+  echo "worst endpoint of each unit:"
+  cat "$out/paths_per_unit.txt"
+fi
 if [ "$status" -ne 0 ] || [ -z "$summary" ]; then
   echo "synth: failed, see $out/synth.log" >&2
   exit 1

@@ -10,8 +10,12 @@ elab:
 synth:
 	bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
-# PLACE AND ROUTE
+# PLACE AND ROUTE, THEN EQUIVALENCE OF EACH ROUTED UNIT
+# Every line of the unit list is laid out, and the target fails if any unit
+# fails its checks. PNR_UNITS picks a few of them by name.
+PNR_LIST  = syn/layout/units.txt
+PNR_UNITS ?=
+
 .PHONY: pnr
 pnr:
-	@echo "pnr: not run yet, there is no layout config for the router" >&2
-	@exit 1
+	bash tools/pnr_all.sh $(PNR_LIST) $(BUILD)/pnr $(PNR_UNITS)

@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Synthesize one unit alone at the ASAP7 slow corner with gatesyn.
-# Usage: tools/syn/syn_unit.sh TOP SDC OUT_DIR RTL_FILE...
-# Run from the repository root. FLOW_HOME must point at the OpenROAD flow scripts.
 set -euo pipefail
 
 if [ "$#" -lt 4 ]; then
