@@ -10,21 +10,31 @@ SDC       = syn/avp.sdc
 # SIMULATORS, elab, synth and pnr come from the tool include
 include tools/tools.mk
 
-.PHONY: ci lint test coverage formal clean
+.PHONY: ci lint test coverage coverage-report formal clean
 
-ci: lint test elab formal
+ci: lint test elab formal coverage-report
 
 lint:
 	$(PYTHON) rtl/lint/lint.py --build $(BUILD)/lint
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --sims "$(SIMULATORS)" $(if $(JOBS),--jobs $(JOBS))
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --sims "$(SIMULATORS)" --coverage $(if $(JOBS),--jobs $(JOBS))
+
+# Line and branch coverage of the last make test, without running the tests again
+coverage-report:
+	$(PYTHON) dv/coverage.py --build $(BUILD) --report-only $(if $(JOBS),--jobs $(JOBS))
 
 coverage:
 	$(PYTHON) dv/coverage.py --build $(BUILD)/coverage $(if $(JOBS),--jobs $(JOBS))
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal $(if $(JOBS),--jobs $(JOBS))
+
+.PHONY: mutants
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -28,6 +28,7 @@ class Job:
     build_dir: Path
     log: Path
     shard: str = None
+    coverage: bool = False
     passed: list = field(default_factory=list)
     failed: list = field(default_factory=list)
     skipped: list = field(default_factory=list)
@@ -76,6 +77,7 @@ def run_job(job, timeout):
     env = dict(os.environ, SIM=job.sim, BUILD_DIR=str(job.build_dir))
     if job.shard:
         env["TOP_SHARD"] = job.shard
+    env["SIM_COVERAGE"] = "1" if job.coverage else "0"
     start = time.monotonic()
     if not job.script.is_file():
         job.log.write_text(f"{job.script.relative_to(REPO_ROOT)} does not exist\n")
@@ -152,6 +154,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "0")), help="parallel jobs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")), help="seconds per script")
     parser.add_argument("--only", default="", help="run suites whose name matches this glob")
+    parser.add_argument("--coverage", action="store_true", help="collect line and branch coverage on Verilator")
     args = parser.parse_args()
 
     sims = args.sims.split() or simrun.simulators()
@@ -166,7 +169,8 @@ def main():
             continue
         for sim in (["python"] if once else sims):
             folder = build / suite / sim
-            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log", shard))
+            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log", shard,
+                            coverage=args.coverage and sim == "verilator"))
     plan.sort(key=lambda job: not job.suite.startswith("top"))
     print(f"run_tests: {len(plan)} runs on {', '.join(sims)} with {jobs} in parallel")
     sys.stdout.flush()

@@ -51,6 +51,11 @@ def build_dir_from_env(default):
     return Path(os.environ.get("BUILD_DIR", default)).resolve()
 
 
+def coverage_from_env():
+    """True when SIM_COVERAGE asks for line and branch coverage (Verilator only)."""
+    return os.environ.get("SIM_COVERAGE", "0").strip() not in ("", "0")
+
+
 def filelist_sources(filelist):
     """Sources and include folders of a file list such as rtl/avp_top.f."""
     sources, includes = [], []
@@ -125,13 +130,20 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
     if str(test_dir) not in sys.path:
         sys.path.insert(0, str(test_dir))
     runner = get_runner("verilator")
+    coverage = coverage_from_env()
     build_args = [
         "--assert",
         "-Wno-fatal",
         "--x-assign", "unique",
         "--x-initial", "unique",
+        *(["--coverage-line"] if coverage else []),
         *extra_args,
     ]
+    # The C++ of the whole design compiles in a third of the time without
+    # optimization, and the tests are short, so the model is built at -O0.
+    os.environ["MAKEFLAGS"] = " ".join(
+        word for word in os.environ.get("MAKEFLAGS", "").split() if not word.startswith("OPT_FAST=")
+    ) + " OPT_FAST=-O0"
     runner.build(
         sources=[str(source) for source in sources],
         includes=[str(include) for include in includes],
@@ -147,8 +159,11 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
     # register must be reset and a missing reset should show up here.
     random_start = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     results = build_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    coverage_file = build_dir / "coverage.dat"
+    for stale in (results, coverage_file):
+        if stale.exists():
+            stale.unlink()
+    coverage_target = [f"+verilator+coverage+file+{coverage_file}"] if coverage else []
     status = 0
     try:
         runner.test(
@@ -159,7 +174,7 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
             results_xml=str(results),
             seed=seed,
             testcase=testcase,
-            plusargs=random_start + list(plusargs),
+            plusargs=random_start + coverage_target + list(plusargs),
         )
     except RuntimeError as error:
         print(f"simrun: {error}")
@@ -211,6 +226,10 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
     plusargs    extra plusargs for the run
     extra_args  extra simulator options, specific to sim
 
+    With SIM_COVERAGE=1 in the environment, Verilator builds with line and
+    branch coverage and writes coverage.dat into build_dir. The other
+    simulators count no coverage, so a run that asks them for it fails.
+
     Assertions are on with both simulators. A build error, a crash, a missing
     results file or an error reported by the simulator (such as a failed
     assertion) is counted as a failure, never dropped. Returns a Result whose
@@ -226,6 +245,9 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
     build_dir = Path(build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     label = f"{test_module}[{sim}]"
+    if coverage_from_env() and sim != "verilator":
+        print(f"simrun: {label}: SIM_COVERAGE is set, but only Verilator counts line and branch coverage")
+        return Result(failed=[f"{label}.coverage"])
 
     try:
         if sim == "verilator":
