@@ -24,7 +24,11 @@ module avp_accum_log_chk #(
   input logic [GROUP_W-1:0]     al_group,
   input logic [PAIR_W-1:0]      al_pair,
   input logic [2*ALPHA_W-1:0]   al_alpha,
-  input logic [1:0]             al_incone
+  input logic [1:0]             al_incone,
+  input logic                   al_v_s1,
+  input logic [TAG_W-1:0]       al_tag_s1,
+  input logic [GROUP_W-1:0]     al_group_s1,
+  input logic [PAIR_W-1:0]      al_pair_s1
 );
 
   localparam logic [PAIR_W-1:0]  LAST_PAIR   = PAIR_W'(ROWS / 2 - 1);
@@ -74,6 +78,18 @@ module avp_accum_log_chk #(
 
   a_alpha_known : assert property (@(posedge clk) disable iff (!rst_n)
     al_v |-> !$isunknown({al_tag, al_group, al_pair, al_alpha, al_incone}));
+
+  // CONTROL REGISTERS IN RESET
+  // Counted here, so that only a release after two clocks in reset is checked
+  /* verilator lint_off PROCASSINIT */
+  int unsigned reset_edges = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  a_reset_stage1 : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
+    al_v_s1 == 1'b0 && al_tag_s1 == '0 && al_group_s1 == '0 && al_pair_s1 == '0)
+  else $error("stage 1 control not reset (group %0d, pair %0d)", al_group_s1, al_pair_s1);
 
 endmodule
 

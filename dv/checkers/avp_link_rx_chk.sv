@@ -324,6 +324,16 @@ module avp_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rx_t0 && !rx_open |-> rx_t0_tag == open_tag_q)
   else $error("T0 tag %0d differs from the open tag %0d", rx_t0_tag, open_tag_q);
 
+  // DROP COUNTS
+  // Every candidate of the previous cycle is either written or dropped, so the
+  // drop counts add up to the unwritten candidates, also in the first cycle
+  // after reset.
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rx_ev_ch_drop) + 32'(rx_ev_ne_drop) == $countones(cand_q & ~rx_st_we))
+  else $error("drop counts %0d + %0d for %0d unwritten candidates",
+              rx_ev_ch_drop, rx_ev_ne_drop, $countones(cand_q & ~rx_st_we));
+
 endmodule
 
 bind avp_link_rx avp_link_rx_chk #(

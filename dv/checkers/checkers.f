@@ -1,15 +1,19 @@
 dv/checkers/avp_accum_log_chk.sv
+dv/checkers/avp_bcast_beat_chk.sv
 dv/checkers/avp_bcast_chk.sv
 dv/checkers/avp_chg_fifo_chk.sv
 dv/checkers/avp_classify_chk.sv
 dv/checkers/avp_config_chk.sv
 dv/checkers/avp_event_store_chk.sv
+dv/checkers/avp_hist_bank_chk.sv
+dv/checkers/avp_lane_rx_chk.sv
 dv/checkers/avp_link_rx_chk.sv
 dv/checkers/avp_monitor_chk.sv
 dv/checkers/avp_out_fifo_chk.sv
 dv/checkers/avp_pack_chk.sv
 dv/checkers/avp_pair_array_chk.sv
 dv/checkers/avp_power_chk.sv
+dv/checkers/avp_seq_chk.sv
 dv/checkers/avp_sort_array_chk.sv
 dv/checkers/avp_sort_chk.sv
 dv/checkers/avp_vertex_chk.sv
