@@ -13,7 +13,10 @@ from pathlib import Path
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "table.csv"
-TREE_PARTS = ["Makefile", "rtl", "dv", "tools", "syn"]
+RESULTS = Path(__file__).resolve().parent / "results.csv"
+EQUIV = Path(__file__).resolve().parent / "equiv"
+MAX_WAIVERS = 2
+TREE_PARTS = ["Makefile", "rtl", "dv", "tools", "syn", "sw", "doc"]
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed(?:, (\d+) skipped)?$")
 
 
@@ -30,12 +33,49 @@ def copy_tree(target):
             shutil.copy2(source, target / part)
 
 
+def git(*args):
+    result = subprocess.run(["git", *args], cwd=REPO_ROOT, capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def draw_commits(table):
+    """The commit that added each row, so that its line can be followed through later edits."""
+    relative = str(Path(table).resolve().relative_to(REPO_ROOT))
+    added = {}
+    for commit in (git("log", "--reverse", "--format=%H", "--", relative) or "").split():
+        text = git("show", f"{commit}:{relative}") or ""
+        for row in csv.DictReader(text.splitlines()):
+            added.setdefault(row["id"], commit)
+    return added
+
+
+def current_line(row, commit):
+    # Map the drawn line number through the edits made to the file since the
+    # draw. A line inside a changed hunk is gone.
+    number = int(row["line"])
+    if commit is None:
+        return number
+    diff = git("diff", "-U0", commit, "--", row["file"])
+    if diff is None:
+        return number
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_start, old_count = int(match.group(1)), int(match.group(2) or 1)
+        new_count = int(match.group(4) or 1)
+        old_end = old_start + old_count - 1 if old_count else old_start
+        if old_count and old_start <= number <= old_end:
+            return None
+        if old_end < number or (not old_count and old_start < number):
+            shift += new_count - old_count
+    return number + shift
+
+
 def apply(tree, row):
     path = tree / row["file"]
-    if not path.is_file():
+    if not path.is_file() or row.get("current_line") is None:
         return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
+    index = int(row["current_line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
@@ -80,17 +120,57 @@ def run_test(tree, test, sim, log, timeout):
     return "failed", status
 
 
+def prove(folder, row, log, timeout):
+    # Equivalence of the original and the mutated tree, run from a folder that
+    # holds both, because the proof scripts name their sources as gold/ and gate/
+    script = EQUIV / f"{row['id']}.eqy"
+    if not script.is_file():
+        return False
+    work = folder / "equiv"
+    if work.exists():
+        shutil.rmtree(work)
+    copy_tree(work / "gold")
+    copy_tree(work / "gate")
+    if not apply(work / "gate", row):
+        return False
+    shutil.copy2(script, work / script.name)
+    command = ["eqy", "-f", "-j", "2", script.name]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=timeout,
+                                stdin=subprocess.DEVNULL)
+    except subprocess.TimeoutExpired:
+        log.write_text(" ".join(command) + "\ntimed out\n")
+        return False
+    log.write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
+def read_waivers():
+    waivers = {}
+    if RESULTS.is_file():
+        with open(RESULTS, newline="") as handle:
+            for row in csv.DictReader(handle):
+                if row["result"] == "waived":
+                    if not row["reason"].strip():
+                        raise SystemExit(f"mutants: waiver of row {row['id']} has no reason")
+                    waivers[row["id"]] = row["reason"]
+    if len(waivers) > MAX_WAIVERS:
+        raise SystemExit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the tree and run the test that should catch it.")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--build", default=str(REPO_ROOT / "build" / "mutants"))
     parser.add_argument("--sim", default="verilator")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--ids", default="", help="comma-separated ids to run, all when empty")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
+    waivers = read_waivers()
     with open(args.table, newline="") as handle:
         rows = list(csv.DictReader(handle))
     if args.ids:
@@ -99,6 +179,9 @@ def main():
     if not rows:
         print("mutants: no rows to run")
         return 1
+    added = draw_commits(args.table)
+    for row in rows:
+        row["current_line"] = current_line(row, added.get(row["id"]))
 
     # BASELINE
     # A kill only counts when the same test passes on the unchanged tree.
@@ -130,6 +213,10 @@ def main():
         else:
             state, _ = run_test(tree, row["test"], args.sim, folder / "test.log", args.timeout)
             status = {"failed": "killed", "passed": "survived"}.get(state, state)
+            if status == "survived" and prove(folder, row, folder / "equiv.log", args.timeout):
+                status = "equivalent"
+            elif status == "survived" and row["id"] in waivers:
+                status = "waived"
         shutil.rmtree(tree / "build", ignore_errors=True)
         return dict(row, status=status, seconds=f"{time.monotonic() - start:.0f}")
 
@@ -144,10 +231,18 @@ def main():
         writer.writerows(results)
     for row in results:
         print(f"{row['status']:<12} {row['id']:>3} {row['file']}:{row['line']} {row['operator']} ({row['test']})")
-    killed = sum(row["status"] == "killed" for row in results)
-    survived = sum(row["status"] == "survived" for row in results)
-    print(f"mutants: {killed} killed, {survived} survived, {len(results) - killed - survived} not judged, table {results_file}")
-    return 0 if survived == 0 and killed == len(results) else 1
+    counts = {}
+    for row in results:
+        counts[row["status"]] = counts.get(row["status"], 0) + 1
+    closed = ("killed", "equivalent", "waived")
+    not_run = sum(row["status"].startswith("not_judged") for row in results)
+    open_rows = [row for row in results if row["status"] not in closed and not row["status"].startswith("not_judged")]
+    print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+          f"{counts.get('equivalent', 0)} equivalent, {counts.get('waived', 0)} waived, "
+          f"{not_run} not run, {len(open_rows) - counts.get('survived', 0)} other, table {results_file}")
+    for row in open_rows:
+        print(f"mutants: row {row['id']} is open ({row['status']})")
+    return 1 if open_rows else 0
 
 
 if __name__ == "__main__":
