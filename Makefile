@@ -12,7 +12,7 @@ include tools/tools.mk
 
 .PHONY: ci lint test coverage coverage-report formal clean
 
-ci: lint test elab formal coverage-report
+ci: lint test elab formal coverage-report mutants
 
 lint:
 	$(PYTHON) rtl/lint/lint.py --build $(BUILD)/lint

@@ -74,11 +74,20 @@ Test plan
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
 
+Coverage
+--------
+
+``make test`` builds every Verilator model with line coverage, and
+``make coverage-report`` merges the results of that run and reports line and
+branch coverage of the files in ``rtl/avp_top.f`` against the 90% goal.
+``make coverage`` runs the Verilator half of the tests again on its own for
+the same report. Exclusions are listed with their reasons in
+``dv/coverage_exclusions.txt``. The top-level tests collect functional
+coverage with cocotb-coverage, and the report prints it beside the cover
+points below.
+
 Cover points
 ------------
-
-Coverage will be measured against these points once every unit runs at the
-top level.
 
 .. list-table::
    :header-rows: 1
