@@ -33,6 +33,8 @@ module avp_accum_log (
   parameter integer PAIR_W  = 3;
 
   localparam integer SLOTS = ROWS * GROUPS;
+  localparam integer LOW_W = SUM_W / 2;
+  localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer PAIRS = ROWS / 2;
   localparam integer LANES = 2;
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
@@ -64,9 +66,11 @@ module avp_accum_log (
 
   // SLOT SUMS
 
-  wire [SLOTS*SUM_W-1:0] al_slot_sum;
-  wire [SLOTS-1:0]       al_slot_over;
-  wire [SLOTS-1:0]       al_slot_incone;
+  wire [SLOTS*LOW_W-1:0]  al_slot_low;
+  wire [SLOTS*HIGH_W-1:0] al_slot_high;
+  wire [SLOTS-1:0]        al_slot_carry;
+  wire [SLOTS-1:0]        al_slot_over;
+  wire [SLOTS-1:0]        al_slot_incone;
 
   genvar g;
   genvar r;
@@ -87,33 +91,50 @@ module avp_accum_log (
       );
 
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        reg  [SUM_W-1:0] sum_q;
-        reg              over_q;
-        reg              incone_q;
-        wire [SUM_W-1:0] row_sum;
-        wire [SUM_W:0]   sum_add;
+        reg  [LOW_W-1:0]  low_q;
+        reg  [HIGH_W-1:0] high_q;
+        reg               carry_q;
+        reg               over_q;
+        reg               incone_q;
+        wire [LOW_W-1:0]  row_low;
+        wire [HIGH_W-1:0] row_high;
+        wire [LOW_W:0]    low_add;
+        wire [HIGH_W:0]   high_add;
 
-        assign row_sum = ar_row_sum[r*SUM_W+:SUM_W];
-        assign sum_add = {1'b0, sum_q} + {1'b0, row_sum};
+        assign row_low  = ar_row_sum[r*SUM_W+:LOW_W];
+        assign row_high = ar_row_sum[r*SUM_W+LOW_W+:HIGH_W];
+
+        // Split add
+        // The carry out of the low half is registered and enters the high half on the next
+        // beat, to keep a full-width carry chain off the array output. The carry of the last
+        // beat is added at the read.
+        assign low_add  = {1'b0, low_q} + {1'b0, row_low};
+        assign high_add = {1'b0, high_q} + {1'b0, row_high} + {{HIGH_W{1'b0}}, carry_q};
 
         // Loaded at the first beat so that a gated row never keeps the previous region.
         // Overflow is kept as a sticky bit and applied at the read to keep the saturation
         // mux out of this loop. Terms are never negative, so the result is the same.
         always @(posedge al_group_gclk) begin
           if (ar_first) begin
-            sum_q    <= row_sum;
+            low_q    <= row_low;
+            high_q   <= row_high;
+            carry_q  <= 1'b0;
             over_q   <= 1'b0;
             incone_q <= ar_row_incone[r];
           end else begin
-            sum_q    <= sum_add[SUM_W-1:0];
-            over_q   <= over_q | sum_add[SUM_W];
+            low_q    <= low_add[LOW_W-1:0];
+            high_q   <= high_add[HIGH_W-1:0];
+            carry_q  <= low_add[LOW_W];
+            over_q   <= over_q | high_add[HIGH_W];
             incone_q <= incone_q | ar_row_incone[r];
           end
         end
 
-        assign al_slot_sum[(g*ROWS+r)*SUM_W+:SUM_W] = sum_q;
-        assign al_slot_over[g*ROWS+r]               = over_q;
-        assign al_slot_incone[g*ROWS+r]             = incone_q;
+        assign al_slot_low[(g*ROWS+r)*LOW_W+:LOW_W]    = low_q;
+        assign al_slot_high[(g*ROWS+r)*HIGH_W+:HIGH_W] = high_q;
+        assign al_slot_carry[g*ROWS+r]                 = carry_q;
+        assign al_slot_over[g*ROWS+r]                  = over_q;
+        assign al_slot_incone[g*ROWS+r]                = incone_q;
       end
     end
   endgenerate
@@ -209,10 +230,15 @@ module avp_accum_log (
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      wire [SUM_W-1:0]   slot_raw;
+      integer            group_index;
+      reg  [LOW_W-1:0]   pick_low;
+      reg  [HIGH_W-1:0]  pick_high;
+      reg                pick_carry;
+      reg                pick_over;
+      reg                pick_incone;
+      wire [HIGH_W:0]    high_sum;
       wire               slot_over;
       wire [SUM_W-1:0]   slot_sum;
-      wire               slot_incone;
       reg  [MSB_W-1:0]   lead;
       integer            bit_pos;
 
@@ -234,11 +260,30 @@ module avp_accum_log (
       reg                zero_s3;
       reg                incone_s3;
 
-      // Pair select and saturation
-      assign slot_raw    = al_slot_sum[(al_rd_group*ROWS+2*al_rd_pair+l)*SUM_W+:SUM_W];
-      assign slot_over   = al_slot_over[al_rd_group*ROWS+2*al_rd_pair+l];
-      assign slot_sum    = slot_over ? SUM_MAX : slot_raw;
-      assign slot_incone = al_slot_incone[al_rd_group*ROWS+2*al_rd_pair+l];
+      // Pair select
+      // Groups are compared one by one so that no read passes the end of the slot arrays.
+      // A read group of 3 never occurs and gives zero.
+      always @(*) begin
+        pick_low    = {LOW_W{1'b0}};
+        pick_high   = {HIGH_W{1'b0}};
+        pick_carry  = 1'b0;
+        pick_over   = 1'b0;
+        pick_incone = 1'b0;
+        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+          if (al_rd_group == group_index[GROUP_W-1:0]) begin
+            pick_low    = al_slot_low[(group_index*ROWS+2*al_rd_pair+l)*LOW_W+:LOW_W];
+            pick_high   = al_slot_high[(group_index*ROWS+2*al_rd_pair+l)*HIGH_W+:HIGH_W];
+            pick_carry  = al_slot_carry[group_index*ROWS+2*al_rd_pair+l];
+            pick_over   = al_slot_over[group_index*ROWS+2*al_rd_pair+l];
+            pick_incone = al_slot_incone[group_index*ROWS+2*al_rd_pair+l];
+          end
+        end
+      end
+
+      // Carry of the last beat and saturation
+      assign high_sum  = {1'b0, pick_high} + {{HIGH_W{1'b0}}, pick_carry};
+      assign slot_over = pick_over | high_sum[HIGH_W];
+      assign slot_sum  = slot_over ? SUM_MAX : {high_sum[HIGH_W-1:0], pick_low};
 
       // Leading one
       always @(*) begin
@@ -253,7 +298,7 @@ module avp_accum_log (
       always @(posedge clk) begin
         sum_s1    <= slot_sum;
         msb_s1    <= lead;
-        incone_s1 <= slot_incone;
+        incone_s1 <= pick_incone;
       end
 
       // Normalize, the ten bits below the leading one

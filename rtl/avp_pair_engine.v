@@ -210,11 +210,13 @@ module avp_pair_engine (
     end
   end
 
-  // Left-align below the leading one, so f is zero-filled when q is under 10. The vector covers
-  // every value of the 5-bit position, not only the 0..16 that occur.
-  localparam integer EXT_W = (1 << MSB_W) + FRAC_W;
-  wire [EXT_W-1:0] dr2f_ext = {{(EXT_W - DR2_W - FRAC_W) {1'b0}}, dr2f_s5, {FRAC_W{1'b0}}};
-  wire [FRAC_W-1:0] dr2f_frac = dr2f_ext[{1'b0, dr2f_msb}+:FRAC_W];
+  // The ten bits below the leading one, zero-filled when q is under 10. A shift instead of an
+  // indexed select keeps the result known for every position.
+  localparam integer EXT_W = DR2_W + FRAC_W;
+  wire [EXT_W-1:0] dr2f_ext = {dr2f_s5, {FRAC_W{1'b0}}};
+  wire [EXT_W-1:0] dr2f_shift = dr2f_ext >> dr2f_msb;
+  wire [FRAC_W-1:0] dr2f_frac = dr2f_shift[FRAC_W-1:0];
+  wire unused_shift = &{1'b0, dr2f_shift[EXT_W-1:FRAC_W]};
 
   reg incone_s6;
   reg [MSB_W-1:0] msb_s6;

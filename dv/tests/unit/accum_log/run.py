@@ -19,6 +19,16 @@ RUNS = [
             "rtl/avp_accum_log.v",
         ],
     ),
+    (
+        "avp_accum_log",
+        "test_accum_carry",
+        [
+            "rtl/avp_clock_gate.v",
+            "rtl/avp_log_rom.v",
+            "rtl/avp_ptab_rom.v",
+            "rtl/avp_accum_log.v",
+        ],
+    ),
 ]
 
 
