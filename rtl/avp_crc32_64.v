@@ -39,10 +39,48 @@ module avp_crc32_64 (
     end
   endfunction
 
-  // DATA TERM STAGE
-  reg             data_valid_s1;
-  reg             data_first_s1;
-  reg [CRC_W-1:0] data_term_s1;
+  // XOR MASKS
+  // Bit b of each term is the parity of the masked input. Written this way,
+  // synthesis builds one shallow tree per bit instead of a deep shared chain.
+  function [WORD_W*CRC_W-1:0] data_masks;
+    input integer unused;
+    reg [CRC_W-1:0] column;
+    integer i;
+    integer b;
+    begin
+      data_masks = {WORD_W*CRC_W{1'b0}};
+      for (i = 0; i < WORD_W; i = i + 1) begin
+        column = crc_advance({CRC_W{1'b0}}, {{(WORD_W - 1) {1'b0}}, 1'b1} << i);
+        for (b = 0; b < CRC_W; b = b + 1) data_masks[b*WORD_W+i] = column[b];
+      end
+    end
+  endfunction
+
+  function [CRC_W*CRC_W-1:0] state_masks;
+    input integer unused;
+    reg [CRC_W-1:0] column;
+    integer i;
+    integer b;
+    begin
+      state_masks = {CRC_W*CRC_W{1'b0}};
+      for (i = 0; i < CRC_W; i = i + 1) begin
+        column = crc_advance({{(CRC_W - 1) {1'b0}}, 1'b1} << i, {WORD_W{1'b0}});
+        for (b = 0; b < CRC_W; b = b + 1) state_masks[b*CRC_W+i] = column[b];
+      end
+    end
+  endfunction
+
+  localparam [WORD_W*CRC_W-1:0] DATA_MASK = data_masks(0);
+  localparam [CRC_W*CRC_W-1:0] STATE_MASK = state_masks(0);
+  localparam [CRC_W-1:0] INIT_TERM = crc_advance(AVP_CRC_INIT, {WORD_W{1'b0}});
+
+  // INPUT WORD STAGE
+  // The word is registered before the data term to keep the XOR tree off the
+  // input ports. The tree then feeds the trailer compare of the next cycle,
+  // which starts from registers.
+  reg              data_valid_s1;
+  reg              data_first_s1;
+  reg [WORD_W-1:0] data_word_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,21 +94,28 @@ module avp_crc32_64 (
 
   always @(posedge clk) begin
     if (crc_in_valid) begin
-      data_term_s1 <= crc_advance({CRC_W{1'b0}}, crc_in_data);
+      data_word_s1 <= crc_in_data;
     end
   end
 
-  // STATE LOOP
+  // DATA AND STATE TERMS
   reg  [CRC_W-1:0] crc_state_q;
+  wire [CRC_W-1:0] data_term;
+  wire [CRC_W-1:0] state_advance;
   wire [CRC_W-1:0] state_term;
   wire [CRC_W-1:0] crc_current;
 
-  assign state_term = data_first_s1 ? crc_advance(
-    AVP_CRC_INIT, {WORD_W{1'b0}}
-  ) : crc_advance(
-    crc_state_q, {WORD_W{1'b0}}
-  );
-  assign crc_current = data_valid_s1 ? (state_term ^ data_term_s1) : crc_state_q;
+  genvar b;
+  generate
+    for (b = 0; b < CRC_W; b = b + 1) begin : g_term
+      assign data_term[b] = ^(data_word_s1 & DATA_MASK[b*WORD_W+:WORD_W]);
+      assign state_advance[b] = ^(crc_state_q & STATE_MASK[b*CRC_W+:CRC_W]);
+    end
+  endgenerate
+
+  // STATE LOOP
+  assign state_term = data_first_s1 ? INIT_TERM : state_advance;
+  assign crc_current = data_valid_s1 ? (state_term ^ data_term) : crc_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
