@@ -58,8 +58,8 @@ test that runs in CI yet.
      - Medium
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
-     - Storage gates are built; the gate-level power run is not yet
-       covered
+     - Idle-gate assertion on the histogram sets in the vertex checker; the
+       gate-level power run is not yet covered
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
@@ -124,7 +124,8 @@ test that runs in CI yet.
      - High
      - Keys are compared one cycle ahead and the compare bits move with the
        entries, so the loop holds only the select.
-     - Sorter synthesis at 450 MHz, see ``make synth``
+     - ``make synth`` at full size: the sorter's update loop is not among
+       the failing paths
    * - DR-15
      - In the charged plus neutral mode 48 neutrals and 60 PV charged need
        more pairs than 36 beats provide.
@@ -138,7 +139,7 @@ test that runs in CI yet.
      - Medium
      - Those units are laid out at reduced sizes through their parameters;
        the full design is synthesized and timed.
-     - Not yet covered (layout and full synthesis not run)
+     - ``make pnr`` at reduced sizes and ``make synth`` at full size
    * - DR-17
      - A bit error in one header number (100 read as 164) makes every lane
        discard good frames for up to 64 regions, because the number was
