@@ -70,6 +70,12 @@ Test plan
        count
    * - Modes
      - Charged plus neutral alpha with a capped list (DR-15)
+   * - Running estimate (not built yet)
+     - Zones with one PU slot per region over many regions, against the
+       averaged mean and mean square (DR-18); the first two running regions
+       after a mode change, and a bad first running region (DR-19); running,
+       fixed, running at two region spacings (DR-11); isolated PU charged
+       left out of the sums (DR-12)
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
