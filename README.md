@@ -53,12 +53,17 @@ word. The target clock is 450 MHz on ASAP7.
 
 ## Documents
 
-- `doc/interface.rst`: ports, frames, flow control, errors and registers
-- `doc/design.rst`: units, schedule, numeric formats and buffers
-- `doc/design_review.rst`: design review findings and their coverage
-- `doc/verification.rst`: test plan and cover points
-- `sw/avp_regs.h`: register header
-- `tools/README.rst`: the tools behind each make target
+The specification and the engineering notes are in `doc/`, with the notes
+on synthesis, proofs and mutants beside their scripts.
+
+- Avens-PUPPI interface: ports, frames, flow control, errors and registers
+- Avens-PUPPI microarchitecture: units, schedule, numeric formats and buffers
+- Design review: the findings and the tests that cover them
+- Verification plan: test plan, coverage and cover points
+- Synthesis and layout (in `syn/`), Formal proofs (in `dv/formal/`) and
+  Mutants (in `dv/mutants/`)
+- The register header `sw/avp_regs.h`
+- Tools (in `tools/`): which tool runs each make target, and its version
 
 ## Running the checks
 
@@ -77,7 +82,7 @@ at small sizes), `make coverage-report` and `make mutants` (every row of the
 mutant table whose test passes on the unchanged tree). `.ci/run` installs the Python
 packages, pinned there, and runs it. SciPy 1.18.1 is not served for Python
 3.11, so 1.17.1 is used. `make synth` and `make pnr` run outside
-`make ci`. Which tool runs each step is given in `tools/README.rst`.
+`make ci`. Which tool runs each step is given in the Tools note in `tools/`.
 
 ## Measured results
 
@@ -98,8 +103,9 @@ requirements' figures.
 | Formal proofs at small sizes | proven | five proofs, all unbounded by k-induction | `make formal` |
 | Mutants | 30 caught or closed | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 
-The unit layouts and the reduced sizes are listed in `syn/README.rst`, the
-proofs in `dv/formal/README.rst` and the mutants in `dv/mutants/README.rst`.
+The unit layouts and the reduced sizes are listed in Synthesis and layout
+(section Unit layout), the proofs in Formal proofs (section Results) and the
+mutants in Mutants.
 The full design is over 40,000 cells, so it is synthesized and timed whole
 and laid out unit by unit from one configuration in `syn/layout/`. The pair
 array, the vertex finder, the sorter and the event store are laid out at
@@ -123,7 +129,7 @@ Each line is an open item with its reason. None of them fails `make ci`.
   are an unbuffered partial-product fan-out in the weight unit, the header
   number select of the receiver, the APB read select and, within 41 ps, a
   sorter FIFO count and the accumulator read. They are listed in
-  `syn/README.rst`.
+  Synthesis and layout (section Failing paths).
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter and event store only at reduced sizes, so
   paths between units and the real clock and reset trees are timed only in
