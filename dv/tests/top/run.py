@@ -12,7 +12,6 @@ import simrun  # noqa: E402
 
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
-CHECKER_LIST = Path("dv") / "checkers" / "checkers.f"
 
 
 def main():
@@ -36,15 +35,12 @@ def main():
     if "BUILD_DIR" not in os.environ:
         build_dir = build_dir / sim
 
-    # DESIGN AND CHECKERS
+    # DESIGN
+    # simrun binds the checker of every listed module, the same set as the checker list
     if not (REPO_ROOT / FILE_LIST).is_file():
         print(f"design file list {FILE_LIST} is missing")
         simrun.finish(simrun.Result(failed=["top.file_list"]))
     sources, includes = simrun.filelist_sources(FILE_LIST)
-    if (REPO_ROOT / CHECKER_LIST).is_file():
-        checkers, checker_includes = simrun.filelist_sources(CHECKER_LIST)
-        sources += [checker for checker in checkers if checker not in sources]
-        includes += checker_includes
     missing = [source for source in sources if not source.is_file()]
     if missing:
         for source in missing:
