@@ -53,6 +53,9 @@ Units
    * - ``avp_weight``
      - Chi-square, CDF table, weight, weighted pT, threshold
      - CDF tables, 2 banks x 2 copies x 1024 x 9
+   * - ``avp_pu_estimator``
+     - Running pileup mean and inverse variance per zone, fold, restart
+     - Two sets of per-zone sums, state, two published copies
    * - ``avp_sort``
      - Charged holding FIFO, 64-entry sorted array, drain
      - FIFO of 224, array, drain register
@@ -125,6 +128,8 @@ All offsets are exact and the same in every mode. Strobes come from
      - Sort window (strobe ``sort``)
    * - H + 120 .. H + 151
      - Drain, rank pair i at H + 120 + i (strobe ``drain``)
+   * - H + 120 .. H + 143
+     - Fold slot of the running estimate, state change at H + 143
    * - H + 172
      - Packer starts reading the delay buffers (strobe ``outrd``)
    * - H + 176
@@ -508,16 +513,124 @@ clock gate, enabled only in write or clear cycles.
 Running pileup estimate
 -----------------------
 
-This mode is specified here and is not built yet (see the README's known
-issues). In the running-estimate mode the PU charged fill the free row slots
-after the neutrals, in index order. Per zone, the alphas of PU charged slots
-that have a pair in the cone are counted and summed with their squares. In the
-region's fold slot (after its last weight), each zone with a nonzero count
-folds the region mean and mean square into running values by an exponential
-moving average with the programmed shift. The running variance is the
-averaged mean square minus the square of the running mean, so a zone with one
-sample per region does not collapse the spread. Region n uses the state after
-the folds of regions up to n - 2. A running region whose n - 2 region precedes
-the first running region uses the fixed constants in its own record, and the
-restart from the fixed constants happens at the first running region even if
-that region is bad. Bad regions and regions in another mode do not fold.
+In the running-estimate mode the pileup mean and inverse variance of each zone
+come from the alphas of the region's own pileup charged, averaged over earlier
+regions, instead of the fixed constants of the record. ``avp_pu_estimator``
+sits beside the weight unit and owns all of its state.
+
+A region is *running* when its record has PUMODE = 1 and BYPASS = 0. A
+running region whose previous region was not running, or which is the first
+region after reset, is a *first running region*. Regions are counted in the
+order of their tags, which is the order in which they opened.
+
+Pileup slots
+~~~~~~~~~~~~
+
+In a running region the scheduler places the kept PU charged in the row slots
+after the neutrals, in index order, until the 48 slots are full. They pass
+through the array, the accumulators and the log unit like neutrals, with kind 2
+on ``bc_slot_kind``, and count in the engine duty. The weight unit never sends
+them. Their alpha is taken over the same neighbor list as the neutrals of the
+region.
+
+Samples
+~~~~~~~
+
+A PU charged slot whose in-cone bit is set gives one sample: its alpha ``a``
+(16 bits signed, LSB 2^-10) in its zone ``z``, found from its |eta| with the
+region's zone boundaries as for a neutral. A slot without a pair in the cone
+gives no sample. Per zone the estimator keeps the region's count ``n`` (0 to
+48), sum ``S`` of ``a`` (signed, LSB 2^-10) and sum ``T`` of ``a^2``
+(unsigned, LSB 2^-20). Samples are taken in every region and used only by the
+fold of a running region.
+
+State and fold
+~~~~~~~~~~~~~~
+
+Per zone the state holds a running mean ``M`` (34 bits signed, LSB 2^-26), a
+running mean square ``Q`` (48 bits unsigned, LSB 2^-36) and the values the
+weight unit and the registers see, ``MEAN`` (16 bits signed, LSB 2^-10) and
+``IVAR`` (16 bits, LSB 2^-16). Reset sets ``M`` and ``Q`` to zero, ``MEAN`` to
+0 and ``IVAR`` to 0xFFFF.
+
+Every region has a fold slot from H + 120 to H + 143. The state changes only in
+the last cycle of a fold slot, H + 143, and only as follows, in this order.
+
+#. Restart, in a first running region (also when that region is bad). For
+   every zone, from the region's own record: ``MEAN = PU_MEAN``,
+   ``IVAR = PU_IVAR``, ``M = PU_MEAN * 2^16`` and
+   ``Q = 16 * (Vs + Mh^2)`` with ``Mh = PU_MEAN * 2^6`` and ``Vs`` the
+   variance of ``i = max(PU_IVAR, 256)``: ``p = msb(i)``, ``f`` the 10 bits of
+   ``i`` below its leading one (zero-filled when p < 10) and
+   ``Vs = RECIP[f] << (32 - p)`` (LSB 2^-32). The floor of 256 keeps the
+   seeded variance at or below 256, far beyond any alpha spread.
+#. Fold, in a running region that is not bad. Each zone with ``n > 0`` takes
+   the region mean ``m = S * RC[n]`` (LSB 2^-26) and mean square
+   ``q = T * RC[n]`` (LSB 2^-36), with the count reciprocal
+   ``RC[n] = round(2^16 / n)`` (halves up, ``RC[1] = 65536``), and with
+   ``s = EST_SHIFT`` of the region's record (0 to 15)
+
+   * ``M = M + ((m - M) >>> s)`` and ``Q = Q + ((q - Q) >>> s)``, where
+     ``>>>`` is an arithmetic shift (rounding toward minus infinity)
+   * ``MEAN = min(max(M >>> 16, -32768), 32767)``
+   * ``Mh = M >>> 10`` (LSB 2^-16) and ``V = (Q >> 4) - Mh^2`` (signed, LSB
+     2^-32). When ``V < 2^32`` it is set to ``2^32``. This clamps the variance
+     at 1.0, the smallest spread the inverse variance format allows, so
+     ``IVAR`` never overflows.
+   * ``p = msb(V)``, ``f`` the 10 bits of ``V`` below its leading one, and
+     ``IVAR = RECIP[f] >> (p - 32)``.
+
+   A zone with ``n = 0`` keeps its state.
+#. Nothing, in every other region (not running, or running and bad).
+
+``RECIP`` is the reciprocal table of the pair engines (section Numeric
+formats). The running variance is the averaged mean square minus the square
+of the running mean, so a zone with one sample per region keeps a spread and
+does not collapse to the floor.
+
+Use of the estimate
+~~~~~~~~~~~~~~~~~~~
+
+A running region n whose regions n - 1 and n - 2 were both running (and came
+after the last reset) uses ``MEAN`` and ``IVAR`` as they stood after the fold
+slot of region n - 2. Every other region, including the first two running
+regions of a run, uses ``PU_MEAN`` and ``PU_IVAR`` of its own record. The
+threshold always comes from the record. Because the rule counts regions and
+not cycles, the weights do not depend on region spacing.
+
+The fold slot of region n - 2 ends by H + 71 of region n, and the weight unit
+takes the constants at the ``alpha`` strobe (H + 74). The fold slot of region
+n - 1 may end before or after that strobe, depending on spacing, so the
+estimator keeps the values published by its last two fold slots and hands
+region n the ones of fold slot n - 2. It presents them on ``pe_run``,
+``pe_mean`` and ``pe_ivar`` from H + 75 until the next ``alpha`` strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wt_pe_v``, ``wt_pe_tag``
+     - 1, 3
+     - A slot pair at weight stage 1, H + 75 + 12g + k
+   * - ``wt_pe_take``, ``wt_pe_alpha``, ``wt_pe_zone``
+     - 2, 2 x 16, 2 x 2
+     - Sample of each lane (PU charged with the in-cone bit), its alpha and
+       zone
+   * - ``pe_run``, ``pe_mean``, ``pe_ivar``
+     - 1, 4 x 16, 4 x 16
+     - Constants of the region in the weight window; ``pe_run`` low means
+       the record's constants
+   * - ``pe_rd_mean``, ``pe_rd_ivar``
+     - 4 x 16, 4 x 16
+     - ``MEAN`` and ``IVAR`` after the last fold slot, for the registers
+
+Storage
+~~~~~~~
+
+The per-zone sums are kept in two sets selected by tag bit 0, because region
+n + 1 can take its first sample (H + 111) before region n's fold slot reads
+the sums. A fold slot reads and clears its set by H + 143, and region n + 2
+does not write it before H + 147. The sums, the state and the two published
+copies sit behind clock gates that open only in sample and fold cycles.

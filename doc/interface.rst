@@ -260,8 +260,16 @@ bypass, so the PV counter counts none and the neighbor list holds only the
 neutrals of the charged plus neutral mode. The exact integer
 arithmetic is given in the microarchitecture notes (section Numeric formats).
 
-The running pileup estimate (``CTRL.PUMODE`` = 1) is not built yet. While it
-is missing the block uses the fixed per-zone constants in that mode.
+In the running-estimate mode (``CTRL.PUMODE`` = 1, BYPASS = 0) the kept PU
+charged also fill the free row slots after the neutrals, and their alphas
+update a running pileup mean and inverse variance per zone once per region.
+From the third region of a run of running regions on, each region uses the
+estimate left by the region two before it in place of ``PU_MEAN`` and
+``PU_IVAR``. The first two regions of a run use the constants of their own
+record, and the first region of a run restarts the estimate from them. Bad
+regions do not update the estimate. The arithmetic and the rules are given in
+the microarchitecture notes (section Running pileup estimate). The estimate
+can be read in ``PU_RMEAN`` and ``PU_RIVAR``.
 
 Output frames
 -------------
@@ -489,6 +497,16 @@ to a read-only register and a write that the commit rule refuses complete with
      - 0
      - 6:0 kept charged, 13:8 kept neutral, 22:16 PV charged, 30:24 neighbor
        entries of the last region
+   * - 0x090 + 4z
+     - PU_RMEAN0..3
+     - RO
+     - 0
+     - 15:0 running pileup mean of zone z, signed, LSB 2^-10
+   * - 0x0A0 + 4z
+     - PU_RIVAR0..3
+     - RO
+     - 0xFFFF
+     - 15:0 running inverse variance of zone z, LSB 2^-16
    * - 0x100 + 4c
      - CNT0..29
      - RO, write clears
@@ -609,3 +627,6 @@ Requests that meet
      - The write waits with ``apb_pready`` low until the bank is free.
    * - STATUS.LOST clear and a new lost frame
      - The bit stays set.
+   * - Read of ``PU_RMEAN`` or ``PU_RIVAR`` and the last cycle of a fold slot
+     - The read returns the values from before the fold. The new values are
+       read from the next cycle on.

@@ -35,6 +35,14 @@
 #define AVP_REG_BP_LIMIT      0x0074u
 #define AVP_REG_STATUS        0x0080u
 #define AVP_REG_LAST_OCC      0x0084u
+#define AVP_REG_PU_RMEAN0     0x0090u
+#define AVP_REG_PU_RMEAN1     0x0094u
+#define AVP_REG_PU_RMEAN2     0x0098u
+#define AVP_REG_PU_RMEAN3     0x009Cu
+#define AVP_REG_PU_RIVAR0     0x00A0u
+#define AVP_REG_PU_RIVAR1     0x00A4u
+#define AVP_REG_PU_RIVAR2     0x00A8u
+#define AVP_REG_PU_RIVAR3     0x00ACu
 #define AVP_REG_CNT0          0x0100u
 #define AVP_REG_CDF0          0x1000u
 
@@ -44,6 +52,8 @@
 #define AVP_REG_PU_MEAN(z)    (AVP_REG_PU_MEAN0 + 4u * (uint32_t)(z))
 #define AVP_REG_PU_IVAR(z)    (AVP_REG_PU_IVAR0 + 4u * (uint32_t)(z))
 #define AVP_REG_THRESH(z)     (AVP_REG_THRESH0 + 4u * (uint32_t)(z))
+#define AVP_REG_PU_RMEAN(z)   (AVP_REG_PU_RMEAN0 + 4u * (uint32_t)(z))
+#define AVP_REG_PU_RIVAR(z)   (AVP_REG_PU_RIVAR0 + 4u * (uint32_t)(z))
 #define AVP_REG_CNT(c)        (AVP_REG_CNT0 + 4u * (uint32_t)(c))
 #define AVP_REG_CDF(i)        (AVP_REG_CDF0 + 4u * (uint32_t)(i))
 
@@ -71,6 +81,8 @@
 #define AVP_BP_LIMIT_RESET    0x00000040u
 #define AVP_STATUS_RESET      0x00000000u
 #define AVP_LAST_OCC_RESET    0x00000000u
+#define AVP_PU_RMEAN_RESET    0x00000000u
+#define AVP_PU_RIVAR_RESET    0x0000FFFFu
 #define AVP_CNT_RESET         0x00000000u
 
 /* CTRL */

@@ -20,6 +20,8 @@ localparam [12:0] AVP_REG_EST_SHIFT = 13'h070;  // RW shadow
 localparam [12:0] AVP_REG_BP_LIMIT  = 13'h074;  // RW shadow
 localparam [12:0] AVP_REG_STATUS    = 13'h080;  // RO, sticky bits W1C
 localparam [12:0] AVP_REG_LAST_OCC  = 13'h084;  // RO
+localparam [12:0] AVP_REG_PU_RMEAN0 = 13'h090;  // RO running mean, four in a row
+localparam [12:0] AVP_REG_PU_RIVAR0 = 13'h0A0;  // RO running inverse variance, four in a row
 localparam [12:0] AVP_REG_CNT0      = 13'h100;  // RO counters, a write clears
 localparam [12:0] AVP_REG_CDF0      = 13'h1000; // RW shadow CDF table, 1024 words
 
@@ -55,6 +57,8 @@ localparam [31:0] AVP_RST_PU_IVAR   = 32'h0000FFFF;
 localparam [31:0] AVP_RST_THRESH    = 32'h00000000;
 localparam [31:0] AVP_RST_EST_SHIFT = 32'h00000003;
 localparam [31:0] AVP_RST_BP_LIMIT  = 32'h00000040;
+localparam [31:0] AVP_RST_PU_RMEAN  = 32'h00000000;
+localparam [31:0] AVP_RST_PU_RIVAR  = 32'h0000FFFF;
 
 // Monitor counters, index from AVP_REG_CNT0 in words
 localparam integer AVP_CNT_REGIONS     = 0;
