@@ -55,7 +55,8 @@ def current_line(row, commit):
     number = int(row["line"])
     if commit is None:
         return number
-    diff = git("diff", "-U0", commit, "--", row["file"])
+    # Whitespace is ignored, so a line that was only reformatted keeps its row.
+    diff = git("diff", "-U0", "--ignore-all-space", commit, "--", row["file"])
     if diff is None:
         return number
     shift = 0
@@ -76,7 +77,7 @@ def apply(tree, row):
         return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["current_line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or "".join(lines[index].split()) != "".join(row["old"].split()):
         return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
