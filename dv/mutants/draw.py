@@ -92,9 +92,9 @@ OPERATORS = [
 RESET_OPERATORS = [("drop_reset_value", drop_reset_value)]
 
 
-def unit_files():
+def unit_files(pattern):
     files = []
-    for path in sorted((REPO_ROOT / "rtl").glob("avp_*.v")):
+    for path in sorted((REPO_ROOT / "rtl").glob(pattern)):
         first = path.read_text(errors="replace").splitlines()[:1]
         if path.stem in WRAPPERS or (first and "generated" in first[0].lower()):
             continue
@@ -159,6 +159,7 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add, half of them in control logic")
     parser.add_argument("--seed", default="avens-puppi-mutants", help="seed of the random stream given to shuf")
     parser.add_argument("--table", default=str(TABLE), help="table to extend")
+    parser.add_argument("--files", default="avp_*.v", help="RTL files to draw from, a pattern in rtl/, for the share of one unit")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -170,7 +171,7 @@ def main():
 
     # CANDIDATE LINES BY KIND
     pool = {"control": {}, "data": {}}
-    for path in unit_files():
+    for path in unit_files(args.files):
         relative = str(path.relative_to(REPO_ROOT))
         for number, kind, line, mutants in candidates(path):
             if (relative, str(number)) not in taken:
