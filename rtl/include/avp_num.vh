@@ -41,3 +41,14 @@ localparam integer AVP_CDF_MANT_W = 5;
 
 // Weighted pT
 localparam integer AVP_WPT_ROUND  = 128;
+
+// Running pileup estimate
+localparam integer AVP_PE_N_W     = 6;    // samples of a zone in one region, 0..48
+localparam integer AVP_PE_S_W     = 22;   // sum of alpha, LSB 2^-10
+localparam integer AVP_PE_T_W     = 36;   // sum of alpha squared, LSB 2^-20
+localparam integer AVP_PE_RC_W    = 17;   // RC[n] = round(2^16 / n), RC[1] = 65536
+localparam integer AVP_PE_M_W     = 34;   // running mean, LSB 2^-26
+localparam integer AVP_PE_Q_W     = 48;   // running mean square, LSB 2^-36
+localparam integer AVP_PE_SHIFT_W = 4;    // averaging shift
+localparam integer AVP_PE_IVAR_FLOOR = 256;  // restart variance taken from max(PU_IVAR, 256)
+localparam integer AVP_PE_V_ONE   = 32;   // variance LSB 2^-32, clamped at 1.0

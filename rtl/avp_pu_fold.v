@@ -1,0 +1,488 @@
+// Fold and restart arithmetic of the pileup estimator, one zone per cycle
+module avp_pu_fold (
+  clk,
+  rst_n,
+  pe_fold_v,
+  pe_fold_zone,
+  pe_fold_apply,
+  pe_fold_first,
+  pe_fold_shift,
+  pe_fold_n,
+  pe_fold_s,
+  pe_fold_t,
+  pe_fold_m,
+  pe_fold_q,
+  pe_fold_pu_mean,
+  pe_fold_pu_ivar,
+  pf_v,
+  pf_zone,
+  pf_apply,
+  pf_first,
+  pf_m,
+  pf_q,
+  pf_mean,
+  pf_ivar
+);
+
+  `include "avp_params.vh"
+  `include "avp_num.vh"
+
+  parameter integer ZONE_W  = AVP_ZONE_W;
+  parameter integer ALPHA_W = AVP_ALPHA_W;
+  parameter integer IVAR_W  = AVP_IVAR_W;
+  parameter integer N_W     = AVP_PE_N_W;
+  parameter integer S_W     = AVP_PE_S_W;
+  parameter integer T_W     = AVP_PE_T_W;
+  parameter integer RC_W    = AVP_PE_RC_W;
+  parameter integer M_W     = AVP_PE_M_W;
+  parameter integer Q_W     = AVP_PE_Q_W;
+  parameter integer SHIFT_W = AVP_PE_SHIFT_W;
+
+  localparam integer LAST     = 14;                 // stage of the outputs
+  localparam integer ROM_W    = AVP_RECIP_W;
+  localparam integer FRAC_W   = AVP_RECIP_IDX_W;
+  localparam integer P_W      = 4;                  // leading-one offset, 0..15
+  localparam integer V1       = AVP_PE_V_ONE;       // 1.0 in the variance format
+  localparam integer RC_LO    = 9;                  // low part of RC in the products
+  localparam integer RC_HI    = RC_W - RC_LO;
+  localparam integer T_HALF   = T_W / 2;
+  localparam integer MAG_HALF = ALPHA_W / 2;
+  localparam integer SQ_W     = 2 * ALPHA_W;
+  localparam integer SP_W     = S_W + RC_LO + 1;    // signed S times one part of RC
+  localparam integer TP_W     = T_HALF + RC_LO;
+  localparam integer VS_W     = ROM_W + V1 - 8;     // seeded variance, shift 32 - p for p >= 8
+  localparam integer D_W      = Q_W + 1;            // signed differences
+  localparam integer MH_W     = M_W - 10;           // M >>> 10, LSB 2^-16
+  localparam integer MH_HALF  = MH_W / 2;
+  localparam integer MH2_W    = 2 * MH_W;
+  localparam integer MEAN_SH  = 16;                 // M >>> 16 is MEAN
+  localparam integer MEAN_W   = M_W - MEAN_SH;
+  localparam integer PM_SH    = 16;                 // M = PU_MEAN * 2^16
+  localparam integer PM2_SH   = 12;                 // Mh^2 = PU_MEAN^2 * 2^12
+  localparam integer Q0_SH    = 4;                  // Q = 16 * (Vs + Mh^2)
+
+  localparam integer SHL_W    = 6;
+  localparam [SHL_W-1:0]   V1_SHL     = V1[SHL_W-1:0];
+  localparam [IVAR_W-1:0]  IVAR_FLOOR = AVP_PE_IVAR_FLOOR[IVAR_W-1:0];
+  localparam [ALPHA_W-1:0] MEAN_MAX   = {1'b0, {(ALPHA_W - 1) {1'b1}}};
+  localparam [ALPHA_W-1:0] MEAN_MIN   = {1'b1, {(ALPHA_W - 1) {1'b0}}};
+
+  input  wire                clk;
+  input  wire                rst_n;
+  input  wire                pe_fold_v;
+  input  wire [ZONE_W-1:0]   pe_fold_zone;
+  input  wire                pe_fold_apply;
+  input  wire                pe_fold_first;
+  input  wire [SHIFT_W-1:0]  pe_fold_shift;
+  input  wire [N_W-1:0]      pe_fold_n;
+  input  wire [S_W-1:0]      pe_fold_s;
+  input  wire [T_W-1:0]      pe_fold_t;
+  input  wire [M_W-1:0]      pe_fold_m;
+  input  wire [Q_W-1:0]      pe_fold_q;
+  input  wire [ALPHA_W-1:0]  pe_fold_pu_mean;
+  input  wire [IVAR_W-1:0]   pe_fold_pu_ivar;
+  output wire                pf_v;
+  output wire [ZONE_W-1:0]   pf_zone;
+  output wire                pf_apply;
+  output wire                pf_first;
+  output wire [M_W-1:0]      pf_m;
+  output wire [Q_W-1:0]      pf_q;
+  output wire [ALPHA_W-1:0]  pf_mean;
+  output wire [IVAR_W-1:0]   pf_ivar;
+
+  // CONTROL PIPELINE
+
+  // Bit k of each pipe belongs to stage k
+  reg [LAST:1]     pf_v_pipe;
+  reg [LAST:1]     pf_apply_pipe;
+  reg [LAST:1]     pf_first_pipe;
+  reg [ZONE_W-1:0] pf_zone_pipe[1:LAST];
+  integer          stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_v_pipe     <= {LAST{1'b0}};
+      pf_apply_pipe <= {LAST{1'b0}};
+      pf_first_pipe <= {LAST{1'b0}};
+      for (stage = 1; stage <= LAST; stage = stage + 1) begin
+        pf_zone_pipe[stage] <= {ZONE_W{1'b0}};
+      end
+    end else begin
+      pf_v_pipe     <= {pf_v_pipe[LAST-1:1], pe_fold_v};
+      pf_apply_pipe <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
+      pf_first_pipe <= {pf_first_pipe[LAST-1:1], pe_fold_first};
+      pf_zone_pipe[1] <= pe_fold_zone;
+      for (stage = 2; stage <= LAST; stage = stage + 1) begin
+        pf_zone_pipe[stage] <= pf_zone_pipe[stage-1];
+      end
+    end
+  end
+
+  assign pf_v     = pf_v_pipe[LAST];
+  assign pf_apply = pf_apply_pipe[LAST];
+  assign pf_first = pf_first_pipe[LAST];
+  assign pf_zone  = pf_zone_pipe[LAST];
+
+  // DATAPATH CLOCK GATE
+  wire pf_busy = pe_fold_v || (|pf_v_pipe[LAST-1:1]);
+  wire pf_gclk;
+
+  avp_clock_gate u_gate (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (pf_busy),
+    .test_en(1'b0),
+    .gclk   (pf_gclk)
+  );
+
+  // SHARED RECIPROCAL TABLE
+  // Restart reads it for a zone in stage 2 and the fold in stage 12. The four
+  // zones enter on consecutive cycles, so the two reads never meet.
+  wire [FRAC_W-1:0] pf_rom_index;
+  wire [ROM_W-1:0]  pf_rom_value;
+  reg  [FRAC_W-1:0] pf_seed_frac_s2;
+  reg  [FRAC_W-1:0] pf_v_frac_s12;
+
+  assign pf_rom_index = pf_v_pipe[12] ? pf_v_frac_s12 : pf_seed_frac_s2;
+
+  avp_recip_rom u_recip (
+    .rr_index(pf_rom_index),
+    .rr_value(pf_rom_value)
+  );
+
+  // STAGE 1, INPUTS
+  reg [SHIFT_W-1:0] pf_shift_s1;
+  reg [N_W-1:0]     pf_n_s1;
+  reg [S_W-1:0]     pf_s_s1;
+  reg [T_W-1:0]     pf_t_s1;
+  reg [M_W-1:0]     pf_m_s1;
+  reg [Q_W-1:0]     pf_q_s1;
+  reg [ALPHA_W-1:0] pf_pu_mean_s1;
+  reg [IVAR_W-1:0]  pf_pu_ivar_s1;
+
+  always @(posedge pf_gclk) begin
+    pf_shift_s1   <= pe_fold_shift;
+    pf_n_s1       <= pe_fold_n;
+    pf_s_s1       <= pe_fold_s;
+    pf_t_s1       <= pe_fold_t;
+    pf_m_s1       <= pe_fold_m;
+    pf_q_s1       <= pe_fold_q;
+    pf_pu_mean_s1 <= pe_fold_pu_mean;
+    pf_pu_ivar_s1 <= pe_fold_pu_ivar;
+  end
+
+  // STAGE 2, COUNT RECIPROCAL AND SEED INDEX
+  wire [RC_W-1:0]   pf_rc;
+  wire [IVAR_W-1:0] pf_seed_ivar;
+  reg  [P_W-1:0]    pf_seed_msb;
+  reg  [FRAC_W-1:0] pf_seed_frac;
+  reg  [IVAR_W+FRAC_W-1:0] pf_seed_align;
+  integer           bit_pos;
+
+  avp_count_rom u_count (
+    .cr_count(pf_n_s1),
+    .cr_value(pf_rc)
+  );
+
+  assign pf_seed_ivar = (pf_pu_ivar_s1 < IVAR_FLOOR) ? IVAR_FLOOR : pf_pu_ivar_s1;
+
+  // The floor keeps the leading one at bit 8 or above
+  always @(*) begin
+    pf_seed_msb   = {P_W{1'b0}};
+    pf_seed_align = {IVAR_W + FRAC_W{1'b0}};
+    for (bit_pos = 8; bit_pos < IVAR_W; bit_pos = bit_pos + 1) begin
+      if (pf_seed_ivar[bit_pos]) begin
+        pf_seed_msb   = bit_pos[P_W-1:0];
+        pf_seed_align = {pf_seed_ivar, {FRAC_W{1'b0}}} >> bit_pos;
+      end
+    end
+    pf_seed_frac = pf_seed_align[FRAC_W-1:0];
+  end
+
+  reg [RC_W-1:0]    pf_rc_s2;
+  reg [P_W-1:0]     pf_seed_msb_s2;
+  reg [ALPHA_W-1:0] pf_pm_mag_s2;
+  reg [SHIFT_W-1:0] pf_shift_s2;
+  reg [S_W-1:0]     pf_s_s2;
+  reg [T_W-1:0]     pf_t_s2;
+  reg [M_W-1:0]     pf_m_s2;
+  reg [Q_W-1:0]     pf_q_s2;
+  reg [ALPHA_W-1:0] pf_pu_mean_s2;
+
+  always @(posedge pf_gclk) begin
+    pf_rc_s2        <= pf_rc;
+    pf_seed_msb_s2  <= pf_seed_msb;
+    pf_seed_frac_s2 <= pf_seed_frac;
+    pf_pm_mag_s2    <= pf_pu_mean_s1[ALPHA_W-1] ? (~pf_pu_mean_s1 + 1'b1) : pf_pu_mean_s1;
+    pf_shift_s2     <= pf_shift_s1;
+    pf_s_s2         <= pf_s_s1;
+    pf_t_s2         <= pf_t_s1;
+    pf_m_s2         <= pf_m_s1;
+    pf_q_s2         <= pf_q_s1;
+    pf_pu_mean_s2   <= pf_pu_mean_s1;
+  end
+
+  // STAGE 3, PARTIAL PRODUCTS
+  wire signed [S_W-1:0]     pf_s_signed = pf_s_s2;
+  wire signed [RC_LO:0]     pf_rc_lo    = {1'b0, pf_rc_s2[RC_LO-1:0]};
+  wire signed [RC_HI:0]     pf_rc_hi    = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
+  wire [MAG_HALF-1:0]       pf_pm_hi    = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
+  wire [MAG_HALF-1:0]       pf_pm_lo    = pf_pm_mag_s2[MAG_HALF-1:0];
+
+  reg signed [SP_W-1:0]     pf_sp_lo_s3;
+  reg signed [SP_W-1:0]     pf_sp_hi_s3;
+  reg [TP_W-1:0]            pf_tp_ll_s3;
+  reg [TP_W-1:0]            pf_tp_lh_s3;
+  reg [TP_W-1:0]            pf_tp_hl_s3;
+  reg [TP_W-1:0]            pf_tp_hh_s3;
+  reg [ROM_W-1:0]           pf_seed_rcp_s3;
+  reg [P_W-1:0]             pf_seed_msb_s3;
+  reg [ALPHA_W-1:0]         pf_pm2_hh_s3;
+  reg [ALPHA_W-1:0]         pf_pm2_hl_s3;
+  reg [ALPHA_W-1:0]         pf_pm2_ll_s3;
+  reg [SHIFT_W-1:0]         pf_shift_s3;
+  reg [M_W-1:0]             pf_m_s3;
+  reg [Q_W-1:0]             pf_q_s3;
+  reg [ALPHA_W-1:0]         pf_pu_mean_s3;
+
+  always @(posedge pf_gclk) begin
+    pf_sp_lo_s3    <= pf_s_signed * pf_rc_lo;
+    pf_sp_hi_s3    <= pf_s_signed * pf_rc_hi;
+    pf_tp_ll_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_s2[RC_LO-1:0];
+    pf_tp_lh_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_s2[RC_W-1:RC_LO];
+    pf_tp_hl_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_s2[RC_LO-1:0];
+    pf_tp_hh_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_s2[RC_W-1:RC_LO];
+    pf_seed_rcp_s3 <= pf_rom_value;
+    pf_seed_msb_s3 <= pf_seed_msb_s2;
+    pf_pm2_hh_s3   <= pf_pm_hi * pf_pm_hi;
+    pf_pm2_hl_s3   <= pf_pm_hi * pf_pm_lo;
+    pf_pm2_ll_s3   <= pf_pm_lo * pf_pm_lo;
+    pf_shift_s3    <= pf_shift_s2;
+    pf_m_s3        <= pf_m_s2;
+    pf_q_s3        <= pf_q_s2;
+    pf_pu_mean_s3  <= pf_pu_mean_s2;
+  end
+
+  // STAGE 4, REGION MEAN AND MEAN SQUARE, SEEDED VARIANCE
+  // Both products are below 2^33 and 2^47 in magnitude, so the top bits are dropped
+  wire [SP_W+RC_LO-1:0]        pf_sp_sum = {pf_sp_hi_s3, {RC_LO{1'b0}}}
+                                         + {{RC_LO{pf_sp_lo_s3[SP_W-1]}}, pf_sp_lo_s3};
+  wire [TP_W+T_HALF+RC_LO-1:0] pf_tp_sum = {pf_tp_hh_s3, {(T_HALF + RC_LO) {1'b0}}}
+                                         + {{RC_LO{1'b0}}, pf_tp_hl_s3, {T_HALF{1'b0}}}
+                                         + {{T_HALF{1'b0}}, pf_tp_lh_s3, {RC_LO{1'b0}}}
+                                         + {{(T_HALF + RC_LO) {1'b0}}, pf_tp_ll_s3};
+  wire [SHL_W-1:0]             pf_seed_shl = V1_SHL - {{(SHL_W - P_W) {1'b0}}, pf_seed_msb_s3};
+  wire [VS_W-1:0]              pf_vs       = {{(VS_W - ROM_W) {1'b0}}, pf_seed_rcp_s3} << pf_seed_shl;
+
+  reg signed [M_W-1:0] pf_mr_s4;
+  reg [Q_W-1:0]        pf_qr_s4;
+  reg [VS_W-1:0]       pf_vs_s4;
+  reg [SQ_W-1:0]       pf_pm2_s4;
+  reg [SHIFT_W-1:0]    pf_shift_s4;
+  reg [M_W-1:0]        pf_m_s4;
+  reg [Q_W-1:0]        pf_q_s4;
+  reg [ALPHA_W-1:0]    pf_pu_mean_s4;
+
+  always @(posedge pf_gclk) begin
+    pf_mr_s4      <= pf_sp_sum[M_W-1:0];
+    pf_qr_s4      <= pf_tp_sum[Q_W-1:0];
+    pf_vs_s4      <= pf_vs;
+    pf_pm2_s4     <= {pf_pm2_hh_s3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, pf_pm2_hl_s3, {(MAG_HALF + 1) {1'b0}}}
+                   + {{ALPHA_W{1'b0}}, pf_pm2_ll_s3};
+    pf_shift_s4   <= pf_shift_s3;
+    pf_m_s4       <= pf_m_s3;
+    pf_q_s4       <= pf_q_s3;
+    pf_pu_mean_s4 <= pf_pu_mean_s3;
+  end
+
+  // STAGE 5, SEEDED MEAN SQUARE AND MEAN DIFFERENCE
+  wire [M_W-1:0] pf_m_seed = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s4[ALPHA_W-1]}}, pf_pu_mean_s4, {PM_SH{1'b0}}};
+  wire [M_W-1:0] pf_m_in   = pf_first_pipe[4] ? pf_m_seed : pf_m_s4;
+  wire [Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
+                            + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
+
+  reg signed [M_W:0] pf_dm_s5;
+  reg [M_W-1:0]      pf_m_in_s5;
+  reg [Q_W-1:0]      pf_q_seed_s5;
+  reg [Q_W-1:0]      pf_qr_s5;
+  reg [SHIFT_W-1:0]  pf_shift_s5;
+  reg [Q_W-1:0]      pf_q_s5;
+
+  always @(posedge pf_gclk) begin
+    pf_dm_s5     <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in[M_W-1], pf_m_in};
+    pf_m_in_s5   <= pf_m_in;
+    pf_q_seed_s5 <= pf_q_seed;
+    pf_qr_s5     <= pf_qr_s4;
+    pf_shift_s5  <= pf_shift_s4;
+    pf_q_s5      <= pf_q_s4;
+  end
+
+  // STAGE 6, MEAN SQUARE DIFFERENCE AND SHIFTED MEAN STEP
+  wire [Q_W-1:0] pf_q_in = pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
+
+  reg signed [D_W-1:0] pf_dq_s6;
+  reg signed [M_W:0]   pf_dm_step_s6;
+  reg [M_W-1:0]        pf_m_in_s6;
+  reg [Q_W-1:0]        pf_q_in_s6;
+  reg [SHIFT_W-1:0]    pf_shift_s6;
+
+  always @(posedge pf_gclk) begin
+    pf_dq_s6      <= {1'b0, pf_qr_s5} - {1'b0, pf_q_in};
+    pf_dm_step_s6 <= pf_dm_s5 >>> pf_shift_s5;
+    pf_m_in_s6    <= pf_m_in_s5;
+    pf_q_in_s6    <= pf_q_in;
+    pf_shift_s6   <= pf_shift_s5;
+  end
+
+  // STAGE 7, NEW MEAN AND SHIFTED MEAN SQUARE STEP
+  wire [M_W:0] pf_m_sum = {pf_m_in_s6[M_W-1], pf_m_in_s6} + pf_dm_step_s6;
+
+  reg [M_W-1:0]        pf_m_new_s7;
+  reg signed [D_W-1:0] pf_dq_step_s7;
+  reg [Q_W-1:0]        pf_q_in_s7;
+
+  always @(posedge pf_gclk) begin
+    pf_m_new_s7   <= pf_apply_pipe[6] ? pf_m_sum[M_W-1:0] : pf_m_in_s6;
+    pf_dq_step_s7 <= pf_dq_s6 >>> pf_shift_s6;
+    pf_q_in_s7    <= pf_q_in_s6;
+  end
+
+  // STAGE 8, NEW MEAN SQUARE, MEAN AND |Mh|
+  wire [D_W-1:0]    pf_q_sum  = {1'b0, pf_q_in_s7} + pf_dq_step_s7;
+  wire [MEAN_W-1:0] pf_mean_wide = pf_m_new_s7[M_W-1:MEAN_SH];
+  wire [MH_W-1:0]   pf_mh     = pf_m_new_s7[M_W-1:M_W-MH_W];
+  wire              pf_mean_high = !pf_mean_wide[MEAN_W-1]
+                                && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
+  wire              pf_mean_low  = pf_mean_wide[MEAN_W-1]
+                                && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
+
+  reg [Q_W-1:0]     pf_q_new_s8;
+  reg [M_W-1:0]     pf_m_new_s8;
+  reg [ALPHA_W-1:0] pf_mean_s8;
+  reg [MH_W-1:0]    pf_mh_mag_s8;
+
+  always @(posedge pf_gclk) begin
+    pf_q_new_s8  <= pf_apply_pipe[7] ? pf_q_sum[Q_W-1:0] : pf_q_in_s7;
+    pf_m_new_s8  <= pf_m_new_s7;
+    pf_mean_s8   <= pf_mean_high ? MEAN_MAX : (pf_mean_low ? MEAN_MIN : pf_mean_wide[ALPHA_W-1:0]);
+    pf_mh_mag_s8 <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
+  end
+
+  // STAGE 9, PARTIAL SQUARES OF Mh
+  wire [MH_HALF-1:0] pf_mh_hi = pf_mh_mag_s8[MH_W-1:MH_HALF];
+  wire [MH_HALF-1:0] pf_mh_lo = pf_mh_mag_s8[MH_HALF-1:0];
+
+  reg [MH_W-1:0]    pf_mh2_hh_s9;
+  reg [MH_W-1:0]    pf_mh2_hl_s9;
+  reg [MH_W-1:0]    pf_mh2_ll_s9;
+  reg [Q_W-1:0]     pf_q_new_s9;
+  reg [M_W-1:0]     pf_m_new_s9;
+  reg [ALPHA_W-1:0] pf_mean_s9;
+
+  always @(posedge pf_gclk) begin
+    pf_mh2_hh_s9 <= pf_mh_hi * pf_mh_hi;
+    pf_mh2_hl_s9 <= pf_mh_hi * pf_mh_lo;
+    pf_mh2_ll_s9 <= pf_mh_lo * pf_mh_lo;
+    pf_q_new_s9  <= pf_q_new_s8;
+    pf_m_new_s9  <= pf_m_new_s8;
+    pf_mean_s9   <= pf_mean_s8;
+  end
+
+  // STAGE 10, Mh SQUARED
+  reg [MH2_W-1:0]   pf_mh2_s10;
+  reg [Q_W-1:0]     pf_q_new_s10;
+  reg [M_W-1:0]     pf_m_new_s10;
+  reg [ALPHA_W-1:0] pf_mean_s10;
+
+  always @(posedge pf_gclk) begin
+    pf_mh2_s10   <= {pf_mh2_hh_s9, {MH_W{1'b0}}} + {{(MH_HALF - 1) {1'b0}}, pf_mh2_hl_s9, {(MH_HALF + 1) {1'b0}}}
+                  + {{MH_W{1'b0}}, pf_mh2_ll_s9};
+    pf_q_new_s10 <= pf_q_new_s9;
+    pf_m_new_s10 <= pf_m_new_s9;
+    pf_mean_s10  <= pf_mean_s9;
+  end
+
+  // STAGE 11, VARIANCE
+  reg signed [D_W-1:0] pf_var_s11;
+  reg [Q_W-1:0]        pf_q_new_s11;
+  reg [M_W-1:0]        pf_m_new_s11;
+  reg [ALPHA_W-1:0]    pf_mean_s11;
+
+  always @(posedge pf_gclk) begin
+    pf_var_s11   <= {{(Q0_SH + 1) {1'b0}}, pf_q_new_s10[Q_W-1:Q0_SH]} - {1'b0, pf_mh2_s10};
+    pf_q_new_s11 <= pf_q_new_s10;
+    pf_m_new_s11 <= pf_m_new_s10;
+    pf_mean_s11  <= pf_mean_s10;
+  end
+
+  // STAGE 12, CLAMP AT 1.0 AND RECIPROCAL INDEX
+  reg [P_W-1:0]    pf_v_msb;
+  reg [FRAC_W-1:0] pf_v_frac;
+  integer          var_pos;
+
+  // A variance below 1.0, negative ones included, leaves p = 32 and f = 0.
+  // V1 is a multiple of 16, so the low four bits of the position are p - 32.
+  always @(*) begin
+    pf_v_msb  = {P_W{1'b0}};
+    pf_v_frac = {FRAC_W{1'b0}};
+    if (!pf_var_s11[D_W-1]) begin
+      for (var_pos = V1; var_pos < D_W - 1; var_pos = var_pos + 1) begin
+        if (pf_var_s11[var_pos]) begin
+          pf_v_msb  = var_pos[P_W-1:0];
+          pf_v_frac = pf_var_s11[var_pos-1-:FRAC_W];
+        end
+      end
+    end
+  end
+
+  reg [P_W-1:0]     pf_v_msb_s12;
+  reg [Q_W-1:0]     pf_q_new_s12;
+  reg [M_W-1:0]     pf_m_new_s12;
+  reg [ALPHA_W-1:0] pf_mean_s12;
+
+  always @(posedge pf_gclk) begin
+    pf_v_msb_s12  <= pf_v_msb;
+    pf_v_frac_s12 <= pf_v_frac;
+    pf_q_new_s12  <= pf_q_new_s11;
+    pf_m_new_s12  <= pf_m_new_s11;
+    pf_mean_s12   <= pf_mean_s11;
+  end
+
+  // STAGE 13, RECIPROCAL
+  reg [ROM_W-1:0]   pf_v_rcp_s13;
+  reg [P_W-1:0]     pf_v_msb_s13;
+  reg [Q_W-1:0]     pf_q_new_s13;
+  reg [M_W-1:0]     pf_m_new_s13;
+  reg [ALPHA_W-1:0] pf_mean_s13;
+
+  always @(posedge pf_gclk) begin
+    pf_v_rcp_s13 <= pf_rom_value;
+    pf_v_msb_s13 <= pf_v_msb_s12;
+    pf_q_new_s13 <= pf_q_new_s12;
+    pf_m_new_s13 <= pf_m_new_s12;
+    pf_mean_s13  <= pf_mean_s12;
+  end
+
+  // STAGE 14, INVERSE VARIANCE
+  reg [IVAR_W-1:0]  pf_ivar_s14;
+  reg [Q_W-1:0]     pf_q_new_s14;
+  reg [M_W-1:0]     pf_m_new_s14;
+  reg [ALPHA_W-1:0] pf_mean_s14;
+
+  always @(posedge pf_gclk) begin
+    pf_ivar_s14  <= pf_v_rcp_s13 >> pf_v_msb_s13;
+    pf_q_new_s14 <= pf_q_new_s13;
+    pf_m_new_s14 <= pf_m_new_s13;
+    pf_mean_s14  <= pf_mean_s13;
+  end
+
+  // Top bits that the value ranges leave unused, and the bits below f
+  wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SP_W+RC_LO-1:M_W],
+                     pf_tp_sum[TP_W+T_HALF+RC_LO-1:Q_W], pf_m_sum[M_W], pf_q_sum[D_W-1]};
+
+  assign pf_m    = pf_m_new_s14;
+  assign pf_q    = pf_q_new_s14;
+  assign pf_mean = pf_mean_s14;
+  assign pf_ivar = pf_ivar_s14;
+
+endmodule
