@@ -26,7 +26,15 @@ module avp_weight (
   wt_keep,
   wt_key,
   wt_idx,
-  wt_word
+  wt_word,
+  wt_pe_v,
+  wt_pe_tag,
+  wt_pe_take,
+  wt_pe_alpha,
+  wt_pe_zone,
+  pe_run,
+  pe_mean,
+  pe_ivar
 );
 
   `include "avp_params.vh"
@@ -65,6 +73,7 @@ module avp_weight (
   localparam integer WPT_SHIFT = WGT_W - 1;  // log2 of AVP_WGT_ONE
 
   localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
+  localparam [KIND_W-1:0] KIND_PU      = 2'd2;
 
   localparam [WGT_W-1:0] WGT_ONE = AVP_WGT_ONE[WGT_W-1:0];
   localparam [WPROD_W-1:0] WPT_ROUND = AVP_WPT_ROUND[WPROD_W-1:0];
@@ -98,6 +107,14 @@ module avp_weight (
   output reg  [LANES*AVP_PT_W-1:0] wt_key;
   output reg  [LANES*IDX_W-1:0]    wt_idx;
   output reg  [LANES*DATA_W-1:0]   wt_word;
+  output wire                      wt_pe_v;
+  output wire [TAG_W-1:0]          wt_pe_tag;
+  output wire [LANES-1:0]          wt_pe_take;
+  output wire [LANES*ALPHA_W-1:0]  wt_pe_alpha;
+  output wire [LANES*ZONE_W-1:0]   wt_pe_zone;
+  input  wire                      pe_run;
+  input  wire [ZONES*ALPHA_W-1:0]  pe_mean;
+  input  wire [ZONES*IVAR_W-1:0]   pe_ivar;
 
   // Slot valid and tag are checked against al_v and al_tag by the bound checker
   wire wt_unused = &{1'b0, al_group, al_pair, bc_slot_v, bc_slot_tag};
@@ -175,6 +192,9 @@ module avp_weight (
       wt_tag <= wt_tag_s9;
     end
   end
+
+  assign wt_pe_v   = wt_v_pipe[1];
+  assign wt_pe_tag = wt_tag_s1;
 
   // Zone constants
   reg [ZONES*ALPHA_W-1:0] wt_mean_s1;
@@ -286,7 +306,10 @@ module avp_weight (
 
       reg  [SQ_W-1:0]       sq_s4;
       reg                   neg_s4;
-      reg  [IVAR_W-1:0]     ivar_s4;
+      reg  [IVAR_HALF-1:0]  ivar_hh_s4;
+      reg  [IVAR_HALF-1:0]  ivar_hl_s4;
+      reg  [IVAR_HALF-1:0]  ivar_lh_s4;
+      reg  [IVAR_HALF-1:0]  ivar_ll_s4;
       reg  [THR_W-1:0]      thr_s4;
 
       reg  [PART_W-1:0]     part_hh_s5;
@@ -344,19 +367,19 @@ module avp_weight (
       end
 
       // PILEUP ESTIMATOR TAP
-      // The running estimator, not built yet, takes alpha_s1 and zone_s1 of
-      // PU charged slots (kind 2) with incone_s1 set. In running mode its mean
-      // and inverse variance replace the record values at the zone select below.
+      assign wt_pe_take[l]                     = wt_v_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
+      assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W]   = alpha_s1;
+      assign wt_pe_zone[l*ZONE_W+:ZONE_W]      = zone_s1;
 
       // Stage 2, |alpha - mean| with both differences formed side by side
-      assign mean      = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
+      assign mean      = pe_run ? pe_mean[zone_s1*ALPHA_W+:ALPHA_W] : wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
       assign diff_up   = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean[ALPHA_W-1], mean};
       assign diff_down = mean - alpha_s1;
 
       always @(posedge clk) begin
         mag_s2  <= diff_up[DIFF_W-1] ? diff_down : diff_up[MAG_W-1:0];
         neg_s2  <= diff_up[DIFF_W-1];
-        ivar_s2 <= wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
+        ivar_s2 <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
         thr_s2  <= wt_thr_s1[zone_s1*THR_W+:THR_W];
       end
 
@@ -374,20 +397,25 @@ module avp_weight (
       end
 
       // Stage 4, square
+      // The inverse variance is registered once per partial product, because one
+      // copy drove about 30 multiplier cells and missed the clock.
       always @(posedge clk) begin
-        sq_s4   <= {sq_hh_s3, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s3, {(MAG_HALF + 1) {1'b0}}}
-                 + {{MAG_W{1'b0}}, sq_ll_s3};
-        neg_s4  <= neg_s3;
-        ivar_s4 <= ivar_s3;
-        thr_s4  <= thr_s3;
+        sq_s4      <= {sq_hh_s3, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s3, {(MAG_HALF + 1) {1'b0}}}
+                    + {{MAG_W{1'b0}}, sq_ll_s3};
+        neg_s4     <= neg_s3;
+        ivar_hh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
+        ivar_hl_s4 <= ivar_s3[IVAR_HALF-1:0];
+        ivar_lh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
+        ivar_ll_s4 <= ivar_s3[IVAR_HALF-1:0];
+        thr_s4     <= thr_s3;
       end
 
       // Stage 5, four partial products with the inverse variance
       always @(posedge clk) begin
-        part_hh_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_s4[IVAR_W-1:IVAR_HALF];
-        part_hl_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_s4[IVAR_HALF-1:0];
-        part_lh_s5 <= sq_s4[SQ_HALF-1:0] * ivar_s4[IVAR_W-1:IVAR_HALF];
-        part_ll_s5 <= sq_s4[SQ_HALF-1:0] * ivar_s4[IVAR_HALF-1:0];
+        part_hh_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_hh_s4;
+        part_hl_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_hl_s4;
+        part_lh_s5 <= sq_s4[SQ_HALF-1:0] * ivar_lh_s4;
+        part_ll_s5 <= sq_s4[SQ_HALF-1:0] * ivar_ll_s4;
         neg_s5     <= neg_s4;
         thr_s5     <= thr_s4;
       end

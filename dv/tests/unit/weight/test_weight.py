@@ -1,5 +1,6 @@
 """Unit tests of the weight unit against the local reference."""
 
+import dataclasses
 import random
 
 import cocotb
@@ -65,6 +66,9 @@ class Bench:
         self.records = [ref.Record() for _ in range(ref.TAGS)]
         self.tables = [[0] * ref.CDF_SIZE, [0] * ref.CDF_SIZE]
         self.exponents = set()
+        self.running = None
+        self.taps = {}
+        self.tap_count = 0
 
     def idle_slots(self):
         dut = self.dut
@@ -88,11 +92,20 @@ class Bench:
         dut.cfg_cdf_addr.value = 0
         dut.cfg_cdf_wdata.value = 0
 
+    def set_running(self, mean=None, ivar=None):
+        """Drive the estimator constants; None drops pe_run and the records' constants apply."""
+        dut = self.dut
+        self.running = None if mean is None else (list(mean), list(ivar))
+        dut.pe_run.value = int(mean is not None)
+        dut.pe_mean.value = sum((value & 0xFFFF) << (16 * zone) for zone, value in enumerate(mean or []))
+        dut.pe_ivar.value = sum(value << (16 * zone) for zone, value in enumerate(ivar or []))
+
     async def reset(self):
         dut = self.dut
         Clock(dut.clk, 10, unit="ns").start()
         self.idle_slots()
         self.idle_table()
+        self.set_running()
         dut.cfg_rec_flat.value = ref.pack_records(self.records)
         dut.rst_n.value = 0
         for _ in range(3):
@@ -139,6 +152,11 @@ class Bench:
         dut.bc_slot_kind.value = kind
         dut.bc_slot_word.value = word
         dut.bc_slot_idx.value = idx
+        take = [int(slot.kind == ref.KIND_PU and slot.incone) for slot in pair_slots]
+        zones = [ref.zone_of(slot.word, record.bounds) for slot in pair_slots]
+        self.taps[self.cycle + 1] = (tag, take, [slot.alpha & 0xFFFF for slot in pair_slots], zones)
+        if self.running is not None:
+            record = dataclasses.replace(record, mean=self.running[0], ivar=self.running[1])
         table = self.tables[record.bank]
         results = [ref.weigh(slot, record, table) for slot in pair_slots]
         for slot in pair_slots:
@@ -160,9 +178,27 @@ class Bench:
         else:
             self.readback[self.cycle + ref.READBACK_LATENCY] = self.tables[bank][addr]
 
+    def sample_tap(self, cycle):
+        dut = self.dut
+        want = self.taps.pop(cycle, None)
+        assert int(dut.wt_pe_v.value) == int(want is not None), f"cycle {cycle}: wt_pe_v"
+        if want is None:
+            return
+        tag, take, alphas, zones = want
+        got_take = int(dut.wt_pe_take.value)
+        assert int(dut.wt_pe_tag.value) == tag, f"cycle {cycle}: wt_pe_tag"
+        for lane in range(LANES):
+            assert (got_take >> lane) & 1 == take[lane], f"cycle {cycle} lane {lane}: wt_pe_take"
+            if take[lane]:
+                self.tap_count += 1
+                alpha = (int(dut.wt_pe_alpha.value) >> (ALPHA_W * lane)) & 0xFFFF
+                zone = (int(dut.wt_pe_zone.value) >> (2 * lane)) & 3
+                assert (alpha, zone) == (alphas[lane], zones[lane]), f"cycle {cycle} lane {lane}: sample"
+
     def sample(self):
         dut = self.dut
         cycle = self.cycle
+        self.sample_tap(cycle)
         if not (dut.wt_v.value.is_resolvable and dut.wt_cdf_rvalid.value.is_resolvable):
             self.observed[cycle] = "X"
             return
@@ -357,3 +393,24 @@ async def test_threshold_edge(dut):
     kept = bench.check()
     expected_kept = sum(1 for index in range(len(plans)) if index % ref.TAGS < 4)
     assert kept >= expected_kept, f"{kept} kept, at least {expected_kept} expected at the edge"
+
+
+@cocotb.test()
+async def test_running_constants(dut):
+    """With pe_run high the estimator constants replace the record's, and PU slots reach the sample tap."""
+    rng = random.Random(606)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, ref.standard_table())
+    records = [random_record(rng, bank=0) for _ in range(ref.TAGS)]
+    bench.set_records(records)
+    for _ in range(3):
+        other = random_record(rng, bank=0)
+        bench.set_running(other.mean, other.ivar)
+        await run_traffic(bench, rng, 400, list(range(ref.TAGS)), density=0.9)
+        await bench.drain()
+    bench.set_running()
+    await run_traffic(bench, rng, 200, list(range(ref.TAGS)), density=0.9)
+    await bench.drain()
+    assert bench.check() > 0
+    assert bench.tap_count > 0, "no PU charged sample reached the tap"
