@@ -82,7 +82,6 @@ module avp_bcast (
   parameter integer IDX_W = AVP_IDX_W;
   parameter integer REC_W = AVP_REC_W;
   parameter integer RST_W = AVP_RST_W;
-  parameter integer PU_FILL = 0;  // pileup charged take the free slots in pumode 1
 
   localparam integer ETA_W = AVP_ETA_W;
   localparam integer PHI_W = AVP_PHI_W;
@@ -233,7 +232,7 @@ module avp_bcast (
       build_sbuf <= (build_sbuf == 2'd2) ? 2'd0 : build_sbuf + 2'd1;
       build_bypass <= rec_bypass;
       build_amode <= rec_amode;
-      build_pu_fill <= (PU_FILL != 0) && rec_pumode && !rec_bypass;
+      build_pu_fill <= rec_pumode && !rec_bypass;
       build_cone2 <= rec_cone2;
       build_floor2 <= rec_floor2;
       build_nne <= stat_nne;

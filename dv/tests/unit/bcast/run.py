@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import os
 import sys
 from pathlib import Path
 
@@ -19,28 +18,20 @@ SOURCES = [
 ]
 SEED = 20263
 
-# The default build, and one with the pileup charged slot fill that the running estimate needs
-VARIANTS = [("default", 0), ("pu_fill", 1)]
-
 
 def main():
     sim = simrun.sim_from_env()
     build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "bcast") / sim
-    result = simrun.Result()
-    for name, pu_fill in VARIANTS:
-        # The tests read the build parameter from here to predict the slots
-        os.environ["BCAST_PU_FILL"] = str(pu_fill)
-        result += simrun.run(
-            sim=sim,
-            toplevel="avp_bcast",
-            sources=SOURCES,
-            includes=[REPO_ROOT / "rtl" / "include"],
-            test_module="test_bcast",
-            build_dir=build_root / name,
-            parameters={"PU_FILL": pu_fill},
-            seed=SEED,
-            test_dir=Path(__file__).resolve().parent,
-        )
+    result = simrun.run(
+        sim=sim,
+        toplevel="avp_bcast",
+        sources=SOURCES,
+        includes=[REPO_ROOT / "rtl" / "include"],
+        test_module="test_bcast",
+        build_dir=build_root,
+        seed=SEED,
+        test_dir=Path(__file__).resolve().parent,
+    )
     simrun.finish(result)
 
 

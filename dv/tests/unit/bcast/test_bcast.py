@@ -1,4 +1,3 @@
-import os
 import pathlib
 import random
 import sys
@@ -22,9 +21,6 @@ DATA_W = 58
 REC_W = 313
 RST_W = 26
 TAGS = 8
-
-# Build parameter PU_FILL of the design under test
-PU_FILL = os.environ.get("BCAST_PU_FILL", "0") == "1"
 
 # Schedule offsets from H
 NE_RD = 18
@@ -121,7 +117,8 @@ class Region:
         self.nbr = entries[:NBR_MAX]
         self.pv_n = sum(self.pv)
         slots = [(self.neutral[j], NCH + j, 1) for j in range(self.nne)]
-        if PU_FILL and self.pumode and not self.bypass:
+        # A running region (PUMODE 1, BYPASS 0) fills the free slots with its PU charged
+        if self.pumode and not self.bypass:
             slots += [(self.charged[i], i, 2) for i in range(NCH) if self.pu[i]]
         self.slots = slots[:SLOTS]
 
@@ -437,3 +434,17 @@ async def reset_in_traffic(dut):
     reset_at = regions[2].h + CLS_OUT + 4
     await bench.run(regions, reset_at=reset_at)
     assert bench.counts["beats"] > 36 * 4
+
+
+@cocotb.test()
+async def running_and_fixed(dut):
+    """The same occupancies alternate between running and fixed records, so the PU fill follows the record."""
+    rng = random.Random(SEED + 4)
+    regions = []
+    for n, (tag, h) in enumerate(schedule(rng, 8, [36, 40])):
+        shape = dict(nch=96 - 11 * (n // 2), nne=(5 * n) % 48, pv_share=0.4, amode=bool(n % 4 < 2), bypass=False)
+        regions.append(Region(rng, tag, h, pumode=n % 2 == 0, **shape))
+    bench = Bench(dut)
+    await bench.run(regions)
+    filled = [len(r.slots) > r.nne for r in regions]
+    assert any(filled) and not all(filled), "both record settings must be exercised"
