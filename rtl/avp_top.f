@@ -28,6 +28,9 @@ rtl/avp_accum_log.v
 rtl/avp_log_rom.v
 rtl/avp_ptab_rom.v
 rtl/avp_weight.v
+rtl/avp_pu_estimator.v
+rtl/avp_pu_fold.v
+rtl/avp_count_rom.v
 rtl/avp_sort.v
 rtl/avp_sort_array.v
 rtl/avp_chg_fifo.v

@@ -111,6 +111,9 @@ module avp_top (
   localparam integer SUM    = AVP_SUM_W;
   localparam integer ALPHA  = AVP_ALPHA_W;
   localparam integer PT2    = AVP_PT2_W;
+  localparam integer IVAR   = AVP_IVAR_W;
+  localparam integer ZONES  = AVP_ZONES;
+  localparam integer ZONE_W = AVP_ZONE_W;
 
   // RESET
   wire sys_rst_n;
@@ -300,6 +303,18 @@ module avp_top (
   wire [2*16-1:0]       wt_key;
   wire [2*IDX-1:0]      wt_idx;
   wire [2*DATA-1:0]     wt_word;
+
+  // PILEUP ESTIMATOR
+  wire                  wt_pe_v;
+  wire [TAG-1:0]        wt_pe_tag;
+  wire [1:0]            wt_pe_take;
+  wire [2*ALPHA-1:0]    wt_pe_alpha;
+  wire [2*ZONE_W-1:0]   wt_pe_zone;
+  wire                  pe_run;
+  wire [ZONES*ALPHA-1:0] pe_mean;
+  wire [ZONES*IVAR-1:0] pe_ivar;
+  wire [ZONES*ALPHA-1:0] pe_rd_mean;
+  wire [ZONES*IVAR-1:0] pe_rd_ivar;
 
   // SORTER, PACKER
   wire                  so_dr_v;
@@ -625,7 +640,36 @@ module avp_top (
     .wt_keep      (wt_keep),
     .wt_key       (wt_key),
     .wt_idx       (wt_idx),
-    .wt_word      (wt_word)
+    .wt_word      (wt_word),
+    .wt_pe_v      (wt_pe_v),
+    .wt_pe_tag    (wt_pe_tag),
+    .wt_pe_take   (wt_pe_take),
+    .wt_pe_alpha  (wt_pe_alpha),
+    .wt_pe_zone   (wt_pe_zone),
+    .pe_run       (pe_run),
+    .pe_mean      (pe_mean),
+    .pe_ivar      (pe_ivar)
+  );
+
+  avp_pu_estimator u_pu_estimator (
+    .clk         (clk),
+    .rst_n       (sys_rst_n),
+    .sq_alpha_v  (sq_alpha_v),
+    .sq_alpha_tag(sq_alpha_tag),
+    .sq_drain_v  (sq_drain_v),
+    .sq_drain_tag(sq_drain_tag),
+    .cfg_rec_flat(cfg_rec_flat),
+    .sq_stat_flat(sq_stat_flat),
+    .wt_pe_v     (wt_pe_v),
+    .wt_pe_tag   (wt_pe_tag),
+    .wt_pe_take  (wt_pe_take),
+    .wt_pe_alpha (wt_pe_alpha),
+    .wt_pe_zone  (wt_pe_zone),
+    .pe_run      (pe_run),
+    .pe_mean     (pe_mean),
+    .pe_ivar     (pe_ivar),
+    .pe_rd_mean  (pe_rd_mean),
+    .pe_rd_ivar  (pe_rd_ivar)
   );
 
   avp_sort u_sort (

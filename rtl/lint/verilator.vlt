@@ -19,5 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/avp_config.v" -match "*'apb_pprot'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/avp_reset_sync.v"
 
 // SLOT COUNT
-// The slot count is reserved for the running pileup estimate, which is not built
+// The slot count is checked in the scheduler unit test and has no reader in the
+// top level, because the estimator counts its samples itself
 lint_off -rule UNUSEDSIGNAL -file "*rtl/avp_top.v" -match "*'bc_slot_n'*"
