@@ -13,6 +13,8 @@ dv/checkers/avp_out_fifo_chk.sv
 dv/checkers/avp_pack_chk.sv
 dv/checkers/avp_pair_array_chk.sv
 dv/checkers/avp_power_chk.sv
+dv/checkers/avp_pu_estimator_chk.sv
+dv/checkers/avp_pu_fold_chk.sv
 dv/checkers/avp_seq_chk.sv
 dv/checkers/avp_sort_array_chk.sv
 dv/checkers/avp_sort_chk.sv
