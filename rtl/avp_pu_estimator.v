@@ -209,6 +209,7 @@ module avp_pu_estimator (
   // SUM SETS
   // Each region clears the set of its tag bit 0 at its alpha strobe, before
   // its first sample. Region n - 2 left that set by then, fold slot included.
+  // The gate opens only to clear or add, so the add needs no enable of its own.
   wire [SETS*ZONES*N_W-1:0] pe_cnt_flat;
   wire [SETS*ZONES*S_W-1:0] pe_ssum_flat;
   wire [SETS*ZONES*T_W-1:0] pe_tsum_flat;
@@ -239,7 +240,7 @@ module avp_pu_estimator (
             cnt_q  <= {N_W{1'b0}};
             ssum_q <= {S_W{1'b0}};
             tsum_q <= {T_W{1'b0}};
-          end else if (add) begin
+          end else begin
             cnt_q  <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p5[z*DN_W+:DN_W]};
             ssum_q <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
             tsum_q <= tsum_q + {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};

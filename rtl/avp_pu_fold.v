@@ -48,7 +48,13 @@ module avp_pu_fold (
   localparam integer T_HALF   = T_W / 2;
   localparam integer MAG_HALF = ALPHA_W / 2;
   localparam integer SQ_W     = 2 * ALPHA_W;
-  localparam integer SP_W     = S_W + RC_LO + 1;    // signed S times one part of RC
+  localparam integer S_LO     = S_W / 2;
+  localparam integer S_HI     = S_W - S_LO;
+  localparam integer SPLL_W   = S_LO + RC_LO;       // partial products of S and RC
+  localparam integer SPLH_W   = S_LO + RC_HI;
+  localparam integer SPHL_W   = S_HI + RC_LO + 1;
+  localparam integer SPHH_W   = S_HI + RC_HI + 1;
+  localparam integer SPS_W    = S_W + RC_W + 2;
   localparam integer TP_W     = T_HALF + RC_LO;
   localparam integer VS_W     = ROM_W + V1 - 8;     // seeded variance, shift 32 - p for p >= 8
   localparam integer D_W      = Q_W + 1;            // signed differences
@@ -199,7 +205,9 @@ module avp_pu_fold (
     pf_seed_frac = pf_seed_align[FRAC_W-1:0];
   end
 
-  reg [RC_W-1:0]    pf_rc_s2;
+  reg [RC_W-1:0]    pf_rc_s2;          // for the products with S
+  reg [RC_W-1:0]    pf_rc_tlo_s2;      // for the products with the low half of T
+  reg [RC_W-1:0]    pf_rc_thi_s2;      // for the products with the high half of T
   reg [P_W-1:0]     pf_seed_msb_s2;
   reg [ALPHA_W-1:0] pf_pm_mag_s2;
   reg [SHIFT_W-1:0] pf_shift_s2;
@@ -211,6 +219,8 @@ module avp_pu_fold (
 
   always @(posedge pf_gclk) begin
     pf_rc_s2        <= pf_rc;
+    pf_rc_tlo_s2    <= pf_rc;
+    pf_rc_thi_s2    <= pf_rc;
     pf_seed_msb_s2  <= pf_seed_msb;
     pf_seed_frac_s2 <= pf_seed_frac;
     pf_pm_mag_s2    <= pf_pu_mean_s1[ALPHA_W-1] ? (~pf_pu_mean_s1 + 1'b1) : pf_pu_mean_s1;
@@ -223,14 +233,18 @@ module avp_pu_fold (
   end
 
   // STAGE 3, PARTIAL PRODUCTS
-  wire signed [S_W-1:0]     pf_s_signed = pf_s_s2;
-  wire signed [RC_LO:0]     pf_rc_lo    = {1'b0, pf_rc_s2[RC_LO-1:0]};
-  wire signed [RC_HI:0]     pf_rc_hi    = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
-  wire [MAG_HALF-1:0]       pf_pm_hi    = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
-  wire [MAG_HALF-1:0]       pf_pm_lo    = pf_pm_mag_s2[MAG_HALF-1:0];
+  // RC is registered three times, because one copy drove some 60 product cells
+  wire               [S_LO-1:0]  pf_s_lo  = pf_s_s2[S_LO-1:0];
+  wire signed        [S_HI-1:0]  pf_s_hi  = pf_s_s2[S_W-1:S_LO];
+  wire signed        [RC_LO:0]   pf_rc_lo = {1'b0, pf_rc_s2[RC_LO-1:0]};
+  wire signed        [RC_HI:0]   pf_rc_hi = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
+  wire [MAG_HALF-1:0]            pf_pm_hi = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
+  wire [MAG_HALF-1:0]            pf_pm_lo = pf_pm_mag_s2[MAG_HALF-1:0];
 
-  reg signed [SP_W-1:0]     pf_sp_lo_s3;
-  reg signed [SP_W-1:0]     pf_sp_hi_s3;
+  reg [SPLL_W-1:0]          pf_sp_ll_s3;
+  reg [SPLH_W-1:0]          pf_sp_lh_s3;
+  reg signed [SPHL_W-1:0]   pf_sp_hl_s3;
+  reg signed [SPHH_W-1:0]   pf_sp_hh_s3;
   reg [TP_W-1:0]            pf_tp_ll_s3;
   reg [TP_W-1:0]            pf_tp_lh_s3;
   reg [TP_W-1:0]            pf_tp_hl_s3;
@@ -246,12 +260,14 @@ module avp_pu_fold (
   reg [ALPHA_W-1:0]         pf_pu_mean_s3;
 
   always @(posedge pf_gclk) begin
-    pf_sp_lo_s3    <= pf_s_signed * pf_rc_lo;
-    pf_sp_hi_s3    <= pf_s_signed * pf_rc_hi;
-    pf_tp_ll_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_s2[RC_LO-1:0];
-    pf_tp_lh_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_s2[RC_W-1:RC_LO];
-    pf_tp_hl_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_s2[RC_LO-1:0];
-    pf_tp_hh_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_s2[RC_W-1:RC_LO];
+    pf_sp_ll_s3    <= pf_s_lo * pf_rc_s2[RC_LO-1:0];
+    pf_sp_lh_s3    <= pf_s_lo * pf_rc_s2[RC_W-1:RC_LO];
+    pf_sp_hl_s3    <= pf_s_hi * pf_rc_lo;
+    pf_sp_hh_s3    <= pf_s_hi * pf_rc_hi;
+    pf_tp_ll_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_tlo_s2[RC_LO-1:0];
+    pf_tp_lh_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_tlo_s2[RC_W-1:RC_LO];
+    pf_tp_hl_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_thi_s2[RC_LO-1:0];
+    pf_tp_hh_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_thi_s2[RC_W-1:RC_LO];
     pf_seed_rcp_s3 <= pf_rom_value;
     pf_seed_msb_s3 <= pf_seed_msb_s2;
     pf_pm2_hh_s3   <= pf_pm_hi * pf_pm_hi;
@@ -263,41 +279,42 @@ module avp_pu_fold (
     pf_pu_mean_s3  <= pf_pu_mean_s2;
   end
 
-  // STAGE 4, REGION MEAN AND MEAN SQUARE, SEEDED VARIANCE
+  // STAGE 4, REGION MEAN AND MEAN SQUARE, SEEDED VARIANCE, MEAN BEFORE THE FOLD
   // Both products are below 2^33 and 2^47 in magnitude, so the top bits are dropped
-  wire [SP_W+RC_LO-1:0]        pf_sp_sum = {pf_sp_hi_s3, {RC_LO{1'b0}}}
-                                         + {{RC_LO{pf_sp_lo_s3[SP_W-1]}}, pf_sp_lo_s3};
+  wire [SPS_W-1:0]             pf_sp_sum = {{(SPS_W - SPHH_W - S_LO - RC_LO) {pf_sp_hh_s3[SPHH_W-1]}}, pf_sp_hh_s3,
+                                            {(S_LO + RC_LO) {1'b0}}}
+                                         + {{(SPS_W - SPHL_W - S_LO) {pf_sp_hl_s3[SPHL_W-1]}}, pf_sp_hl_s3, {S_LO{1'b0}}}
+                                         + {{(SPS_W - SPLH_W - RC_LO) {1'b0}}, pf_sp_lh_s3, {RC_LO{1'b0}}}
+                                         + {{(SPS_W - SPLL_W) {1'b0}}, pf_sp_ll_s3};
   wire [TP_W+T_HALF+RC_LO-1:0] pf_tp_sum = {pf_tp_hh_s3, {(T_HALF + RC_LO) {1'b0}}}
                                          + {{RC_LO{1'b0}}, pf_tp_hl_s3, {T_HALF{1'b0}}}
                                          + {{T_HALF{1'b0}}, pf_tp_lh_s3, {RC_LO{1'b0}}}
                                          + {{(T_HALF + RC_LO) {1'b0}}, pf_tp_ll_s3};
   wire [SHL_W-1:0]             pf_seed_shl = V1_SHL - {{(SHL_W - P_W) {1'b0}}, pf_seed_msb_s3};
   wire [VS_W-1:0]              pf_vs       = {{(VS_W - ROM_W) {1'b0}}, pf_seed_rcp_s3} << pf_seed_shl;
+  wire [M_W-1:0]               pf_m_seed   = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s3[ALPHA_W-1]}}, pf_pu_mean_s3,
+                                              {PM_SH{1'b0}}};
 
-  reg signed [M_W-1:0] pf_mr_s4;
+  reg [M_W-1:0]        pf_mr_s4;
   reg [Q_W-1:0]        pf_qr_s4;
   reg [VS_W-1:0]       pf_vs_s4;
   reg [SQ_W-1:0]       pf_pm2_s4;
+  reg [M_W-1:0]        pf_m_in_s4;
   reg [SHIFT_W-1:0]    pf_shift_s4;
-  reg [M_W-1:0]        pf_m_s4;
   reg [Q_W-1:0]        pf_q_s4;
-  reg [ALPHA_W-1:0]    pf_pu_mean_s4;
 
   always @(posedge pf_gclk) begin
-    pf_mr_s4      <= pf_sp_sum[M_W-1:0];
-    pf_qr_s4      <= pf_tp_sum[Q_W-1:0];
-    pf_vs_s4      <= pf_vs;
-    pf_pm2_s4     <= {pf_pm2_hh_s3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, pf_pm2_hl_s3, {(MAG_HALF + 1) {1'b0}}}
-                   + {{ALPHA_W{1'b0}}, pf_pm2_ll_s3};
-    pf_shift_s4   <= pf_shift_s3;
-    pf_m_s4       <= pf_m_s3;
-    pf_q_s4       <= pf_q_s3;
-    pf_pu_mean_s4 <= pf_pu_mean_s3;
+    pf_mr_s4    <= pf_sp_sum[M_W-1:0];
+    pf_qr_s4    <= pf_tp_sum[Q_W-1:0];
+    pf_vs_s4    <= pf_vs;
+    pf_pm2_s4   <= {pf_pm2_hh_s3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, pf_pm2_hl_s3, {(MAG_HALF + 1) {1'b0}}}
+                 + {{ALPHA_W{1'b0}}, pf_pm2_ll_s3};
+    pf_m_in_s4  <= pf_first_pipe[3] ? pf_m_seed : pf_m_s3;
+    pf_shift_s4 <= pf_shift_s3;
+    pf_q_s4     <= pf_q_s3;
   end
 
   // STAGE 5, SEEDED MEAN SQUARE AND MEAN DIFFERENCE
-  wire [M_W-1:0] pf_m_seed = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s4[ALPHA_W-1]}}, pf_pu_mean_s4, {PM_SH{1'b0}}};
-  wire [M_W-1:0] pf_m_in   = pf_first_pipe[4] ? pf_m_seed : pf_m_s4;
   wire [Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
                             + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
 
@@ -309,66 +326,71 @@ module avp_pu_fold (
   reg [Q_W-1:0]      pf_q_s5;
 
   always @(posedge pf_gclk) begin
-    pf_dm_s5     <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in[M_W-1], pf_m_in};
-    pf_m_in_s5   <= pf_m_in;
+    pf_dm_s5     <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in_s4[M_W-1], pf_m_in_s4};
+    pf_m_in_s5   <= pf_m_in_s4;
     pf_q_seed_s5 <= pf_q_seed;
     pf_qr_s5     <= pf_qr_s4;
     pf_shift_s5  <= pf_shift_s4;
     pf_q_s5      <= pf_q_s4;
   end
 
-  // STAGE 6, MEAN SQUARE DIFFERENCE AND SHIFTED MEAN STEP
-  wire [Q_W-1:0] pf_q_in = pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
-
-  reg signed [D_W-1:0] pf_dq_s6;
+  // STAGE 6, SHIFTED MEAN STEP, MEAN SQUARE BEFORE THE FOLD
+  // A zone that does not fold gets a zero step, which keeps the select off the adders
+  wire signed [M_W:0]  pf_dm_shifted = pf_dm_s5 >>> pf_shift_s5;
   reg signed [M_W:0]   pf_dm_step_s6;
   reg [M_W-1:0]        pf_m_in_s6;
   reg [Q_W-1:0]        pf_q_in_s6;
+  reg [Q_W-1:0]        pf_qr_s6;
   reg [SHIFT_W-1:0]    pf_shift_s6;
 
   always @(posedge pf_gclk) begin
-    pf_dq_s6      <= {1'b0, pf_qr_s5} - {1'b0, pf_q_in};
-    pf_dm_step_s6 <= pf_dm_s5 >>> pf_shift_s5;
+    pf_dm_step_s6 <= pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
     pf_m_in_s6    <= pf_m_in_s5;
-    pf_q_in_s6    <= pf_q_in;
+    pf_q_in_s6    <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
+    pf_qr_s6      <= pf_qr_s5;
     pf_shift_s6   <= pf_shift_s5;
   end
 
-  // STAGE 7, NEW MEAN AND SHIFTED MEAN SQUARE STEP
+  // STAGE 7, NEW MEAN AND MEAN SQUARE DIFFERENCE
   wire [M_W:0] pf_m_sum = {pf_m_in_s6[M_W-1], pf_m_in_s6} + pf_dm_step_s6;
 
   reg [M_W-1:0]        pf_m_new_s7;
-  reg signed [D_W-1:0] pf_dq_step_s7;
+  reg signed [D_W-1:0] pf_dq_s7;
   reg [Q_W-1:0]        pf_q_in_s7;
+  reg [SHIFT_W-1:0]    pf_shift_s7;
 
   always @(posedge pf_gclk) begin
-    pf_m_new_s7   <= pf_apply_pipe[6] ? pf_m_sum[M_W-1:0] : pf_m_in_s6;
-    pf_dq_step_s7 <= pf_dq_s6 >>> pf_shift_s6;
-    pf_q_in_s7    <= pf_q_in_s6;
+    pf_m_new_s7 <= pf_m_sum[M_W-1:0];
+    pf_dq_s7    <= {1'b0, pf_qr_s6} - {1'b0, pf_q_in_s6};
+    pf_q_in_s7  <= pf_q_in_s6;
+    pf_shift_s7 <= pf_shift_s6;
   end
 
-  // STAGE 8, NEW MEAN SQUARE, MEAN AND |Mh|
-  wire [D_W-1:0]    pf_q_sum  = {1'b0, pf_q_in_s7} + pf_dq_step_s7;
+  // STAGE 8, SHIFTED MEAN SQUARE STEP, MEAN AND |Mh|
   wire [MEAN_W-1:0] pf_mean_wide = pf_m_new_s7[M_W-1:MEAN_SH];
-  wire [MH_W-1:0]   pf_mh     = pf_m_new_s7[M_W-1:M_W-MH_W];
+  wire [MH_W-1:0]   pf_mh        = pf_m_new_s7[M_W-1:M_W-MH_W];
   wire              pf_mean_high = !pf_mean_wide[MEAN_W-1]
                                 && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
   wire              pf_mean_low  = pf_mean_wide[MEAN_W-1]
                                 && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
 
-  reg [Q_W-1:0]     pf_q_new_s8;
-  reg [M_W-1:0]     pf_m_new_s8;
-  reg [ALPHA_W-1:0] pf_mean_s8;
-  reg [MH_W-1:0]    pf_mh_mag_s8;
+  wire signed [D_W-1:0] pf_dq_shifted = pf_dq_s7 >>> pf_shift_s7;
+  reg signed [D_W-1:0]  pf_dq_step_s8;
+  reg [Q_W-1:0]        pf_q_in_s8;
+  reg [M_W-1:0]        pf_m_new_s8;
+  reg [ALPHA_W-1:0]    pf_mean_s8;
+  reg [MH_W-1:0]       pf_mh_mag_s8;
 
   always @(posedge pf_gclk) begin
-    pf_q_new_s8  <= pf_apply_pipe[7] ? pf_q_sum[Q_W-1:0] : pf_q_in_s7;
-    pf_m_new_s8  <= pf_m_new_s7;
-    pf_mean_s8   <= pf_mean_high ? MEAN_MAX : (pf_mean_low ? MEAN_MIN : pf_mean_wide[ALPHA_W-1:0]);
-    pf_mh_mag_s8 <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
+    pf_dq_step_s8 <= pf_apply_pipe[7] ? pf_dq_shifted : {D_W{1'b0}};
+    pf_q_in_s8    <= pf_q_in_s7;
+    pf_m_new_s8   <= pf_m_new_s7;
+    pf_mean_s8    <= pf_mean_high ? MEAN_MAX : (pf_mean_low ? MEAN_MIN : pf_mean_wide[ALPHA_W-1:0]);
+    pf_mh_mag_s8  <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
   end
 
-  // STAGE 9, PARTIAL SQUARES OF Mh
+  // STAGE 9, NEW MEAN SQUARE AND PARTIAL SQUARES OF Mh
+  wire [D_W-1:0]     pf_q_sum = {1'b0, pf_q_in_s8} + pf_dq_step_s8;
   wire [MH_HALF-1:0] pf_mh_hi = pf_mh_mag_s8[MH_W-1:MH_HALF];
   wire [MH_HALF-1:0] pf_mh_lo = pf_mh_mag_s8[MH_HALF-1:0];
 
@@ -383,7 +405,7 @@ module avp_pu_fold (
     pf_mh2_hh_s9 <= pf_mh_hi * pf_mh_hi;
     pf_mh2_hl_s9 <= pf_mh_hi * pf_mh_lo;
     pf_mh2_ll_s9 <= pf_mh_lo * pf_mh_lo;
-    pf_q_new_s9  <= pf_q_new_s8;
+    pf_q_new_s9  <= pf_q_sum[Q_W-1:0];
     pf_m_new_s9  <= pf_m_new_s8;
     pf_mean_s9   <= pf_mean_s8;
   end
@@ -477,7 +499,7 @@ module avp_pu_fold (
   end
 
   // Top bits that the value ranges leave unused, and the bits below f
-  wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SP_W+RC_LO-1:M_W],
+  wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SPS_W-1:M_W],
                      pf_tp_sum[TP_W+T_HALF+RC_LO-1:Q_W], pf_m_sum[M_W], pf_q_sum[D_W-1]};
 
   assign pf_m    = pf_m_new_s14;
