@@ -287,11 +287,14 @@ module avp_weight (
       reg  [DATA_W-1:0]     word_s1;
       reg  [IDX_W-1:0]      idx_s1;
 
-      wire [ALPHA_W-1:0]    mean;
-      wire [DIFF_W-1:0]     diff_up;
-      wire [MAG_W-1:0]      diff_down;
-      reg  [MAG_W-1:0]      mag_s2;
-      reg                   neg_s2;
+      wire [ALPHA_W-1:0]    mean_rec;
+      wire [ALPHA_W-1:0]    mean_pe;
+      wire [DIFF_W-1:0]     diff_rec;
+      wire [DIFF_W-1:0]     diff_pe;
+      reg  [DIFF_W-1:0]     diff_s2;
+      wire                  neg_s2;
+      wire [MAG_W-1:0]      diff_neg;
+      wire [MAG_W-1:0]      mag;
       reg  [IVAR_W-1:0]     ivar_s2;
       reg  [THR_W-1:0]      thr_s2;
 
@@ -371,21 +374,26 @@ module avp_weight (
       assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W]   = alpha_s1;
       assign wt_pe_zone[l*ZONE_W+:ZONE_W]      = zone_s1;
 
-      // Stage 2, |alpha - mean| with both differences formed side by side
-      assign mean      = pe_run ? pe_mean[zone_s1*ALPHA_W+:ALPHA_W] : wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
-      assign diff_up   = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean[ALPHA_W-1], mean};
-      assign diff_down = mean - alpha_s1;
+      // Stage 2, alpha - mean against the record and against the estimator
+      // The estimator constants arrive from another unit in the cycle they are
+      // used, so both differences are formed and pe_run only picks one.
+      assign mean_rec = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
+      assign mean_pe  = pe_mean[zone_s1*ALPHA_W+:ALPHA_W];
+      assign diff_rec = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_rec[ALPHA_W-1], mean_rec};
+      assign diff_pe  = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_pe[ALPHA_W-1], mean_pe};
 
       always @(posedge clk) begin
-        mag_s2  <= diff_up[DIFF_W-1] ? diff_down : diff_up[MAG_W-1:0];
-        neg_s2  <= diff_up[DIFF_W-1];
+        diff_s2 <= pe_run ? diff_pe : diff_rec;
         ivar_s2 <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
         thr_s2  <= wt_thr_s1[zone_s1*THR_W+:THR_W];
       end
 
-      // Stage 3, partial squares
-      assign mag_hi = mag_s2[MAG_W-1:MAG_HALF];
-      assign mag_lo = mag_s2[MAG_HALF-1:0];
+      // Stage 3, |alpha - mean| and partial squares
+      assign neg_s2   = diff_s2[DIFF_W-1];
+      assign diff_neg = ~diff_s2[MAG_W-1:0] + 1'b1;
+      assign mag      = neg_s2 ? diff_neg[MAG_W-1:0] : diff_s2[MAG_W-1:0];
+      assign mag_hi   = mag[MAG_W-1:MAG_HALF];
+      assign mag_lo   = mag[MAG_HALF-1:0];
 
       always @(posedge clk) begin
         sq_hh_s3 <= mag_hi * mag_hi;
