@@ -53,9 +53,10 @@ Units
    * - ``avp_weight``
      - Chi-square, CDF table, weight, weighted pT, threshold
      - CDF tables, 2 banks x 2 copies x 1024 x 9
-   * - ``avp_pu_estimator``
+   * - ``avp_pu_estimator`` with ``avp_pu_fold``
      - Running pileup mean and inverse variance per zone, fold, restart
-     - Two sets of per-zone sums, state, two published copies
+     - 2 x 4 x 64 bits of sums, 4 x 114 bits of state and as much staging,
+       previous and published copies of 4 x 32 bits
    * - ``avp_sort``
      - Charged holding FIFO, 64-entry sorted array, drain
      - FIFO of 224, array, drain register
@@ -508,7 +509,10 @@ valid neighbor. ``avp_power`` forms the row enables from ``bc_row_v`` and
 ``bc_col_v``. The whole array is off for a region with no slots or no neighbor
 entries, and in bypass. ASAP7 has no enable flop, so each store bank, histogram
 set, neighbor and neutral buffer and group of holding FIFO entries has its own
-clock gate, enabled only in write or clear cycles.
+clock gate, enabled only in write or clear cycles. The pileup estimator gates
+its sample pipeline and each sum set in sample and clear cycles, its fold
+datapath and staging in the fold slot, its state in the commit cycle and its
+published copy at the ``alpha`` strobe.
 
 Running pileup estimate
 -----------------------
@@ -631,6 +635,42 @@ Storage
 
 The per-zone sums are kept in two sets selected by tag bit 0, because region
 n + 1 can take its first sample (H + 111) before region n's fold slot reads
-the sums. A fold slot reads and clears its set by H + 143, and region n + 2
-does not write it before H + 147. The sums, the state and the two published
+the sums. A region clears its set at its own ``alpha`` strobe (H + 74), before
+its first sample. Region n - 2 has left that set by then, because its fold
+slot ended at H + 71 at the latest. The sums, the state and the two published
 copies sit behind clock gates that open only in sample and fold cycles.
+
+Implementation
+~~~~~~~~~~~~~~
+
+The samples leave weight stage 1 at H + 75 + 12g + k. The estimator squares
+the alpha of each lane in three 8 x 8 partial products, forms the per-zone
+increments and adds them to the sums five cycles after the tap, so the last
+sum is final at H + 112.
+
+The fold datapath ``avp_pu_fold`` takes one zone per cycle and has 14
+stages, with every product split into partial products of at most 22 x 9
+bits and every sum kept to one adder per stage. The drain strobe (H + 120)
+latches the record and status of the region. Zones 0 to 3 enter at H + 121 to
+H + 124, and their results are staged by H + 138. In cycle H + 143 the staged
+values are written to the state and the state before the fold to the previous
+copy, so a read in that cycle still sees the old values. Restart and fold run
+in the same pass. A zone of a first running region that is not bad and has
+samples is restarted and then folded. A zone that is restarted but not folded
+takes ``PU_MEAN`` and ``PU_IVAR`` unchanged. The restart reads ``RECIP`` in
+stage 2 and the fold in stage 12, so both share one table.
+
+At the ``alpha`` strobe of region n the estimator copies to ``pe_mean`` and
+``pe_ivar`` the state if the last fold slot was that of region n - 2, and the
+previous copy if it was that of region n - 1. These outputs carry the same
+values when ``pe_run`` is low, and the weight unit then takes the record's
+constants. Because the estimator values reach the weight unit in the cycle
+they are used, the weight unit forms ``alpha - mean`` against both in stage 2
+and ``pe_run`` selects one of the two differences. The magnitude of the
+difference is taken in stage 3, in front of the partial squares.
+
+The state, previous and published registers have no reset of their own,
+because their gated clocks do not run in reset. A valid bit on the
+free-running clock stands for the reset values (``MEAN`` 0, ``IVAR`` 0xFFFF,
+``M`` and ``Q`` zero) until the first commit, which writes every zone, and
+until the first ``alpha`` strobe for the published copy.
