@@ -392,10 +392,11 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Unused bits read as
-zero and are ignored on write. Register accesses complete without wait states,
-and table accesses take wait states. An access to an unmapped address, a write
-to a read-only register and a write that the commit rule refuses complete with
-``apb_pslverr`` high, change nothing and read as zero.
+zero and are ignored on write. A register read takes one wait state and a
+register write none, and table accesses take more (see Transfer timing below).
+An access to an unmapped address, a write to a read-only register and a write
+that the commit rule refuses complete with ``apb_pslverr`` high, change nothing
+and read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +521,58 @@ to a read-only register and a write that the commit rule refuses complete with
 
 The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
 
+Transfer timing
+~~~~~~~~~~~~~~~
+
+A transfer starts with a setup cycle (``apb_psel`` high, ``apb_penable`` low)
+and completes in the access cycle in which ``apb_pready`` is high. A wait state
+is an access cycle with ``apb_pready`` low. The block registers the address in
+the setup cycle and selects the read data from that register in the first
+access cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Wait states
+     - When the data is taken or written
+   * - Register read, also of an unmapped address
+     - 1
+     - Read data is the register or status value of the first access cycle,
+       registered at its end
+   * - Register write
+     - 0
+     - At the end of the completing access cycle, which is the first
+   * - Refused write (unmapped, read-only, refused by the commit rule, or a
+       table write while a commit is pending)
+     - 0
+     - Nothing is written
+   * - Table read
+     - 4 + n
+     - The shadow bank is read in the access cycle after the first one in
+       which the bank is free, and the transfer completes three cycles later
+   * - Table write
+     - 1 + n
+     - The shadow bank is written in the cycle after the completing access
+       cycle
+
+Here n is the number of access cycles, counted from the first, in which the
+shadow bank is still read by a region in flight (see CDF table below). It is 0
+unless the banks were swapped shortly before. A counter write clears its
+counter in the completing access cycle.
+
+A setup cycle may follow the completing access cycle directly, with no idle
+cycle between the transfers (``apb_psel`` stays high). The new transfer then
+has exactly the timing given above.
+
+A master must keep ``apb_psel`` high from the setup cycle until the transfer
+completes. Dropping it earlier is a protocol error, and the block abandons the
+transfer. ``apb_pready`` is high only while ``apb_psel`` and ``apb_penable``
+are high, so an abandoned transfer never completes, and it changes no register,
+counter, table entry, commit request or STATUS bit. The block is idle in the
+cycle after the one in which ``apb_psel`` was low, and that cycle may be the
+setup cycle of a new transfer.
+
 Commit
 ~~~~~~
 
@@ -628,5 +681,6 @@ Requests that meet
    * - STATUS.LOST clear and a new lost frame
      - The bit stays set.
    * - Read of ``PU_RMEAN`` or ``PU_RIVAR`` and the last cycle of a fold slot
-     - The read returns the values from before the fold. The new values are
-       read from the next cycle on.
+     - A read whose first access cycle is the last cycle of a fold slot
+       (H + 143) returns the values from before the fold. A read whose first
+       access cycle is H + 144 or later returns the new values.

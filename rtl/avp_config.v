@@ -23,6 +23,8 @@ module avp_config (
   pk_bp_flag,
   mon_last_occ,
   mon_cnt_rdata,
+  pe_rd_mean,
+  pe_rd_ivar,
   cfg_cnt_idx,
   cfg_cnt_clr,
   cfg_cnt_clr_idx,
@@ -77,10 +79,11 @@ module avp_config (
   localparam [1:0] ZB_END = BOUNDS[1:0];
 
   // APB STATES
-  localparam [1:0] APB_IDLE = 2'd0;
-  localparam [1:0] APB_RESP = 2'd1;
-  localparam [1:0] APB_TBL_WAIT = 2'd2;
-  localparam [1:0] APB_TBL_READ = 2'd3;
+  localparam [2:0] APB_IDLE = 3'd0;
+  localparam [2:0] APB_READ = 3'd1;
+  localparam [2:0] APB_RESP = 3'd2;
+  localparam [2:0] APB_TBL_WAIT = 3'd3;
+  localparam [2:0] APB_TBL_READ = 3'd4;
 
   input  wire                    clk;
   input  wire                    rst_n;
@@ -92,8 +95,8 @@ module avp_config (
   input  wire [DATA_W/8-1:0]     apb_pstrb;
   input  wire [2:0]              apb_pprot;
   output reg  [DATA_W-1:0]       apb_prdata;
-  output reg                     apb_pready;
-  output reg                     apb_pslverr;
+  output wire                    apb_pready;
+  output wire                    apb_pslverr;
   input  wire                    rx_open;
   input  wire [TAG_W-1:0]        rx_open_tag;
   input  wire                    rx_region_open;
@@ -105,8 +108,10 @@ module avp_config (
   input  wire [OUT_LANES-1:0]    pk_bp_flag;
   input  wire [DATA_W-1:0]       mon_last_occ;
   input  wire [DATA_W-1:0]       mon_cnt_rdata;
+  input  wire [ZONES*PU_W-1:0]   pe_rd_mean;
+  input  wire [ZONES*PU_W-1:0]   pe_rd_ivar;
   output wire [CNT_IDX_W-1:0]    cfg_cnt_idx;
-  output reg                     cfg_cnt_clr;
+  output wire                    cfg_cnt_clr;
   output reg  [CNT_IDX_W-1:0]    cfg_cnt_clr_idx;
   output reg  [TAGS*REC_W-1:0]   cfg_rec_flat;
   output reg  [LANES-1:0]        cfg_lane_mask;
@@ -145,8 +150,14 @@ module avp_config (
   reg  [TAGS-1:0]                cfg_inflight;
 
   // APB SLAVE STATE
-  reg  [1:0]                     cfg_apb_state;
+  reg  [2:0]                     cfg_apb_state;
   reg                            cfg_tbl_write;
+  reg                            cfg_ready_q;
+  reg                            cfg_error_q;
+  reg  [WORD_A-1:0]              cfg_word_q;      // address of the transfer, taken in setup
+  reg                            cfg_rd_unmapped_q;
+  reg                            cfg_clr_q;
+  reg                            cfg_tbl_we_q;    // table write held until the transfer completes
 
   wire                           cfg_active_bank;
   wire [REC_W-1:0]               cfg_shadow_rec;
@@ -164,6 +175,9 @@ module avp_config (
   wire [GROUP_A-1:0]             cfg_group;
   wire [1:0]                     cfg_zone;
   wire                           cfg_is_counter;
+  wire [GROUP_A-1:0]             cfg_group_q;
+  wire [1:0]                     cfg_zone_q;
+  wire                           cfg_is_counter_q;
   reg  [DATA_W-1:0]              cfg_reg_rdata;
   reg                            cfg_reg_ro;
   reg                            cfg_reg_shadow;
@@ -266,7 +280,11 @@ module avp_config (
   assign cfg_is_table = apb_paddr[ADDR_W-1];
   assign cfg_is_counter = (apb_paddr[ADDR_W-1:7] == AVP_REG_CNT0[ADDR_W-1:7]) &&
       (apb_paddr[6:2] < CNT_END);
-  assign cfg_cnt_idx = apb_paddr[6:2];
+  assign cfg_group_q = cfg_word_q[WORD_A-1:2];
+  assign cfg_zone_q = cfg_word_q[1:0];
+  assign cfg_is_counter_q = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) &&
+      (cfg_word_q[4:0] < CNT_END);
+  assign cfg_cnt_idx = cfg_word_q[4:0];
   assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
 
   assign cfg_status = {
@@ -280,89 +298,108 @@ module avp_config (
   };
 
   always @(*) begin
-    cfg_reg_rdata = {DATA_W{1'b0}};
     cfg_reg_ro = 1'b0;
     cfg_reg_shadow = 1'b0;
     cfg_reg_mapped = 1'b1;
     case (cfg_word)
-      AVP_REG_ID[ADDR_W-1:2]: begin
-        cfg_reg_rdata = AVP_RST_ID;
-        cfg_reg_ro = 1'b1;
+      AVP_REG_ID[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
+      AVP_REG_VERSION[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
+      AVP_REG_CTRL[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_COMMIT[ADDR_W-1:2]: begin
       end
-      AVP_REG_VERSION[ADDR_W-1:2]: begin
-        cfg_reg_rdata = AVP_RST_VERSION;
-        cfg_reg_ro = 1'b1;
+      AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_CONE2[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_STATUS[ADDR_W-1:2]: begin
       end
-      AVP_REG_CTRL[ADDR_W-1:2]: begin
-        cfg_reg_rdata[AVP_CTRL_BYPASS] = cfg_sh_bypass;
-        cfg_reg_rdata[AVP_CTRL_AMODE] = cfg_sh_amode;
-        cfg_reg_rdata[AVP_CTRL_PUMODE] = cfg_sh_pumode;
-        cfg_reg_rdata[AVP_CTRL_K_LSB+:K_W] = cfg_sh_k;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_COMMIT[ADDR_W-1:2]: cfg_reg_rdata[0] = cfg_pending;
-      AVP_REG_LANE_MASK[ADDR_W-1:2]: begin
-        cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_WATCHDOG[ADDR_W-1:2]: begin
-        cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_CONE2[ADDR_W-1:2]: begin
-        cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_FLOOR2[ADDR_W-1:2]: begin
-        cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_EST_SHIFT[ADDR_W-1:2]: begin
-        cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_BP_LIMIT[ADDR_W-1:2]: begin
-        cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
-        cfg_reg_shadow = 1'b1;
-      end
-      AVP_REG_STATUS[ADDR_W-1:2]: cfg_reg_rdata = cfg_status;
-      AVP_REG_LAST_OCC[ADDR_W-1:2]: begin
-        cfg_reg_rdata = mon_last_occ;
-        cfg_reg_ro = 1'b1;
-      end
+      AVP_REG_LAST_OCC[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
       default: cfg_reg_mapped = 1'b0;
     endcase
 
     // per-zone groups
     if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone < ZB_END) begin
-      cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone*ZB_W+:ZB_W];
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
     if (cfg_group == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W];
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
     if (cfg_group == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone*PU_W+:PU_W];
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
     if (cfg_group == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone*PU_W+:PU_W];
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
     if (cfg_group == AVP_REG_THRESH0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone*PU_W+:PU_W];
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
 
-    if (cfg_is_counter) begin
-      cfg_reg_rdata = mon_cnt_rdata;
+    if (cfg_group == AVP_REG_PU_RMEAN0[ADDR_W-1:4] || cfg_group == AVP_REG_PU_RIVAR0[ADDR_W-1:4]) begin
+      cfg_reg_ro = 1'b1;
       cfg_reg_mapped = 1'b1;
+    end
+    if (cfg_is_counter) begin
+      cfg_reg_mapped = 1'b1;
+    end
+  end
+
+  // READ DATA
+  always @(*) begin
+    cfg_reg_rdata = {DATA_W{1'b0}};
+    case (cfg_word_q)
+      AVP_REG_ID[ADDR_W-1:2]: cfg_reg_rdata = AVP_RST_ID;
+      AVP_REG_VERSION[ADDR_W-1:2]: cfg_reg_rdata = AVP_RST_VERSION;
+      AVP_REG_CTRL[ADDR_W-1:2]: begin
+        cfg_reg_rdata[AVP_CTRL_BYPASS] = cfg_sh_bypass;
+        cfg_reg_rdata[AVP_CTRL_AMODE] = cfg_sh_amode;
+        cfg_reg_rdata[AVP_CTRL_PUMODE] = cfg_sh_pumode;
+        cfg_reg_rdata[AVP_CTRL_K_LSB+:K_W] = cfg_sh_k;
+      end
+      AVP_REG_COMMIT[ADDR_W-1:2]: cfg_reg_rdata[0] = cfg_pending;
+      AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
+      AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
+      AVP_REG_CONE2[ADDR_W-1:2]: cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
+      AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
+      AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
+      AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
+      AVP_REG_STATUS[ADDR_W-1:2]: cfg_reg_rdata = cfg_status;
+      AVP_REG_LAST_OCC[ADDR_W-1:2]: cfg_reg_rdata = mon_last_occ;
+      default: begin
+      end
+    endcase
+
+    // per-zone groups
+    if (cfg_group_q == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone_q < ZB_END) begin
+      cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone_q*ZB_W+:ZB_W];
+    end
+    if (cfg_group_q == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone_q*ZWIN_W+:ZWIN_W];
+    end
+    if (cfg_group_q == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone_q*PU_W+:PU_W];
+    end
+    if (cfg_group_q == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone_q*PU_W+:PU_W];
+    end
+    if (cfg_group_q == AVP_REG_THRESH0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone_q*PU_W+:PU_W];
+    end
+    if (cfg_group_q == AVP_REG_PU_RMEAN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = pe_rd_mean[cfg_zone_q*PU_W+:PU_W];
+    end
+    if (cfg_group_q == AVP_REG_PU_RIVAR0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = pe_rd_ivar[cfg_zone_q*PU_W+:PU_W];
+    end
+
+    if (cfg_is_counter_q) begin
+      cfg_reg_rdata = mon_cnt_rdata;
     end
   end
 
@@ -370,8 +407,13 @@ module avp_config (
       (apb_pwrite && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
 
   // APB TRANSFER
+  // PREADY is gated with PSEL and PENABLE so that a master that drops PSEL in a
+  // wait state never sees a completion, and every effect of a transfer waits for it.
+  assign apb_pready = cfg_ready_q && apb_psel && apb_penable;
+  assign apb_pslverr = cfg_error_q && apb_pready;
+  assign cfg_cnt_clr = cfg_clr_q && apb_pready;
   assign cfg_apb_start = apb_psel && (cfg_apb_state == APB_IDLE);
-  assign cfg_apb_done = apb_psel && apb_penable && apb_pready;
+  assign cfg_apb_done = apb_pready;
   assign cfg_reg_write = cfg_apb_done && apb_pwrite && !apb_pslverr && !cfg_is_table;
   assign cfg_tbl_value = (apb_pwdata[CDF_W-1:0] > CDF_MAX) ?
       CDF_MAX : apb_pwdata[CDF_W-1:0];
@@ -380,40 +422,53 @@ module avp_config (
     if (!rst_n) begin
       cfg_apb_state <= APB_IDLE;
       cfg_tbl_write <= 1'b0;
-      apb_pready <= 1'b0;
-      apb_pslverr <= 1'b0;
+      cfg_ready_q <= 1'b0;
+      cfg_error_q <= 1'b0;
+      cfg_word_q <= {WORD_A{1'b0}};
+      cfg_rd_unmapped_q <= 1'b0;
+      cfg_clr_q <= 1'b0;
+      cfg_tbl_we_q <= 1'b0;
       apb_prdata <= {DATA_W{1'b0}};
       cfg_cdf_we <= 1'b0;
       cfg_cdf_re <= 1'b0;
       cfg_cdf_bank <= 1'b0;
       cfg_cdf_addr <= {CDF_ADDR_W{1'b0}};
       cfg_cdf_wdata <= {CDF_W{1'b0}};
-      cfg_cnt_clr <= 1'b0;
       cfg_cnt_clr_idx <= {CNT_IDX_W{1'b0}};
     end else begin
       cfg_cdf_we <= 1'b0;
       cfg_cdf_re <= 1'b0;
-      cfg_cnt_clr <= 1'b0;
 
       case (cfg_apb_state)
         APB_IDLE: begin
           if (cfg_apb_start) begin
+            cfg_word_q <= cfg_word;
             cfg_tbl_write <= apb_pwrite;
+            cfg_rd_unmapped_q <= !cfg_reg_mapped;
             if (cfg_is_table && !(apb_pwrite && cfg_pending)) begin
               cfg_apb_state <= APB_TBL_WAIT;
-            end else begin
+            end else if (apb_pwrite) begin
               cfg_apb_state <= APB_RESP;
-              apb_pready <= 1'b1;
-              apb_pslverr <= cfg_is_table || cfg_reg_error;
-              apb_prdata <= (cfg_is_table || cfg_reg_error || apb_pwrite) ?
-                  {DATA_W{1'b0}} : cfg_reg_rdata;
+              cfg_ready_q <= 1'b1;
+              cfg_error_q <= cfg_is_table || cfg_reg_error;
+              apb_prdata <= {DATA_W{1'b0}};
+              cfg_clr_q <= cfg_is_counter;
+              cfg_cnt_clr_idx <= apb_paddr[6:2];
+            end else begin
+              cfg_apb_state <= APB_READ;
             end
+          end
+        end
 
-            // Clear in the decode cycle, so that a read right after the clear sees it.
-            if (apb_pwrite && cfg_is_counter) begin
-              cfg_cnt_clr <= 1'b1;
-              cfg_cnt_clr_idx <= cfg_cnt_idx;
-            end
+        // Read data is taken here, in the first access cycle, from the address of the setup cycle.
+        APB_READ: begin
+          if (!apb_psel) begin
+            cfg_apb_state <= APB_IDLE;
+          end else begin
+            cfg_apb_state <= APB_RESP;
+            cfg_ready_q <= 1'b1;
+            cfg_error_q <= cfg_rd_unmapped_q;
+            apb_prdata <= cfg_rd_unmapped_q ? {DATA_W{1'b0}} : cfg_reg_rdata;
           end
         end
 
@@ -422,13 +477,13 @@ module avp_config (
             cfg_apb_state <= APB_IDLE;
           end else if (!cfg_bank_busy) begin
             cfg_cdf_bank <= !cfg_active_bank;
-            cfg_cdf_addr <= apb_paddr[CDF_ADDR_W+1:2];
+            cfg_cdf_addr <= cfg_word_q[CDF_ADDR_W-1:0];
             cfg_cdf_wdata <= cfg_tbl_value;
             if (cfg_tbl_write) begin
-              cfg_cdf_we <= 1'b1;
+              cfg_tbl_we_q <= 1'b1;
               cfg_apb_state <= APB_RESP;
-              apb_pready <= 1'b1;
-              apb_pslverr <= 1'b0;
+              cfg_ready_q <= 1'b1;
+              cfg_error_q <= 1'b0;
               apb_prdata <= {DATA_W{1'b0}};
             end else begin
               cfg_cdf_re <= 1'b1;
@@ -438,19 +493,25 @@ module avp_config (
         end
 
         APB_TBL_READ: begin
-          if (wt_cdf_rvalid) begin
+          if (!apb_psel) begin
+            cfg_apb_state <= APB_IDLE;
+          end else if (wt_cdf_rvalid) begin
             cfg_apb_state <= APB_RESP;
-            apb_pready <= 1'b1;
-            apb_pslverr <= 1'b0;
+            cfg_ready_q <= 1'b1;
+            cfg_error_q <= 1'b0;
             apb_prdata <= {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
           end
         end
 
+        // The table write goes to the RAM in the cycle after completion, so an abandoned one leaves no trace.
         default: begin
           if (!apb_psel || apb_penable) begin
             cfg_apb_state <= APB_IDLE;
-            apb_pready <= 1'b0;
-            apb_pslverr <= 1'b0;
+            cfg_ready_q <= 1'b0;
+            cfg_error_q <= 1'b0;
+            cfg_clr_q <= 1'b0;
+            cfg_tbl_we_q <= 1'b0;
+            cfg_cdf_we <= cfg_tbl_we_q && apb_psel;
           end
         end
       endcase

@@ -9,7 +9,11 @@ module avp_config_chk #(
   parameter int OUT_LANES  = 2,
   parameter int CDF_W      = 9,
   parameter int CDF_MAX    = 256,
-  parameter int REC_BANK   = 3
+  parameter int REC_BANK   = 3,
+  parameter int ZONES      = 4,
+  parameter int PU_W       = 16,
+  parameter logic [ADDR_W-1:0] RMEAN_ADDR = 'h090,
+  parameter logic [ADDR_W-1:0] RIVAR_ADDR = 'h0A0
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -18,8 +22,11 @@ module avp_config_chk #(
   input logic                   apb_pwrite,
   input logic [ADDR_W-1:0]      apb_paddr,
   input logic [DATA_W-1:0]      apb_pwdata,
+  input logic [DATA_W-1:0]      apb_prdata,
   input logic                   apb_pready,
   input logic                   apb_pslverr,
+  input logic [ZONES*PU_W-1:0]  pe_rd_mean,
+  input logic [ZONES*PU_W-1:0]  pe_rd_ivar,
   input logic                   rx_open,
   input logic [TAG_W-1:0]       rx_open_tag,
   input logic                   rx_region_open,
@@ -45,6 +52,21 @@ module avp_config_chk #(
   wire setup = apb_psel && !apb_penable;
   wire waiting = apb_psel && apb_penable && !apb_pready;
   wire [TAGS-1:0] same_bank = ~(cfg_region_bank ^ {TAGS{cfg_cdf_bank}});
+  wire access = apb_psel && apb_penable;
+  wire table_address = apb_paddr[ADDR_W-1];
+  wire register_read = setup && !apb_pwrite && !table_address;
+  wire register_write = setup && apb_pwrite && (!table_address || cfg_pending);
+  wire [1:0] zone = apb_paddr[3:2];
+  wire rmean_address = apb_paddr[ADDR_W-1:4] == RMEAN_ADDR[ADDR_W-1:4];
+  wire rivar_address = apb_paddr[ADDR_W-1:4] == RIVAR_ADDR[ADDR_W-1:4];
+
+  // estimate as it stood one cycle before
+  logic [ZONES*PU_W-1:0] mean_before;
+  logic [ZONES*PU_W-1:0] ivar_before;
+  always_ff @(posedge clk) begin
+    mean_before <= pe_rd_mean;
+    ivar_before <= pe_rd_ivar;
+  end
 
   // APB SLAVE
 
@@ -57,16 +79,56 @@ module avp_config_chk #(
   a_error_with_ready : assert property (@(posedge clk) disable iff (!rst_n)
     apb_pslverr |-> apb_pready);
 
+  // WAIT STATES
+
+  a_read_first_wait : assert property (@(posedge clk) disable iff (!rst_n)
+    register_read |=> !apb_pready);
+
+  a_read_second_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    access && $past(access) && $past(register_read, 2) && $past(rst_n, 2) |-> apb_pready);
+
+  a_write_no_wait : assert property (@(posedge clk) disable iff (!rst_n)
+    register_write |=> apb_pready || !access);
+
+  a_table_first_wait : assert property (@(posedge clk) disable iff (!rst_n)
+    setup && table_address && !(apb_pwrite && cfg_pending) |=> !apb_pready);
+
+  // EFFECTS ONLY ON COMPLETION
+
+  a_clear_on_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_cnt_clr |-> apb_pready && apb_pwrite);
+
+  a_table_write_after_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_cdf_we |-> $past(apb_pready && apb_pwrite && !apb_pslverr));
+
+  a_pending_on_ready : assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(cfg_pending) |-> $past(apb_pready && apb_pwrite && !apb_pslverr));
+
+  // ESTIMATE REGISTERS
+
+  a_rmean_sample : assert property (@(posedge clk) disable iff (!rst_n)
+    apb_pready && !apb_pwrite && rmean_address |->
+      apb_prdata == DATA_W'(mean_before[zone*PU_W+:PU_W]));
+
+  a_rivar_sample : assert property (@(posedge clk) disable iff (!rst_n)
+    apb_pready && !apb_pwrite && rivar_address |->
+      apb_prdata == DATA_W'(ivar_before[zone*PU_W+:PU_W]));
+
+  a_estimate_read_only : assert property (@(posedge clk) disable iff (!rst_n)
+    apb_pready && apb_pwrite && (rmean_address || rivar_address) |-> apb_pslverr);
+
   // APB MASTER
+  // PSEL low before PREADY is the one protocol error the block defines (the transfer is
+  // abandoned), so these rules hold only while PSEL stays high.
 
   a_setup_then_access : assert property (@(posedge clk) disable iff (!rst_n)
-    setup |=> apb_psel && apb_penable);
+    setup |=> !apb_psel || apb_penable);
 
   a_setup_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    setup |=> $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata));
+    setup |=> !apb_psel || ($stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata)));
 
   a_wait_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    waiting |=> apb_psel && apb_penable && $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata));
+    waiting |=> !apb_psel || (apb_penable && $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata)));
 
   // COMMIT RULE
 
@@ -135,7 +197,11 @@ bind avp_config avp_config_chk #(
   .OUT_LANES(OUT_LANES),
   .CDF_W(CDF_W),
   .CDF_MAX(AVP_WGT_ONE),
-  .REC_BANK(AVP_REC_CDFBANK)
+  .REC_BANK(AVP_REC_CDFBANK),
+  .ZONES(ZONES),
+  .PU_W(PU_W),
+  .RMEAN_ADDR(AVP_REG_PU_RMEAN0),
+  .RIVAR_ADDR(AVP_REG_PU_RIVAR0)
 ) u_chk (
   .clk(clk),
   .rst_n(rst_n),
@@ -144,8 +210,11 @@ bind avp_config avp_config_chk #(
   .apb_pwrite(apb_pwrite),
   .apb_paddr(apb_paddr),
   .apb_pwdata(apb_pwdata),
+  .apb_prdata(apb_prdata),
   .apb_pready(apb_pready),
   .apb_pslverr(apb_pslverr),
+  .pe_rd_mean(pe_rd_mean),
+  .pe_rd_ivar(pe_rd_ivar),
   .rx_open(rx_open),
   .rx_open_tag(rx_open_tag),
   .rx_region_open(rx_region_open),

@@ -95,8 +95,17 @@ for _zone in range(4):
     SHADOW[f"THRESH{_zone}"] = (0x060 + 4 * _zone, 0xFFFF, 0)
 
 ID, VERSION, COMMIT, STATUS, LAST_OCC = 0x000, 0x004, 0x00C, 0x080, 0x084
+PU_RMEAN0, PU_RIVAR0 = 0x090, 0x0A0
 CNT0, CDF0 = 0x100, 0x1000
 READ_ONLY = {ID: 0x41565055, VERSION: 0x00010000}
+ESTIMATE = {PU_RMEAN0 + 4 * zone for zone in range(4)} | {PU_RIVAR0 + 4 * zone for zone in range(4)}
+
+# WAIT STATES
+# A table access with the shadow bank free, and the table readback two cycles after the request.
+REGISTER_READ_WAITS = 1
+REGISTER_WRITE_WAITS = 0
+TABLE_WRITE_WAITS = 1
+TABLE_READ_WAITS = 4
 
 
 def is_unmapped(address):
@@ -105,8 +114,13 @@ def is_unmapped(address):
         return False
     if CNT0 <= address < CNT0 + 4 * CNT_NUM:
         return False
-    known = {ID, VERSION, COMMIT, STATUS, LAST_OCC} | {entry[0] for entry in SHADOW.values()}
+    known = {ID, VERSION, COMMIT, STATUS, LAST_OCC} | ESTIMATE | {entry[0] for entry in SHADOW.values()}
     return address not in known
+
+
+def estimate_value(values, address):
+    """Register value of PU_RMEANz or PU_RIVARz from the four zones of the estimator."""
+    return values[(address & 0xF) >> 2]
 
 
 class ConfigModel:
@@ -134,7 +148,7 @@ class ConfigModel:
 
     def write(self, address, value):
         """Return True when the write is refused with PSLVERR."""
-        if is_unmapped(address) or address in READ_ONLY or address == LAST_OCC:
+        if is_unmapped(address) or address in READ_ONLY or address in ESTIMATE or address == LAST_OCC:
             return True
         if address >= CDF0:
             if self.pending:
@@ -156,6 +170,14 @@ class ConfigModel:
 
     def read_shadow(self, name):
         return self.shadow[name]
+
+    def wait_states(self, address, write):
+        """Access cycles with PREADY low, for a table access with the shadow bank free."""
+        if address >= CDF0:
+            if write:
+                return REGISTER_WRITE_WAITS if self.pending else TABLE_WRITE_WAITS
+            return TABLE_READ_WAITS
+        return REGISTER_WRITE_WAITS if write else REGISTER_READ_WAITS
 
     def status(self, region_open=0, bp=0):
         return (int(self.pending) | region_open << 1 | self.bank << 2 |

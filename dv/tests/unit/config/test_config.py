@@ -5,16 +5,23 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbHost
 
-from config_model import (CDF0, CNT0, CNT_NUM, COMMIT, ID, LAST_OCC, SHADOW, STATUS, TAGS, VERSION,
-                          ConfigModel, header_registers, is_unmapped)
+from config_model import (CDF0, CNT0, CNT_NUM, COMMIT, ESTIMATE, ID, LAST_OCC, PU_RIVAR0, PU_RMEAN0, SHADOW,
+                          STATUS, TAGS, VERSION, ConfigModel, estimate_value, header_registers, is_unmapped)
 
 CLOCK_NS = 10
 REC_W = 313
 ID_VALUE = 0x41565055
+ZONES = 4
+RESET_MEAN = [0] * ZONES
+RESET_IVAR = [0xFFFF] * ZONES
+
+
+def flat(values):
+    return sum((value & 0xFFFF) << (16 * zone) for zone, value in enumerate(values))
 
 
 class Bench:
@@ -33,6 +40,7 @@ class Bench:
                      "sq_drain_tag", "pk_ev_lost", "pk_bp_flag", "mon_last_occ", "mon_cnt_rdata",
                      "wt_cdf_rdata", "wt_cdf_rvalid"):
             getattr(dut, name).value = 0
+        self.set_estimate(RESET_MEAN, RESET_IVAR)
         dut.rst_n.value = 0
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         self.apb = ApbHost(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
@@ -72,10 +80,18 @@ class Bench:
             await FallingEdge(dut.clk)
             index = int(dut.cfg_cnt_idx.value)
             dut.mon_cnt_rdata.value = self.counters[index] if index < CNT_NUM else 0
+            # the clear pulse follows PSEL and PENABLE, so read it after the master has driven them
+            await Timer(1, unit="ns")
             if dut.cfg_cnt_clr.value == 1:
                 self.clears.append(int(dut.cfg_cnt_clr_idx.value))
 
     # HELPERS
+
+    def set_estimate(self, means, ivars):
+        """Drive the estimator outputs, as held by its state registers."""
+        self.means, self.ivars = list(means), list(ivars)
+        self.dut.pe_rd_mean.value = flat(means)
+        self.dut.pe_rd_ivar.value = flat(ivars)
 
     async def cycles(self, count):
         for _ in range(count):
@@ -120,6 +136,95 @@ class Bench:
                 return
         raise AssertionError("commit still pending")
 
+    async def transfer(self, address, write=False, data=0, drop=None, on_cycle=None):
+        """Drive one transfer cycle by cycle from a falling edge.
+
+        Returns (wait states, prdata, pslverr), or None when PSEL is dropped in access
+        cycle number drop. PSEL is left low, so a call right after this one starts the
+        next transfer without an idle cycle. on_cycle(n) runs at the falling edge of
+        cycle n, the setup cycle being 0.
+        """
+        dut = self.dut
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = address
+        dut.apb_pwdata.value = data
+        dut.apb_pstrb.value = 0xF if write else 0
+        dut.apb_pprot.value = 0
+        cycle = 0
+        if on_cycle:
+            on_cycle(cycle)
+        await Timer(1, unit="ns")
+        assert dut.apb_pready.value == 0, "pready high in the setup cycle"
+        await FallingEdge(dut.clk)
+
+        waits = 0
+        while True:
+            cycle += 1
+            if on_cycle:
+                on_cycle(cycle)
+            if drop is not None and waits == drop:
+                dut.apb_psel.value = 0
+                dut.apb_penable.value = 0
+                await Timer(1, unit="ns")
+                assert dut.apb_pready.value == 0, "pready high with psel low"
+                await FallingEdge(dut.clk)
+                return None
+            dut.apb_penable.value = 1
+            await Timer(1, unit="ns")
+            if dut.apb_pready.value == 1:
+                result = (waits, int(dut.apb_prdata.value), int(dut.apb_pslverr.value))
+                await FallingEdge(dut.clk)
+                dut.apb_psel.value = 0
+                dut.apb_penable.value = 0
+                return result
+            assert dut.apb_pslverr.value == 0, "pslverr high without pready"
+            waits += 1
+            assert waits < 200, "transfer never completed"
+            await FallingEdge(dut.clk)
+
+    async def checked(self, address, write=False, data=0):
+        """One transfer with the wait states, data and error of the model."""
+        waits_expected = self.model.wait_states(address, write)
+        if write:
+            refused = self.model.write(address, data)
+            expected = 0
+        else:
+            refused = is_unmapped(address)
+            expected = 0 if refused else self.expected_read(address)
+        waits, value, error = await self.transfer(address, write, data)
+        kind = "write" if write else "read"
+        assert waits == waits_expected, f"{kind} {address:#06x} took {waits} wait states, expected {waits_expected}"
+        assert error == int(refused), f"{kind} {address:#06x} pslverr {error}"
+        assert value == expected, f"{kind} {address:#06x} returned {value:#x}, expected {expected:#x}"
+        if write and address >= CDF0 and not refused:
+            self.tables[1 - self.model.bank][(address - CDF0) >> 2] = self.model.tables[1 - self.model.bank][
+                (address - CDF0) >> 2]
+        return value
+
+    def expected_read(self, address):
+        model = self.model
+        if address >= CDF0:
+            return model.tables[1 - model.bank][(address - CDF0) >> 2]
+        if address in ESTIMATE:
+            values = self.means if address < PU_RIVAR0 else self.ivars
+            return estimate_value(values, address) & 0xFFFF
+        if CNT0 <= address < CNT0 + 4 * CNT_NUM:
+            return self.counters[(address - CNT0) >> 2]
+        if address == COMMIT:
+            return int(model.pending)
+        if address == STATUS:
+            return model.status()
+        if address == ID:
+            return ID_VALUE
+        if address == VERSION:
+            return 0x00010000
+        for name, entry in SHADOW.items():
+            if entry[0] == address:
+                return model.read_shadow(name)
+        raise KeyError(f"no expected value for {address:#06x}")
+
     def record(self, tag):
         return (int(self.dut.cfg_rec_flat.value) >> (tag * REC_W)) & ((1 << REC_W) - 1)
 
@@ -150,7 +255,7 @@ async def test_reset_values(dut):
     bench = Bench(dut)
     await bench.start()
     registers = header_registers()
-    assert len(registers) == 30 + CNT_NUM + 1, "header register count"
+    assert len(registers) == 38 + CNT_NUM + 1, "header register count"
     for name, address, reset in registers:
         value = await bench.read(address)
         assert value == reset, f"{name} at {address:#06x} reads {value:#x}, header says {reset:#x}"
@@ -168,6 +273,8 @@ async def test_first_access_after_reset(dut):
     dut.apb_pwdata.value = 0
     dut.apb_pstrb.value = 0
     dut.apb_pprot.value = 0
+    dut.pe_rd_mean.value = flat(RESET_MEAN)
+    dut.pe_rd_ivar.value = flat(RESET_IVAR)
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     for name in ("rx_open", "rx_region_open", "rx_t0", "sq_drain_v", "pk_ev_lost", "wt_cdf_rvalid"):
@@ -200,7 +307,7 @@ async def test_errors(dut):
         assert is_unmapped(address)
         assert await bench.read(address, refused=True) == 0
         await bench.write(address, 0xFFFFFFFF, refused=True)
-    for address in (ID, VERSION, LAST_OCC):
+    for address in (ID, VERSION, LAST_OCC, *sorted(ESTIMATE)):
         await bench.write(address, 0x12345678, refused=True)
     assert await bench.read(ID) == ID_VALUE
     assert await bench.read(VERSION) == 0x00010000
@@ -443,3 +550,203 @@ async def test_counters(dut):
     dut.mon_last_occ.value = 0x2A3F1B40
     await bench.cycles(1)
     assert await bench.read(LAST_OCC) == 0x2A3F1B40
+
+
+# TRANSFER TIMING
+
+
+@cocotb.test()
+async def test_wait_states(dut):
+    """Register reads take one wait state, register writes none, table accesses one or four."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(305)
+    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    bench.set_estimate([rng.randrange(1 << 16) for _ in range(ZONES)], [rng.randrange(1 << 16) for _ in range(ZONES)])
+    await bench.cycles(1)
+    reads = [ID, VERSION, COMMIT, STATUS, CNT0, CNT0 + 4 * (CNT_NUM - 1), PU_RMEAN0 + 4, PU_RIVAR0 + 12,
+             0x02C, 0x0B0, 0x17C] + [entry[0] for entry in SHADOW.values()]
+    for address in reads:
+        await bench.checked(address)
+        await bench.cycles(1)
+    for name, (address, _, _) in SHADOW.items():
+        await bench.checked(address, write=True, data=random_shadow_value(name, rng))
+        await bench.cycles(1)
+    for address in (ID, PU_RMEAN0, 0x0FC, CNT0 + 8):
+        await bench.checked(address, write=True, data=rng.randrange(1 << 32))
+        await bench.cycles(1)
+    assert bench.clears == [2]
+    for index in (0, 5, 1023):
+        await bench.checked(CDF0 + 4 * index, write=True, data=rng.randrange(512))
+        await bench.cycles(1)
+        await bench.checked(CDF0 + 4 * index)
+        await bench.cycles(1)
+
+    # a table write while the commit is pending is refused at once, a table read still waits
+    dut.rx_region_open.value = 1
+    await bench.checked(COMMIT, write=True, data=1)
+    await bench.checked(CDF0 + 20, write=True, data=3)
+    await bench.checked(CDF0 + 20)
+    dut.rx_region_open.value = 0
+    await bench.wait_commit()
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Transfers with no idle cycle between them keep their own timing and results."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(306)
+    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    bench.set_estimate([rng.randrange(1 << 16) for _ in range(ZONES)], [rng.randrange(1 << 16) for _ in range(ZONES)])
+    cone2 = bench_address("CONE2")
+    sequence = [
+        (cone2, True, 1234), (cone2, False, 0), (cone2, True, 99), (cone2, False, 0),
+        (ID, False, 0), (PU_RMEAN0 + 8, False, 0), (PU_RIVAR0 + 4, True, 5), (PU_RIVAR0 + 4, False, 0),
+        (CNT0 + 12, False, 0), (CNT0 + 12, True, 0), (CNT0 + 12, False, 0),
+        (CDF0 + 40, True, 300), (CDF0 + 40, False, 0), (CDF0 + 44, True, 17), (CDF0 + 44, False, 0),
+        (STATUS, False, 0), (0x088, False, 0), (bench_address("THRESH2"), True, 0xBEEF), (COMMIT, True, 1),
+        (COMMIT, False, 0), (bench_address("THRESH2"), True, 1), (STATUS, False, 0),
+    ]
+    for address, write, data in sequence:
+        if write and CNT0 <= address < CNT0 + 4 * CNT_NUM:
+            await bench.transfer(address, write, data)
+            bench.counters[(address - CNT0) >> 2] = 0
+            continue
+        if write and address == COMMIT:
+            # no region is open, so the commit takes effect at the end of the write cycle
+            await bench.checked(address, write, data)
+            bench.model.commit()
+            continue
+        await bench.checked(address, write, data)
+    assert bench.clears == [3]
+    await bench.cycles(1)
+    bench.check_live()
+    await bench.open_region(0, stay_open=False)
+    bench.check_records()
+
+
+@cocotb.test()
+async def test_psel_dropped(dut):
+    """A transfer whose PSEL falls before PREADY is abandoned and changes nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(307)
+    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    await bench.write(CDF0 + 64, 200)
+    await bench.write(CDF0 + 68, 100)
+    await bench.write(bench_address("CTRL"), 0x2001)
+    await bench.pulse(pk_ev_lost=0b11)
+    bench.model.lost = 0b11
+    cases = [
+        (bench_address("CTRL"), True, 0x1006, 1),
+        (bench_address("Z0_WIN1"), True, 0x5, 1),
+        (COMMIT, True, 1, 1),
+        (STATUS, True, 0b11 << 4, 1),
+        (CNT0 + 4, True, 0, 1),
+        (CDF0 + 64, True, 7, 2),
+        (CDF0 + 68, True, 7, 2),
+        (CDF0 + 64, False, 0, 5),
+        (bench_address("CTRL"), False, 0, 2),
+        (PU_RMEAN0, False, 0, 2),
+        (CNT0 + 4, False, 0, 2),
+    ]
+    table_before = [list(bank) for bank in bench.tables]
+    for address, write, data, cycles in cases:
+        for drop in range(cycles):
+            assert await bench.transfer(address, write, data, drop=drop) is None
+            # the next transfer starts in the cycle after the drop
+            await bench.checked(address)
+            await bench.checked(STATUS)
+            await bench.cycles(1)
+    assert bench.clears == []
+    assert bench.tables == table_before
+    assert await bench.read(COMMIT) == 0
+    bench.check_live()
+    await bench.open_region(2, stay_open=False)
+    bench.check_records()
+
+
+# ESTIMATE REGISTERS
+
+
+@cocotb.test()
+async def test_estimate_registers(dut):
+    """PU_RMEAN and PU_RIVAR read the estimator outputs of their zone and refuse writes."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(308)
+    for _ in range(4):
+        means = [rng.choice([0, 0x7FFF, 0x8000, 0xFFFF, rng.randrange(1 << 16)]) for _ in range(ZONES)]
+        ivars = [rng.choice([0, 0xFFFF, rng.randrange(1 << 16)]) for _ in range(ZONES)]
+        bench.set_estimate(means, ivars)
+        await bench.cycles(1)
+        for zone in range(ZONES):
+            assert await bench.read(PU_RMEAN0 + 4 * zone) == means[zone], f"PU_RMEAN{zone}"
+            assert await bench.read(PU_RIVAR0 + 4 * zone) == ivars[zone], f"PU_RIVAR{zone}"
+        for address in sorted(ESTIMATE):
+            await bench.write(address, rng.randrange(1 << 32), refused=True)
+        for zone in range(ZONES):
+            assert await bench.read(PU_RMEAN0 + 4 * zone) == means[zone]
+            assert await bench.read(PU_RIVAR0 + 4 * zone) == ivars[zone]
+    bench.check_live()
+
+
+@cocotb.test()
+async def test_estimate_sample_cycle(dut):
+    """A read returns the estimate held in its first access cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    old_means, old_ivars = [0x0123, 0x4567, 0x89AB, 0xCDEF], [0x1111, 0x2222, 0x3333, 0x4444]
+    new_means, new_ivars = [0xFEDC, 0xBA98, 0x7654, 0x3210], [0xAAAA, 0xBBBB, 0xCCCC, 0xDDDD]
+
+    # The estimate is driven from the falling edge of cycle "change", so cycle "change"
+    # holds the new value. Cycle 1 is the first access cycle.
+    for change, sees_new in ((0, True), (1, True), (2, False), (3, False)):
+        for zone in range(ZONES):
+            for base, old, new in ((PU_RMEAN0, old_means, new_means), (PU_RIVAR0, old_ivars, new_ivars)):
+                bench.set_estimate(old_means, old_ivars)
+                await bench.cycles(1)
+
+                def update(cycle, change=change):
+                    if cycle == change:
+                        bench.set_estimate(new_means, new_ivars)
+
+                waits, value, error = await bench.transfer(base + 4 * zone, on_cycle=update)
+                expected = (new if sees_new else old)[zone]
+                assert (waits, error) == (1, 0)
+                assert value == expected, f"{base + 4 * zone:#06x} changed in cycle {change}: {value:#x}, expected {expected:#x}"
+                await bench.cycles(2)
+
+
+@cocotb.test()
+async def test_table_wait_count(dut):
+    """A table access waits one extra cycle for every access cycle in which its bank is still busy."""
+    bench = Bench(dut)
+    await bench.start()
+    for write, busy_cycles in ((True, 3), (False, 2), (True, 1)):
+        # a region in flight on the bank that the swap makes the shadow bank
+        tag = busy_cycles
+        await bench.open_region(tag)
+        await bench.close_region(tag)
+        await bench.write(CDF0 + 4 * tag, 40 + tag)
+        await bench.write(COMMIT, 1)
+        await bench.wait_commit()
+
+        def drain(cycle, tag=tag, busy_cycles=busy_cycles):
+            if cycle == busy_cycles:
+                dut.sq_drain_v.value = 1
+                dut.sq_drain_tag.value = tag
+            elif cycle == busy_cycles + 1:
+                dut.sq_drain_v.value = 0
+
+        address = CDF0 + 4 * (100 + tag)
+        expected = bench.model.wait_states(address, write) + busy_cycles
+        if write:
+            bench.model.write(address, 7 * tag)
+        waits, value, error = await bench.transfer(address, write, 7 * tag, on_cycle=drain)
+        await bench.cycles(2)
+        assert error == 0
+        assert waits == expected, f"{'write' if write else 'read'} took {waits} wait states, expected {expected}"
+        if not write:
+            assert value == bench.tables[1 - bench.model.bank][100 + tag]
