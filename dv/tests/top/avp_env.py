@@ -26,6 +26,10 @@ CLOCK_PS = 2222
 DEFAULT_MEANS = (9000, 9000, 4700, 4700)
 DEFAULT_IVARS = (5350, 5350, 28000, 28000)
 SYNC_EDGES = 3
+
+# Wait states of a register access (interface, section Registers)
+REGISTER_READ_WAITS = 1
+REGISTER_WRITE_WAITS = 0
 STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
 
 
@@ -197,6 +201,8 @@ class Scoreboard(uvm_component):
         self.latency_checks = deque()
         self.apb_log = deque(maxlen=64)
         self.apb_waits = 0
+        self.apb_setup_seen = False
+        self.apb_read_sample = None
         self.frames_checked = 0
         self.words_checked = 0
         self.latency_checked = 0
@@ -224,6 +230,8 @@ class Scoreboard(uvm_component):
         self.latency_checks.clear()
         self.last_t0 = None
         self.apb_waits = 0
+        self.apb_setup_seen = False
+        self.apb_read_sample = None
 
     def quiet_check(self):
         bench = self.bench
@@ -283,12 +291,27 @@ class Scoreboard(uvm_component):
         self._latency(transfers)
 
         # APB
+        # A transfer held through reset has no setup cycle here, so its wait states are not checked.
         access = None
+        if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 0:
+            self.apb_setup_seen = True
+            self.apb_waits = 0
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1:
             self.apb_waits += 1
             address = as_int(dut.apb_paddr) & 0x1FFC
-            if self.apb_waits == 2 and not self.model.config.is_table(address):
-                self.error(f"APB access to register {address:#06x} took a wait state")
+            write = bool(as_int(dut.apb_pwrite))
+            ready = as_int(dut.apb_pready) == 1
+            if self.apb_setup_seen and not self.model.config.is_table(address):
+                waits = REGISTER_WRITE_WAITS if write else REGISTER_READ_WAITS
+                if self.apb_waits <= waits and ready:
+                    self.error(f"APB access to register {address:#06x} completed after {self.apb_waits - 1} "
+                               f"wait states, expected {waits}")
+                if self.apb_waits == waits + 1 and not ready:
+                    self.error(f"APB access to register {address:#06x} took more than {waits} wait states")
+
+                # register reads return the state of their first access cycle
+                if not write and self.apb_waits == 1:
+                    self.apb_read_sample = self.model.config.read(address)
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
             self.apb_waits = 0
             write = bool(as_int(dut.apb_pwrite))
@@ -304,6 +327,11 @@ class Scoreboard(uvm_component):
             self.error(f"model: {problem}")
             return
         self._commit_relation(pending_before)
+        if access is not None:
+            if not access.write and self.apb_read_sample is not None:
+                apb_result = self.apb_read_sample
+            self.apb_setup_seen = False
+            self.apb_read_sample = None
         for text in self.model.errors:
             self.error(f"input rule: {text}")
         self.model.errors.clear()
