@@ -366,6 +366,8 @@ module avp_top (
     .pk_ev_lost     (pk_ev_lost),
     .pk_bp_flag     (pk_bp_flag),
     .mon_last_occ   (mon_last_occ),
+    .pe_rd_mean     (pe_rd_mean),
+    .pe_rd_ivar     (pe_rd_ivar),
     .cfg_cnt_idx    (cfg_cnt_idx),
     .mon_cnt_rdata  (mon_cnt_rdata),
     .cfg_cnt_clr    (cfg_cnt_clr),
