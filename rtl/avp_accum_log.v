@@ -42,6 +42,7 @@ module avp_accum_log (
   localparam integer TOP_BIT_I   = SUM_W - 1;
   localparam [PAIR_W-1:0] LAST_PAIR = LAST_PAIR_I[PAIR_W-1:0];
   localparam [MSB_W-1:0]  TOP_BIT   = TOP_BIT_I[MSB_W-1:0];
+  localparam [MSB_W-1:0]  HIGH_LSB  = LOW_W[MSB_W-1:0];
 
   input  wire                     clk;
   input  wire                     rst_n;
@@ -236,10 +237,14 @@ module avp_accum_log (
       reg                pick_carry;
       reg                pick_over;
       reg                pick_incone;
-      wire [HIGH_W:0]    high_sum;
+      wire [HIGH_W-1:0]  high_sum;
       wire               slot_over;
+      wire [SUM_W-1:0]   slot_total;
       wire [SUM_W-1:0]   slot_sum;
+      wire               carry_run;
       reg  [MSB_W-1:0]   lead;
+      reg  [MSB_W-1:0]   lead_carry;
+      reg  [MSB_W-1:0]   lead_total;
       integer            bit_pos;
 
       reg  [SUM_W-1:0]   sum_s1;
@@ -281,11 +286,18 @@ module avp_accum_log (
       end
 
       // Carry of the last beat and saturation
-      assign high_sum  = {1'b0, pick_high} + {{HIGH_W{1'b0}}, pick_carry};
-      assign slot_over = pick_over | high_sum[HIGH_W];
-      assign slot_sum  = slot_over ? SUM_MAX : {high_sum[HIGH_W-1:0], pick_low};
+      assign high_sum   = pick_high + {{(HIGH_W - 1) {1'b0}}, pick_carry};
+      assign slot_over  = pick_over | (pick_carry & (&pick_high));
+      assign slot_total = slot_over ? SUM_MAX : {high_sum, pick_low};
 
       // Leading one
+      // It is taken from the stored sum, before the carry of the last beat, so
+      // that the carry add stays off this path. The carry only moves it when the
+      // high half is a run of ones from bit 0, and then to the bit above the run.
+      assign slot_sum  = {pick_high, pick_low};
+      assign carry_run = pick_carry &&
+                         ((pick_high[HIGH_W-1:1] & ~pick_high[HIGH_W-2:0]) == {(HIGH_W - 1) {1'b0}});
+
       always @(*) begin
         lead = {MSB_W{1'b0}};
         for (bit_pos = 0; bit_pos < SUM_W; bit_pos = bit_pos + 1) begin
@@ -293,11 +305,26 @@ module avp_accum_log (
             lead = bit_pos[MSB_W-1:0];
           end
         end
+
+        lead_carry = HIGH_LSB;
+        for (bit_pos = 0; bit_pos < HIGH_W; bit_pos = bit_pos + 1) begin
+          if (pick_high[bit_pos]) begin
+            lead_carry = HIGH_LSB + bit_pos[MSB_W-1:0] + 1'b1;
+          end
+        end
+
+        if (slot_over) begin
+          lead_total = TOP_BIT;
+        end else if (carry_run) begin
+          lead_total = lead_carry;
+        end else begin
+          lead_total = lead;
+        end
       end
 
       always @(posedge clk) begin
-        sum_s1    <= slot_sum;
-        msb_s1    <= lead;
+        sum_s1    <= slot_total;
+        msb_s1    <= lead_total;
         incone_s1 <= pick_incone;
       end
 

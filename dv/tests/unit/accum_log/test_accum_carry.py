@@ -22,7 +22,8 @@ def carry_group(seed):
     put(6, 0, HALF - 1); put(6, 11, 1)                # exactly 2^20
     put(7, 11, TOP - HALF); put(7, 10, HALF)          # reaches 2^40 only with the last carry
     put(8, 0, TOP - HALF); put(8, 11, HALF - 1)       # 2^40 - 1, no saturation
-    for row in range(9, ref.ROWS):
+    put(9, 0, (7 << 20) | (HALF - 1)); put(9, 11, 1)  # last carry moves the leading one to bit 23
+    for row in range(10, ref.ROWS):
         for beat in range(ref.BEATS):
             put(row, beat, rng.randrange(TOP) >> rng.randint(0, 8))
     return beats
