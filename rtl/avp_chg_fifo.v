@@ -81,6 +81,8 @@ module avp_chg_fifo (
   // POINTER UPDATE
   reg  [BANK_W:0]         cf_wr_sum;
   reg  [BANK_W:0]         cf_rd_sum;
+  reg  [CNT_W-1:0]        cf_count_push;
+  reg  [CNT_W-1:0]        cf_count_next;
 
   integer b;
   integer j;
@@ -179,9 +181,20 @@ module avp_chg_fifo (
   end
 
   // POINTERS AND COUNT
+  // The pop bits settle last, at the end of the read select and tag compare.
+  // Each read bank and count they can lead to is formed beforehand, so the
+  // pop bits only steer a mux with the last pop bit on its final level.
   always @(*) begin
-    cf_wr_sum = {1'b0, cf_wr_bank} + cf_push_n;
-    cf_rd_sum = {1'b0, cf_rd_bank} + cf_pop_n;
+    cf_wr_sum     = {1'b0, cf_wr_bank} + cf_push_n;
+    cf_count_push = cf_count + {{(CNT_W - PN_W) {1'b0}}, cf_push_n};
+    cf_rd_sum     = {1'b0, cf_rd_bank};
+    cf_count_next = cf_count_push;
+    for (j = 0; j < POP; j = j + 1) begin
+      if (cf_pop_v[j]) begin
+        cf_rd_sum     = {1'b0, cf_rd_bank} + j[BANK_W:0] + 1'b1;
+        cf_count_next = cf_count_push - j[CNT_W-1:0] - 1'b1;
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -200,8 +213,7 @@ module avp_chg_fifo (
       if (cf_rd_sum[BANK_W]) begin
         cf_rd_row <= cf_rd_row_next;
       end
-      cf_count <= cf_count + {{(CNT_W - PN_W) {1'b0}}, cf_push_n}
-                           - {{(CNT_W - QN_W) {1'b0}}, cf_pop_n};
+      cf_count   <= cf_count_next;
     end
   end
 
