@@ -92,10 +92,11 @@ module avp_crc32_64 (
     end
   end
 
+  // Loaded every cycle, because an enable would hang all 64 bits on the
+  // accept strobe, which is formed late from the input ports. The word is
+  // only used when data_valid_s1 is set.
   always @(posedge clk) begin
-    if (crc_in_valid) begin
-      data_word_s1 <= crc_in_data;
-    end
+    data_word_s1 <= crc_in_data;
   end
 
   // DATA AND STATE TERMS

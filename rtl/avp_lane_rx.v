@@ -186,8 +186,13 @@ module avp_lane_rx (
         end
         if (header) begin
           ln_hdr_seen <= 1'b1;
-          ln_hdr_num  <= ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
         end
+      end
+
+      // The number of a header taken in the T0 cycle is kept as well, because
+      // the receiver reads it for the region status one cycle later.
+      if (header) begin
+        ln_hdr_num <= ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
       end
     end
   end

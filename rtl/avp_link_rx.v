@@ -200,12 +200,18 @@ module avp_link_rx (
       region_open_q <= live && !region_end;
 
       if (opening) begin
-        region_tag_q <= next_tag_q;
         next_tag_q <= next_tag_q + 1'b1;
+      end
+
+      // The tag and watchdog are loaded in every cycle without an open region
+      // and only read while one is open. Loading them on opening would put the
+      // header number check of every lane in front of these registers.
+      if (!region_open_q) begin
+        region_tag_q <= next_tag_q;
         wd_limit_q <= wd_limit_in;
         wd_count_q <= {{(WD_W - 1) {1'b0}}, 1'b1};
         wd_hit_q <= ({1'b0, wd_limit_in} <= WD_AHEAD);
-      end else if (region_open_q) begin
+      end else begin
         // The region will have been open wd_count_q + 2 cycles next cycle
         if (wd_count_q != {WD_W{1'b1}}) wd_count_q <= wd_count_q + 1'b1;
         wd_hit_q <= wd_hit_q || ({1'b0, wd_count_q} + WD_AHEAD >= {1'b0, wd_limit_q});
@@ -236,8 +242,6 @@ module avp_link_rx (
   reg     [   LANES-1:0] pick;
   reg     [   LANES-1:0] first_clean;
   reg     [REGNUM_W-1:0] clean_num;
-  reg     [REGNUM_W-1:0] seen_num;
-  reg                    seen_any;
   reg     [REGNUM_W-1:0] ahead;
   integer                i;
   integer                j;
@@ -261,19 +265,6 @@ module avp_link_rx (
     for (i = 0; i < LANES; i = i + 1) begin
       if (pick[i]) clean_num = clean_num | hdr_num[i*REGNUM_W+:REGNUM_W];
     end
-
-    // Fallback number from the lowest lane with a header, this cycle included
-    seen_any = 1'b0;
-    seen_num = {REGNUM_W{1'b0}};
-    for (i = LANES - 1; i >= 0; i = i - 1) begin
-      if (cfg_lane_mask[i] && hdr_take[i]) begin
-        seen_any = 1'b1;
-        seen_num = rx_tdata[i*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W];
-      end else if (cfg_lane_mask[i] && hdr_seen[i]) begin
-        seen_any = 1'b1;
-        seen_num = hdr_num[i*REGNUM_W+:REGNUM_W];
-      end
-    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -292,8 +283,7 @@ module avp_link_rx (
   reg  [   LANES-1:0] end_clean_q;
   reg  [   LANES-1:0] end_crc_q;
   reg                 end_timeout_q;
-  reg                 end_seen_q;
-  reg  [REGNUM_W-1:0] end_seen_num_q;
+  reg  [   LANES-1:0] end_header_q;  // enabled lanes with a header, T0 cycle included
   reg  [   TAG_W-1:0] stat_tag_q;
   reg                 end_s1;
   wire [   LANES-1:0] mismatch;
@@ -303,16 +293,27 @@ module avp_link_rx (
       end_clean_q <= {LANES{1'b0}};
       end_crc_q <= {LANES{1'b0}};
       end_timeout_q <= 1'b0;
-      end_seen_q <= 1'b0;
-      end_seen_num_q <= {REGNUM_W{1'b0}};
+      end_header_q <= {LANES{1'b0}};
       stat_tag_q <= {TAG_W{1'b0}};
     end else if (region_end) begin
       end_clean_q <= clean & cfg_lane_mask;
       end_crc_q <= crc_err & cfg_lane_mask;
       end_timeout_q <= timeout;
-      end_seen_q <= seen_any;
-      end_seen_num_q <= seen_num;
+      end_header_q <= (hdr_take | hdr_seen) & cfg_lane_mask;
       stat_tag_q <= rx_t0_tag;
+    end
+  end
+
+  // Fallback number from the lowest lane with a header. It is selected in the
+  // cycle after T0 from the registered lane numbers, which by then also hold
+  // a header taken in the T0 cycle, to keep the input word off this select.
+  reg     [REGNUM_W-1:0] seen_num;
+  integer                h;
+
+  always @(*) begin
+    seen_num = {REGNUM_W{1'b0}};
+    for (h = LANES - 1; h >= 0; h = h - 1) begin
+      if (end_header_q[h]) seen_num = hdr_num[h*REGNUM_W+:REGNUM_W];
     end
   end
 
@@ -340,7 +341,7 @@ module avp_link_rx (
         flag_crc_q <= |end_crc_q;
         flag_regnum_q <= |mismatch;
         flag_timeout_q <= end_timeout_q;
-        stat_num_q <= (ref_valid_q || !end_seen_q) ? ref_num_q : end_seen_num_q;
+        stat_num_q <= (ref_valid_q || end_header_q == {LANES{1'b0}}) ? ref_num_q : seen_num;
       end
       rx_ev_regnum   <= end_s1 ? mismatch : {LANES{1'b0}};
       rx_ev_watchdog <= timeout;
