@@ -1,15 +1,20 @@
 [tasks]
 prove
+full
 
 [options]
 prove: mode prove
 prove: depth 50
+full: mode prove
+full: depth 4
 
 [engines]
 prove: smtbmc yices
+full: smtbmc yices
 
 [script]
-read_slang -I include avp_seq.v avp_seq_fv.sv --top avp_seq_fv
+prove: read_slang -I include avp_seq.v avp_seq_fv.sv --top avp_seq_fv
+full: read_slang -I include avp_seq.v avp_seq_fv.sv --top avp_seq_fv -G INTERVAL=36 -G SLOTS=5 -G CNT_W=8 -G O_CLS=18 -G O_BC=44 -G O_ACC=58 -G O_ALPHA=74 -G O_SORT=84 -G O_DRAIN=120 -G O_OUTRD=172 -G O_LAST=176
 prep -top avp_seq_fv
 
 [files]

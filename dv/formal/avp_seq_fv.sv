@@ -1,5 +1,18 @@
 // Formal harness for the sequencer strobe offsets
-module avp_seq_fv (
+module avp_seq_fv #(
+  parameter integer INTERVAL = 4,
+  parameter integer SLOTS    = 4,
+  parameter integer CNT_W    = 4,
+  parameter integer O_VTX    = 1,
+  parameter integer O_CLS    = 3,
+  parameter integer O_BC     = 5,
+  parameter integer O_ACC    = 6,
+  parameter integer O_ALPHA  = 8,
+  parameter integer O_SORT   = 9,
+  parameter integer O_DRAIN  = 11,
+  parameter integer O_OUTRD  = 14,
+  parameter integer O_LAST   = 14
+) (
   input logic       clk,
   input logic       rst_n,
   input logic       rx_stat_valid,
@@ -27,20 +40,9 @@ module avp_seq_fv (
   logic       sq_outrd_v;
   logic [2:0] sq_outrd_tag;
 
-  // Small schedule with the same structure as the full one
-  localparam integer INTERVAL = 4;
-  localparam integer O_VTX    = 1;
-  localparam integer O_CLS    = 3;
-  localparam integer O_BC     = 5;
-  localparam integer O_ACC    = 6;
-  localparam integer O_ALPHA  = 8;
-  localparam integer O_SORT   = 9;
-  localparam integer O_DRAIN  = 11;
-  localparam integer O_OUTRD  = 14;
-
   avp_seq #(
-    .SLOTS    (4),
-    .CNT_W    (4),
+    .SLOTS    (SLOTS),
+    .CNT_W    (CNT_W),
     .OFS_CLS  (O_CLS),
     .OFS_BC   (O_BC),
     .OFS_ACC  (O_ACC),
@@ -48,7 +50,7 @@ module avp_seq_fv (
     .OFS_SORT (O_SORT),
     .OFS_DRAIN(O_DRAIN),
     .OFS_OUTRD(O_OUTRD),
-    .OFS_LAST (O_OUTRD)
+    .OFS_LAST (O_LAST)
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -144,6 +146,62 @@ module avp_seq_fv (
       if (age == O_OUTRD) begin
         assert (sq_outrd_v && sq_outrd_tag == wtag);
       end
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  // Regions in flight hold the slots before the next one in round-robin
+  // order, each at least INTERVAL cycles older than the one after it.
+  localparam integer SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  logic             h_seen;
+  logic [7:0]       last_age;     // cycles since the last accepted H
+  logic [SLOT_W-1:0] wslot;
+
+  initial h_seen = 1'b0;
+  initial last_age = 8'hFF;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_stat_valid) begin
+      h_seen   <= 1'b1;
+      last_age <= 8'd1;
+    end else if (last_age != 8'hFF) begin
+      last_age <= last_age + 8'd1;
+    end
+    if (!watching && rst_n && rx_stat_valid && pick) wslot <= dut.sq_next_slot;
+  end
+
+  function automatic int slot_back(input int back);
+    slot_back = (int'(dut.sq_next_slot) + SLOTS - back) % SLOTS;
+  endfunction
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.sq_next_slot < SLOTS);
+      assert (last_age != 8'd0);
+      if (!h_seen) assert (dut.sq_slot_v == '0 && !watching && last_age == 8'hFF);
+      if (h_seen) begin
+        assert (last_age == ((since_h == 8'hFF) ? 8'hFF : since_h + 8'd1));
+        assert (dut.sq_slot_v[slot_back(1)] == (last_age <= O_LAST));
+        if (last_age <= O_LAST) assert (dut.sq_slot_cnt[slot_back(1)*CNT_W+:CNT_W] == last_age);
+      end
+      for (int back = 1; back < SLOTS; back++) begin
+        if (dut.sq_slot_v[slot_back(back + 1)]) begin
+          assert (dut.sq_slot_v[slot_back(back)]);
+          assert (dut.sq_slot_cnt[slot_back(back + 1)*CNT_W+:CNT_W]
+                  >= dut.sq_slot_cnt[slot_back(back)*CNT_W+:CNT_W] + INTERVAL);
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (dut.sq_slot_v[slot]) begin
+          assert (dut.sq_slot_cnt[slot*CNT_W+:CNT_W] >= 1 && dut.sq_slot_cnt[slot*CNT_W+:CNT_W] <= O_LAST);
+        end
+      end
+      if (watching && age <= O_LAST) begin
+        assert (dut.sq_slot_v[wslot] && dut.sq_slot_cnt[wslot*CNT_W+:CNT_W] == age);
+        assert (dut.sq_slot_tag[wslot*3+:3] == wtag && h_seen && last_age <= age);
+      end
+      if (watching) assert (age != 8'd0);
     end
   end
 
