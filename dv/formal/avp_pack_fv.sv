@@ -176,6 +176,13 @@ module avp_pack_fv #(
     wire               dropped   = in_word[AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED];
 
     logic [7:0] written;    // candidate words of the watched frame in the FIFO
+    logic       never_held; // the lane has been ready since reset
+
+    initial never_held = 1'b1;
+
+    always @(posedge clk) begin
+      if (!m_tready[lane]) never_held <= 1'b0;
+    end
     logic       cand_q;
     logic       drop_q;
     logic       trl_q;
@@ -239,6 +246,7 @@ module avp_pack_fv #(
     always @(*) begin
       if (!watching) assert (written == 8'd0 && !closed && !short);
       assert (count <= OFIFO);
+      if (never_held) assert (count <= 1);
       assert (dut.g_lane[lane].u_ofifo.of_wr_ptr - dut.g_lane[lane].u_ofifo.of_rd_ptr
               == count[OCNT_W-2:0]);
       if (rst_n && watching && age >= LATENCY + PAIRS) assert (closed);
@@ -268,6 +276,9 @@ module avp_pack_fv #(
           assert (m_tvalid[lane]);
           assert (m_tlast[lane] == (share == '0));
         end
+        if (age == LATENCY && never_held && m_tready[lane]) begin
+          assert (m_tvalid[lane] && m_tlast[lane] == (share == '0));
+        end
       end
     end
 
@@ -279,6 +290,7 @@ module avp_pack_fv #(
         cover (watching && closed && written == PAIRS);
         cover (watching && is_trl && write && dropped && written != 0);
         cover (pk_ev_lost[lane]);
+        cover (watching && age == LATENCY && never_held && m_tvalid[lane] && !m_tlast[lane]);
       end
     end
   end
