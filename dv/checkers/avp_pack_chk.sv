@@ -5,13 +5,20 @@ module avp_pack_chk #(
   parameter int DATA_W = 58,
   parameter int TAG_W  = 3,
   parameter int SLOT_W = 2,
+  parameter int PAIR_W = 5,
   parameter int FLAG_END = 42
 ) (
   input logic                    clk,
   input logic                    rst_n,
   input logic                    so_dr_v,
   input logic [TAG_W-1:0]        so_dr_tag,
+  input logic [PAIR_W-1:0]       so_dr_pair,
+  input logic                    so_dr_v0,
+  input logic                    so_dr_v1,
   input logic                    sq_outrd_v,
+  input logic [TAG_W-1:0]        sq_outrd_tag,
+  input logic [LANES-1:0]        pk_rd_en,   // delay buffer read of each lane
+  input logic [SLOT_W+PAIR_W-1:0] pk_raddr,
   input logic                    pk_rd_run,
   input logic                    pk_wr_run,
   input logic [SLOT_W-1:0]       pk_slot_s1,
@@ -35,6 +42,50 @@ module avp_pack_chk #(
   a_slot_free : assert property (@(posedge clk) disable iff (!rst_n)
     so_dr_v && pk_rd_run |-> so_dr_tag[SLOT_W-1:0] != pk_slot_s1)
   else $error("drain writes the delay buffer slot being read");
+
+  // DELAY BUFFER OWNERSHIP
+  // An entry forgets its writer when a new drain of its slot begins, so a read
+  // passes only on a word that the drain of its own region wrote.
+  localparam int ENTRIES = 1 << (SLOT_W + PAIR_W);
+
+  logic [LANES*ENTRIES-1:0] own_v;
+  logic [TAG_W-1:0]         own_tag [LANES*ENTRIES];
+  logic [TAG_W-1:0]         frame_tag;
+  logic [LANES-1:0]         read_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_v <= '0;
+    end else begin
+      if (so_dr_v && so_dr_pair == '0) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int pair = 0; pair < (1 << PAIR_W); pair++) begin
+            own_v[lane*ENTRIES+int'({so_dr_tag[SLOT_W-1:0], PAIR_W'(pair)})] <= 1'b0;
+          end
+        end
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (so_dr_v && (lane == 0 ? so_dr_v0 : so_dr_v1)) begin
+          own_v[lane*ENTRIES+int'({so_dr_tag[SLOT_W-1:0], so_dr_pair})]   <= 1'b1;
+          own_tag[lane*ENTRIES+int'({so_dr_tag[SLOT_W-1:0], so_dr_pair})] <= so_dr_tag;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_outrd_v) frame_tag <= sq_outrd_tag;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      read_bad[lane] = pk_rd_en[lane]
+        && !(own_v[lane*ENTRIES+int'(pk_raddr)] && own_tag[lane*ENTRIES+int'(pk_raddr)] == frame_tag);
+    end
+  end
+
+  a_read_owned : assert property (@(posedge clk) disable iff (!rst_n) read_bad == '0)
+  else $error("delay buffer read of a word not written by the drain of its region on lanes %b", read_bad);
 
   // Judged only after the first rising edge, because registers power up random
   // and an asynchronous reset that starts low gives no edge to clear them
@@ -70,6 +121,19 @@ module avp_pack_chk #(
   a_first_word : assert property (@(posedge clk) disable iff (!rst_n)
     $past(sq_outrd_v, 4) |-> (m_tvalid | $past(m_tvalid)) == '1)
   else $error("no word on lanes %b four cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
+
+  // A lane that was never held since reset shows the first word of every
+  // frame exactly four cycles after outrd.
+  logic [LANES-1:0] never_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) never_held <= '1;
+    else never_held <= never_held & m_tready;
+  end
+
+  a_first_word_unheld : assert property (@(posedge clk) disable iff (!rst_n)
+    $past(sq_outrd_v, 4) |-> (m_tvalid | ~(never_held & m_tready)) == '1)
+  else $error("lanes %b never held but without a word four cycles after outrd", ~m_tvalid & never_held);
 
   // WORDS AGAINST THE TRAILER
   // Candidate words that left since the previous trailer must match the
@@ -119,5 +183,9 @@ bind avp_pack avp_pack_chk #(
   .DATA_W  (DATA_W),
   .TAG_W   (TAG_W),
   .SLOT_W  (SLOT_W),
+  .PAIR_W  (PAIR_W),
   .FLAG_END(AVP_OTR_FLAG_LSB + AVP_OTR_FLAG_W)
-) u_chk (.*);
+) u_chk (
+  .pk_rd_en({g_lane[1].pk_rd_en, g_lane[0].pk_rd_en}),
+  .*
+);
