@@ -1,7 +1,6 @@
 dv/checkers/avp_accum_log_chk.sv
 dv/checkers/avp_bcast_beat_chk.sv
 dv/checkers/avp_bcast_chk.sv
-dv/checkers/avp_bcast_own_chk.sv
 dv/checkers/avp_chg_fifo_chk.sv
 dv/checkers/avp_classify_chk.sv
 dv/checkers/avp_config_chk.sv
