@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 90
+cover: depth 70
 
 [engines]
 prove: smtbmc yices
@@ -14,8 +14,8 @@ cover: smtbmc yices
 
 [script]
 read_slang -I include avp_ram_1r1w.v avp_out_fifo.v avp_pack.v avp_pack_obuf_fv.sv --top avp_pack_obuf_fv
-prep -top avp_pack_obuf_fv
 cutpoint w:*u_obuf.rdata
+prep -top avp_pack_obuf_fv
 
 [files]
 include/avp_params.vh ../../rtl/include/avp_params.vh

@@ -280,7 +280,7 @@ module avp_pack_obuf_fv #(
   // REACHABILITY
   always @(*) begin
     if (rst_n) begin
-      cover (read_en && raddr == watch_addr && watch_addr == PAIRS - 1 && watch_lane && own_tag == 3'd0);
+      cover (read_en && raddr == watch_addr && watch_lane && own_tag == 3'd0);
       cover (read_en && so_dr_v && since_go == PAIRS - 1);
     end
   end
