@@ -17,6 +17,7 @@ from pyuvm import (ConfigDB, uvm_component, uvm_driver, uvm_env, uvm_sequence, u
 REPO_ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 
+from avp_invariants import Invariants  # noqa: E402
 from avp_model import ApbAccess, AvpModel, standard_cdf_table  # noqa: E402
 from avp_model import config as C  # noqa: E402
 from avp_model import fields as F  # noqa: E402
@@ -205,6 +206,7 @@ class Scoreboard(uvm_component):
         self.results = []
         self.commit_writes = []
         self.check_commit_reads = False
+        self.invariants = Invariants(self.error)
 
     def error(self, text):
         if len(self.errors) < 200:
@@ -224,6 +226,7 @@ class Scoreboard(uvm_component):
         self.latency_checks.clear()
         self.last_t0 = None
         self.apb_waits = 0
+        self.invariants.reset(self.cycle)
 
     def quiet_check(self):
         bench = self.bench
@@ -266,6 +269,7 @@ class Scoreboard(uvm_component):
                 accepted.append((as_int(bench.in_data[lane]), bool(as_int(bench.in_last[lane]))))
             else:
                 accepted.append(None)
+        self.invariants.inputs(accepted)
 
         # OUTPUT LANES
         out_ready, transfers = [], []
@@ -322,6 +326,7 @@ class Scoreboard(uvm_component):
                 self.expected[lane].append(expected[lane])
             if transfers[lane] is not None:
                 self.observed[lane].append(transfers[lane])
+                self.invariants.output(lane, *transfers[lane])
             self._compare(lane)
 
     def _region(self, result):
@@ -329,6 +334,7 @@ class Scoreboard(uvm_component):
         self.last_t0 = result.t0
         self.results.append(result)
         self.t0_cycles.append(result.t0)
+        self.invariants.region(result.number, result.closed.open_cycle, result.t0)
         sample_region(result, spacing)
 
     def _commit_relation(self, pending_before):
@@ -360,6 +366,7 @@ class Scoreboard(uvm_component):
     def _apb(self, access, dut_result, model_result):
         address = access.address & 0x1FFC
         self.apb_log.append((self.cycle, access, dut_result, model_result))
+        self.invariants.apb(self.cycle, access.address, access.write, access.data, dut_result[1])
         if access.write and address == C.COMMIT:
             self.note_commit_write()
             self.commit_writes.append(self.cycle)
@@ -552,6 +559,8 @@ class AvpTest(uvm_test):
 
     def final_checks(self):
         board = self.scoreboard
+        board.invariants.finish()
+        self.logger.info(board.invariants.summary())
         if any(board.leftovers()):
             board.error(f"output words left unmatched (expected, observed): {board.leftovers()}")
         self.logger.info(f"{len(board.results)} regions, {board.frames_checked} frames, "
@@ -563,6 +572,7 @@ class AvpTest(uvm_test):
         coverage_db.export_to_yaml(str(build / f"coverage_{type(self).__name__}.yml"))
         assert not board.errors, f"{len(board.errors)} errors, first: {board.errors[0]}"
         assert board.frames_checked > 0, "no output frame was checked"
+        assert board.invariants.regions_checked > 0, "no region was checked against the invariants"
 
 
 # REGISTER HEADER
