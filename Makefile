@@ -7,7 +7,7 @@ FILELIST  = rtl/$(TOP).f
 CLOCK_GATE = avp_clock_gate
 SDC       = syn/avp.sdc
 
-# SIMULATORS, elab, synth and pnr come from the tool include
+# SIMULATORS, RANDOM_SIMULATORS, elab, synth and pnr come from the tool include
 include tools/tools.mk
 
 .PHONY: ci lint test coverage coverage-report formal clean
@@ -18,7 +18,8 @@ lint:
 	$(PYTHON) rtl/lint/lint.py --build $(BUILD)/lint
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --sims "$(SIMULATORS)" --coverage $(if $(JOBS),--jobs $(JOBS))
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --sims "$(SIMULATORS)" --random-sims "$(RANDOM_SIMULATORS)" \
+		--coverage $(if $(JOBS),--jobs $(JOBS))
 
 # Line and branch coverage of the last make test, without running the tests again
 coverage-report:

@@ -29,6 +29,8 @@ class Job:
     log: Path
     shard: str = None
     coverage: bool = False
+    module: str = None
+    model_dir: Path = None
     passed: list = field(default_factory=list)
     failed: list = field(default_factory=list)
     skipped: list = field(default_factory=list)
@@ -42,17 +44,32 @@ class Job:
         return f"{self.suite}:{test}@{self.sim}"
 
 
-# The top-level tests are split into shards that build and run side by side
+# The top-level tests are split into shards that run side by side on one
+# build of the design per simulator
 TOP_SHARDS = 4
+RANDOM_SHARDS = 2
+
+
+@dataclass
+class Suite:
+    name: str
+    script: Path
+    shard: str = None
+    once: bool = False  # runs once, without a simulator
+    module: str = None
+    random: bool = False
 
 
 def find_suites():
-    """Suite name, runner script, shard label or None, and whether it runs once without a simulator."""
-    suites = [("model", REPO_ROOT / "dv" / "model" / "run.py", None, True)]
+    suites = [Suite("model", REPO_ROOT / "dv" / "model" / "run.py", once=True)]
     for script in sorted(TEST_ROOT.glob("unit/*/run.py")):
-        suites.append((f"unit/{script.parent.name}", script, None, False))
+        suites.append(Suite(f"unit/{script.parent.name}", script))
+    top = TEST_ROOT / "top" / "run.py"
     for shard in range(1, TOP_SHARDS + 1):
-        suites.append((f"top/{shard}", TEST_ROOT / "top" / "run.py", f"{shard}/{TOP_SHARDS}", False))
+        suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="test_top"))
+    for shard in range(1, RANDOM_SHARDS + 1):
+        suites.append(Suite(f"top_random/{shard}", top, f"{shard}/{RANDOM_SHARDS}", module="test_random",
+                            random=True))
     return suites
 
 
@@ -77,6 +94,10 @@ def run_job(job, timeout):
     env = dict(os.environ, SIM=job.sim, BUILD_DIR=str(job.build_dir))
     if job.shard:
         env["TOP_SHARD"] = job.shard
+    if job.module:
+        env["TOP_MODULE"] = job.module
+    if job.model_dir:
+        env["MODEL_DIR"] = str(job.model_dir)
     env["SIM_COVERAGE"] = "1" if job.coverage else "0"
     start = time.monotonic()
     if not job.script.is_file():
@@ -150,6 +171,8 @@ def main():
         "SUITE:TEST@SIM (unit/sort:test_sort.test_ties@verilator) and may hold shell wildcards.",
     )
     parser.add_argument("--sims", default=os.environ.get("SIMULATORS", ""), help="space-separated simulator names")
+    parser.add_argument("--random-sims", default=os.environ.get("RANDOM_SIMULATORS", ""),
+                        help="simulators of the random regression (default: those of --sims)")
     parser.add_argument("--build", default=os.environ.get("BUILD", str(REPO_ROOT / "build")), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "0")), help="parallel jobs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")), help="seconds per script")
@@ -158,19 +181,23 @@ def main():
     args = parser.parse_args()
 
     sims = args.sims.split() or simrun.simulators()
+    random_sims = [sim for sim in args.random_sims.split() if sim in sims] if args.random_sims.split() else sims
+    if args.random_sims.split() and not random_sims:
+        raise SystemExit(f"run_tests: none of the random regression simulators {args.random_sims} is in {sims}")
     build = Path(args.build).resolve() / "test"
     jobs = args.jobs or os.cpu_count() or 1
     known = read_known_failures()
 
     # PLAN
     plan = []
-    for suite, script, shard, once in find_suites():
-        if args.only and not fnmatch.fnmatch(suite, args.only):
+    for suite in find_suites():
+        if args.only and not fnmatch.fnmatch(suite.name, args.only):
             continue
-        for sim in (["python"] if once else sims):
-            folder = build / suite / sim
-            plan.append(Job(suite, sim, script, folder, build / suite / f"{sim}.log", shard,
-                            coverage=args.coverage and sim == "verilator"))
+        for sim in (["python"] if suite.once else random_sims if suite.random else sims):
+            folder = build / suite.name / sim
+            model = build / "top_model" / sim if suite.module else None
+            plan.append(Job(suite.name, sim, suite.script, folder, build / suite.name / f"{sim}.log", suite.shard,
+                            coverage=args.coverage and sim == "verilator", module=suite.module, model_dir=model))
     plan.sort(key=lambda job: not job.suite.startswith("top"))
     print(f"run_tests: {len(plan)} runs on {', '.join(sims)} with {jobs} in parallel")
     sys.stdout.flush()

@@ -1,3 +1,4 @@
+import fcntl
 import functools
 import importlib.util
 import os
@@ -123,7 +124,8 @@ def _charge_errors(result, windows, errors):
 
 
 def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir,
-                   defines, parameters, seed, testcase, timescale, plusargs, extra_args):
+                   defines, parameters, seed, testcase, timescale, plusargs, extra_args, model_dir=None,
+                   optimize=False):
     from cocotb_tools.runner import get_runner
 
     # The runner hands its own sys.path to the simulator as PYTHONPATH.
@@ -139,21 +141,30 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
         *(["--coverage-line"] if coverage else []),
         *extra_args,
     ]
-    # The C++ of the whole design compiles in a third of the time without
-    # optimization, and the tests are short, so the model is built at -O0.
+    # A unit model compiles in a third of the time at -O0 and its tests are
+    # short. The whole design at -O1 takes about half as long again to build
+    # and then simulates about nine times faster, which pays off on one build
+    # shared by all top-level tests.
     os.environ["MAKEFLAGS"] = " ".join(
         word for word in os.environ.get("MAKEFLAGS", "").split() if not word.startswith("OPT_FAST=")
-    ) + " OPT_FAST=-O0"
-    runner.build(
-        sources=[str(source) for source in sources],
-        includes=[str(include) for include in includes],
-        defines=defines or {},
-        parameters=parameters or {},
-        build_args=build_args,
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        timescale=timescale,
-    )
+    ) + (" OPT_FAST=-O1" if optimize else " OPT_FAST=-O0")
+
+    # Runs that share a model folder build it one at a time. The first one
+    # builds, and the others find the model up to date and leave it alone.
+    model_dir = Path(model_dir or build_dir).resolve()
+    model_dir.mkdir(parents=True, exist_ok=True)
+    with open(model_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(source) for source in sources],
+            includes=[str(include) for include in includes],
+            defines=defines or {},
+            parameters=parameters or {},
+            build_args=build_args,
+            hdl_toplevel=toplevel,
+            build_dir=str(model_dir),
+            timescale=timescale,
+        )
 
     # Registers start from the seed's random values, because every control
     # register must be reset and a missing reset should show up here.
@@ -169,7 +180,7 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
         runner.test(
             test_module=test_module,
             hdl_toplevel=toplevel,
-            build_dir=str(build_dir),
+            build_dir=str(model_dir),
             test_dir=str(build_dir),
             results_xml=str(results),
             seed=seed,
@@ -207,7 +218,7 @@ def _run_helper(sim, toplevel, sources, includes, test_module, test_dir, build_d
 
 def run(sim, toplevel, sources, includes, test_module, build_dir,
         defines=None, parameters=None, seed=1, test_dir=None, testcase=None,
-        timescale=("1ns", "1ps"), plusargs=(), extra_args=()):
+        timescale=("1ns", "1ps"), plusargs=(), extra_args=(), model_dir=None, optimize=False):
     """Build and run one cocotb test module on one simulator.
 
     sim         "verilator", or a simulator with a helper tools/<sim>_cocotb.py
@@ -225,6 +236,9 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
     testcase    test name or list of names to run alone (default: all)
     plusargs    extra plusargs for the run
     extra_args  extra simulator options, specific to sim
+    model_dir   folder of the Verilator model when several runs share one
+                build (default: build_dir); results stay in build_dir
+    optimize    build the Verilator model at -O1 instead of -O0
 
     With SIM_COVERAGE=1 in the environment, Verilator builds with line and
     branch coverage and writes coverage.dat into build_dir. The other
@@ -251,7 +265,7 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
 
     try:
         if sim == "verilator":
-            runner = _run_verilator
+            runner = functools.partial(_run_verilator, model_dir=model_dir, optimize=optimize)
         else:
             runner = functools.partial(_run_helper, sim)
         results, status, errors = runner(

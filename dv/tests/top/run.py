@@ -14,10 +14,17 @@ TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
 
 
+def test_names(module):
+    text = (Path(__file__).parent / f"{module}.py").read_text()
+    return re.findall(r"^@pyuvm\.test\(.*\)\nclass (\w+)\(", text, re.M)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Top-level cocotb tests of the block.")
     parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "test_top"),
+                        help="test module, test_top or test_random")
     args = parser.parse_args()
 
     # A shard "i/N" takes every N-th test of the module, starting with the i-th
@@ -25,8 +32,7 @@ def main():
     shard = os.environ.get("TOP_SHARD")
     if shard and not tests:
         index, count = (int(part) for part in shard.split("/"))
-        names = re.findall(r"^class (\w+)\(AvpTest\):", (Path(__file__).parent / "test_top.py").read_text(), re.M)
-        tests = names[index - 1::count]
+        tests = test_names(args.module)[index - 1::count]
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
 
@@ -52,11 +58,13 @@ def main():
         toplevel=TOP,
         sources=sources,
         includes=includes or [REPO_ROOT / "rtl" / "include"],
-        test_module="test_top",
+        test_module=args.module,
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
         testcase=tests or None,
+        model_dir=os.environ.get("MODEL_DIR"),
+        optimize=True,
     )
     simrun.finish(result)
 
