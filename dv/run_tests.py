@@ -181,9 +181,10 @@ def main():
     args = parser.parse_args()
 
     sims = args.sims.split() or simrun.simulators()
-    random_sims = [sim for sim in args.random_sims.split() if sim in sims] if args.random_sims.split() else sims
-    if args.random_sims.split() and not random_sims:
-        raise SystemExit(f"run_tests: none of the random regression simulators {args.random_sims} is in {sims}")
+    random_sims = [sim for sim in args.random_sims.split() if sim in sims] or sims
+    if args.random_sims.split() and random_sims == sims and set(sims) != set(args.random_sims.split()):
+        print(f"run_tests: the random regression runs on {', '.join(sims)}, because "
+              f"{args.random_sims} is not among the simulators of this run")
     build = Path(args.build).resolve() / "test"
     jobs = args.jobs or os.cpu_count() or 1
     known = read_known_failures()
