@@ -24,13 +24,38 @@ pileup vertices with Gaussian z spread and power-law pT, at chosen
 occupancies. Inputs that the project writes itself are kept in
 ``dv/tests/cases``.
 
+Beside the comparison with the model, the scoreboard checks the rules of
+the interface note on its own in every top-level test, so that a fault
+shared by the model and the RTL still shows. It reads only the ports and the
+APB writes that completed without an error, and takes the region boundaries
+(first word and T0) from the model.
+
+- Every output candidate matches an input candidate of its region, and no
+  input candidate is matched twice. Charged candidates and every candidate in
+  bypass equal their input word with bits 63:58 cleared. A weighted neutral
+  keeps eta, phi, identity and quality, and its pT field equals
+  ``(pT * w + 128) >> 8`` of its input pT and the weight w in its z0 field.
+- Every weight is at most 256 and is zero or a value of the CDF bank that was
+  active when the region opened, whenever every entry of that bank was
+  written by the test.
+- The region runs with the configuration committed before its first word.
+  The bypass flag equals the committed ``CTRL.BYPASS``, a good region sends
+  ``min(K, passed, 64)`` candidates, and a weighted neutral meets the
+  threshold of its zone under the committed zone boundaries.
+- The trailers of both lanes agree on the region number, counts and region
+  flags, the word count of each lane matches the words sent, each lane holds
+  its share of the ranks unless its drop flag is set, ranks fall in pT, a bad
+  region sends no candidates and reserved bits are zero.
+
 SystemVerilog checkers are bound to the RTL in every run. They check the
 AXI4-Stream and APB handshakes, FIFO overflow and underflow, store bank
 ownership, T0 spacing of at least 36 cycles and the fixed latency.
 
 The pair engine, the pair array, the sorter and the link receiver have unit
 testbenches of their own, and the other units have small unit tests. Every
-test runs on both simulators on fixed seeds in ``make test``.
+directed test runs on both simulators on fixed seeds in ``make test``. The
+random regression runs on the simulator that runs it faster, which the Tools
+note names.
 
 Test plan
 ---------
@@ -79,6 +104,87 @@ Test plan
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
+   * - Random regression
+     - At least 1,020 regions on four fixed seeds, see below
+
+Random regression
+-----------------
+
+Four tests (``RandomRegression1`` to ``4``, seeds 201 to 204) each run until
+255 regions have completed, and fail if 500 regions sent do not get there.
+Both CDF banks are loaded first, one with the standard table and one with
+the same table rounded to multiples of 8. Each region then draws:
+
+- Occupancy: empty, up to 6 charged and 4 neutral, the quarter, power,
+  typical and full workloads, 97 to 120 charged with 30 to 64 neutral, a
+  uniform draw up to 110 and 60, or one of the phi seam, lonely neutral and
+  floor pair regions.
+- Lane split: random, round robin, or skewed onto one to three lanes with
+  empty frames on the others.
+- Input error, on one random lane in 12% of regions: CRC error, a clean
+  header number off by 1, 2, 3, 56 or 128, a corrupted header number with a
+  CRC error, a one-word frame, or a silent lane. After a silent lane the next
+  region is held back past the watchdog limit, so that the watchdog closes the
+  region.
+- Gap before the region: none, 1 to 40 cycles or 40 to 300 cycles.
+
+In 12% of regions a reconfiguration starts in the background. It waits for the
+last commit, writes CTRL (bypass with or without the charged plus neutral
+mode, default or charged plus neutral, K from 0 to 127) and a random subset of
+the cone, floor, zone boundaries, z0 windows, pileup means and inverse
+variances, thresholds, watchdog limit, lane mask, backpressure limit,
+averaging shift and 4 to 40 CDF entries, then writes COMMIT 1 to 120 cycles
+later, wherever the traffic is. A watchdog limit of 0, 40 or 80 is kept for
+one commit only. Output backpressure changes every 30 regions (0 to 50% of
+cycles), and 2% of regions start a full stall of both output lanes for 60 to
+500 cycles, which drops words and loses frames. Input gaps change with it
+(0 to 30% of cycles). Each lane queues its frames on its own, as independent
+sources do.
+
+Every output word of every region is compared with the model, and the
+invariants above are checked on every region with at least one output frame
+(a region whose frames were lost on both lanes has nothing to check). The
+latency is checked on every lane whose output FIFO was empty when the
+region's frame started, which is the condition of the interface note. The
+last ``make test`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Regions
+     - Bad
+     - Regions checked by the invariants
+     - Candidate words matched
+     - Latency checks
+   * - ``RandomRegression1``
+     - 258
+     - 47
+     - 234
+     - 3,928
+     - 416
+   * - ``RandomRegression2``
+     - 258
+     - 24
+     - 245
+     - 4,503
+     - 424
+   * - ``RandomRegression3``
+     - 258
+     - 46
+     - 242
+     - 2,699
+     - 431
+   * - ``RandomRegression4``
+     - 258
+     - 38
+     - 249
+     - 3,738
+     - 488
+
+The running pileup estimate is one more mode choice behind the switch
+``RUNNING_ESTIMATE`` in ``dv/tests/top/test_random.py``, which stays off
+until the model and the RTL both have it.
 
 Coverage
 --------
@@ -129,3 +235,74 @@ Cover points
      - 0, 1, below count, 64
    * - Region spacing
      - Exactly 36, 37 to 72, longer
+
+CI time
+-------
+
+``make ci`` must finish well inside 120 minutes on a machine with 2 cores.
+The top-level tests dominated ``make test``, because each of the four
+top-level shards built its own Verilator model of the whole design at -O0
+and then simulated at about 220 ns of design time per second. We now build
+that model once per run, at -O1, in a folder that the shards share, and each
+shard keeps its results and coverage file in its own folder. The unit models
+stay at -O0, because their builds are short and their tests shorter. The
+random regression runs on the second simulator alone (see the Tools note),
+which ran it faster than the -O1 Verilator model.
+
+The model builds below were timed alone. Build CPU time includes the
+Verilator run itself, about 60 s of one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator build of the whole design, with line coverage
+     - CPU time
+     - Simulation speed
+   * - -O0
+     - 293 s
+     - about 220 ns/s
+   * - -O1
+     - 450 s
+     - 1,400 to 1,800 ns/s
+
+The suites below ran through the ``make test`` runner with ``--jobs 2``, pinned to 2 cores of the 8-core
+build machine while other work loaded it, so the wall times are longer than
+on an idle 2-core machine. The first Verilator shard includes the shared
+build, and the second waited for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Verilator (s)
+     - Second simulator (s)
+   * - ``top/1``
+     - 427
+     - 18
+   * - ``top/2``
+     - 414
+     - 22
+   * - ``top/3``
+     - 41
+     - 25
+   * - ``top/4``
+     - 32
+     - 23
+   * - ``top_random/1``
+     - not run
+     - 54
+   * - ``top_random/2``
+     - not run
+     - 51
+   * - All of the above
+     - 555 s wall, 673 s CPU
+     -
+
+Before the change the same directed tests cost four -O0 builds
+(4 x 293 s) and about 436 s of Verilator simulation (95 us of design time),
+about 1,610 s of CPU, or 13 to 14 minutes on 2 cores. With the shared -O1
+build they cost about 510 s, and the 1,032 random regions about 120 s more.
+The mutant runs of the top-level tests build their own models and also use
+-O1, which is cheaper for them because each runs all 20 directed tests. The
+other suites were not changed or timed here. The whole ``.ci/run`` on 2 cores
+has not been timed yet.
