@@ -3,9 +3,9 @@ from collections import Counter
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
 from avp_env import AvpTest
-from cocotbext.axi import AxiStreamFrame
 from avp_model import config as C
 from avp_model import fields as F
 from avp_model import standard_cdf_table
