@@ -242,15 +242,18 @@ CI time
 ``make ci`` must finish well inside 120 minutes on a machine with 2 cores.
 The top-level tests dominated ``make test``, because each of the four
 top-level shards built its own Verilator model of the whole design at -O0
-and then simulated at about 220 ns of design time per second. We now build
+and then simulated at 70 to 220 ns of design time per second. We now build
 that model once per run, at -O1, in a folder that the shards share, and each
 shard keeps its results and coverage file in its own folder. The unit models
 stay at -O0, because their builds are short and their tests shorter. The
-random regression runs on the second simulator alone (see the Tools note),
-which ran it faster than the -O1 Verilator model.
+random regression runs on the second simulator alone (see the Tools note).
+``RandomRegression1`` (53 us of design time) took 27 s there and 41 s on the
+shared -O1 Verilator model, each pinned to 2 cores beside the other.
 
-The model builds below were timed alone. Build CPU time includes the
-Verilator run itself, about 60 s of one core.
+The model builds below were each pinned to 2 cores of the 8-core build
+machine while other work ran on it. Build CPU time includes the Verilator run
+itself, about 60 s of one core. The speeds are of the same top-level tests,
+and they vary with the load.
 
 .. list-table::
    :header-rows: 1
@@ -259,16 +262,17 @@ Verilator run itself, about 60 s of one core.
      - CPU time
      - Simulation speed
    * - -O0
-     - 293 s
-     - about 220 ns/s
+     - 287 to 293 s
+     - 70 to 220 ns/s
    * - -O1
      - 450 s
-     - 1,400 to 1,800 ns/s
+     - 1,400 to 2,000 ns/s
 
-The suites below ran through the ``make test`` runner with ``--jobs 2``, pinned to 2 cores of the 8-core
-build machine while other work loaded it, so the wall times are longer than
-on an idle 2-core machine. The first Verilator shard includes the shared
-build, and the second waited for it.
+The suites below ran through the ``make test`` runner with ``--jobs 2`` and
+line coverage, pinned to 2 cores of the 8-core build machine while other work
+loaded it, so the wall times are longer than on an idle 2-core machine. The
+first Verilator shard includes the shared build, and the second waited for
+it.
 
 .. list-table::
    :header-rows: 1
@@ -299,10 +303,15 @@ build, and the second waited for it.
      -
 
 Before the change the same directed tests cost four -O0 builds
-(4 x 293 s) and about 436 s of Verilator simulation (95 us of design time),
-about 1,610 s of CPU, or 13 to 14 minutes on 2 cores. With the shared -O1
-build they cost about 510 s, and the 1,032 random regions about 120 s more.
-The mutant runs of the top-level tests build their own models and also use
--O1, which is cheaper for them because each runs all 20 directed tests. The
-other suites were not changed or timed here. The whole ``.ci/run`` on 2 cores
-has not been timed yet.
+(4 x 293 s) and at least 436 s of Verilator simulation (95 us of design time
+at 220 ns/s), at least 1,610 s of CPU, or 13 to 14 minutes on 2 cores. With
+the shared -O1 build they cost about 510 s, and the 1,032 random regions about
+110 s more. The mutant runs of the top-level tests build their own models and
+also use -O1, which is cheaper for them because each runs all 20 directed
+tests.
+
+Four unit suites (``clock_gate``, ``config``, ``sort`` and
+``store_classify``) took 154 s of wall time and 240 s of CPU on both
+simulators under the same conditions. Their models are unchanged. The other
+unit suites, lint, elab, formal, the coverage report and the mutants were
+not timed here, and the whole ``.ci/run`` on 2 cores has not been timed.
