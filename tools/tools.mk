@@ -1,8 +1,8 @@
 SIMULATORS ?= verilator poppy
 
-# The random regression runs on Poppy alone, which ran it 1.6 times faster
-# than the -O1 Verilator model, built once for all top-level tests. Poppy
-# counts no coverage, so line coverage comes from the other Verilator runs.
+# The random regression runs on Poppy alone, which ran it about 1.5 times
+# faster than the -O1 Verilator model built once for all top-level tests.
+# Poppy counts no coverage, so line coverage comes from the other Verilator runs.
 RANDOM_SIMULATORS ?= poppy
 
 # ELABORATION
