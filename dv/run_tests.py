@@ -196,10 +196,22 @@ def main():
             continue
         for sim in (["python"] if suite.once else random_sims if suite.random else sims):
             folder = build / suite.name / sim
-            model = build / "top_model" / sim if suite.module else None
+            # Only Verilator builds a model apart from the run
+            model = build / "top_model" / sim if suite.module and sim == "verilator" else None
             plan.append(Job(suite.name, sim, suite.script, folder, build / suite.name / f"{sim}.log", suite.shard,
                             coverage=args.coverage and sim == "verilator", module=suite.module, model_dir=model))
-    plan.sort(key=lambda job: not job.suite.startswith("top"))
+    # Top-level runs start first, because they are the longest. A run that
+    # would only wait for another run to build its shared model goes last.
+    builders = set()
+
+    def order(job):
+        if job.model_dir is not None:
+            if job.model_dir in builders:
+                return 2
+            builders.add(job.model_dir)
+        return 0 if job.suite.startswith("top") else 1
+
+    plan.sort(key=order)
     print(f"run_tests: {len(plan)} runs on {', '.join(sims)} with {jobs} in parallel")
     sys.stdout.flush()
 
