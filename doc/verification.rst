@@ -272,7 +272,7 @@ The suites below ran through the ``make test`` runner with ``--jobs 2`` and
 line coverage, pinned to 2 cores of the 8-core build machine while other work
 loaded it, so the wall times are longer than on an idle 2-core machine. The
 first Verilator shard includes the shared build, and the second waited for
-it.
+it. The runner now starts such waiting shards after the unit tests.
 
 .. list-table::
    :header-rows: 1

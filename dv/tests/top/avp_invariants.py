@@ -1,10 +1,6 @@
 from collections import deque
 from dataclasses import dataclass, field
 
-# These checks read only the ports and what the test wrote over APB, and take
-# their rules from the interface note, not from the reference model. Only the
-# region boundaries (first word and T0 cycles) come from the model's receiver.
-
 # REGISTERS
 CTRL = 0x008
 COMMIT = 0x00C
@@ -77,7 +73,12 @@ class RegionEntry:
 
 
 class Invariants:
-    """Checks that hold for every region whatever the model predicts."""
+    """Checks that hold for every region whatever the model predicts.
+
+    They read only the ports and the APB writes, and take their rules from the
+    interface note. The region boundaries (first word and T0 cycles) come from
+    the model's receiver and only group the words into regions.
+    """
 
     def __init__(self, error):
         self.error = error
