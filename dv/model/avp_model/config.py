@@ -20,6 +20,8 @@ EST_SHIFT = 0x070
 BP_LIMIT = 0x074
 STATUS = 0x080
 LAST_OCC = 0x084
+PU_RMEAN0 = 0x090
+PU_RIVAR0 = 0x0A0
 CNT0 = 0x100
 CDF0 = 0x1000
 
@@ -112,6 +114,7 @@ class Config:
         self.backpressure = [False, False]
         self.region_open = False
         self.last_occ = 0
+        self.estimate = ((0,) * 4, (0xFFFF,) * 4)
         # The tables are not cleared by reset, so their contents are unknown.
         self.cdf_banks = [[None] * CDF_ENTRIES, [None] * CDF_ENTRIES]
 
@@ -144,6 +147,7 @@ class Config:
             pu_means=tuple(signed16(regs[PU_MEAN0 + 4 * z]) for z in range(4)),
             pu_ivars=tuple(regs[PU_IVAR0 + 4 * z] for z in range(4)),
             thresholds=tuple(regs[THRESH0 + 4 * z] for z in range(4)),
+            est_shift=regs[EST_SHIFT],
             cdf=list(bank),
             cdf_bank=self.active_bank,
         )
@@ -199,6 +203,10 @@ class Config:
             return self.status_word(), False
         if address == LAST_OCC:
             return self.last_occ, False
+        if PU_RMEAN0 <= address < PU_RMEAN0 + 16:
+            return self.estimate[0][(address - PU_RMEAN0) // 4] & 0xFFFF, False
+        if PU_RIVAR0 <= address < PU_RIVAR0 + 16:
+            return self.estimate[1][(address - PU_RIVAR0) // 4], False
         if self.is_counter(address):
             return self.counters[(address - CNT0) // 4], False
         if self.is_table(address):

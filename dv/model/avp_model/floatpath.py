@@ -40,14 +40,70 @@ def weight_closed_form(alpha, mean, ivar):
     return float(special.erf(np.sqrt(chi / 2.0))) if chi > 0 else 0.0
 
 
-def compare_region(result):
+# RUNNING ESTIMATE
+class FloatEstimator:
+    """Running estimate in double precision. Means are kept in units of 2^-10 and
+    inverse variances in units of 2^-16, as the record holds them."""
+
+    def __init__(self):
+        self.means = [0.0] * F.ZONES
+        self.squares = [0.0] * F.ZONES
+        self.published = [None, None]
+
+    def restart(self, record):
+        for zone in range(F.ZONES):
+            mean = record.pu_means[zone] / 1024.0
+            self.means[zone] = mean
+            self.squares[zone] = 65536.0 / max(record.pu_ivars[zone], 256) + mean * mean
+        return [float(v) for v in record.pu_means], [float(v) for v in record.pu_ivars]
+
+    def fold(self, result, constants):
+        record = result.record
+        means, ivars = list(constants[0]), list(constants[1])
+        scale = 2.0 ** -record.est_shift
+        for zone in range(F.ZONES):
+            alphas = [alpha_float(slot, record) for slot in result.pileup if slot.in_cone and slot.zone == zone]
+            alphas = np.array([a for a in alphas if np.isfinite(a)])
+            if not alphas.size:
+                continue
+            self.means[zone] += (float(np.mean(alphas)) - self.means[zone]) * scale
+            self.squares[zone] += (float(np.mean(alphas ** 2)) - self.squares[zone]) * scale
+            variance = max(self.squares[zone] - self.means[zone] ** 2, 1.0)
+            means[zone] = self.means[zone] * 1024.0
+            ivars[zone] = 65536.0 / variance
+        return means, ivars
+
+    def replay(self, results):
+        """Float constants (means, ivars) that each region weighs with."""
+        used = []
+        for result in results:
+            report = result.estimate
+            record = result.record
+            if report is None or not report.running:
+                used.append((record.pu_means, record.pu_ivars))
+                continue
+            if report.run_length >= 3 and self.published[0] is not None:
+                used.append(self.published[0])
+            else:
+                used.append((record.pu_means, record.pu_ivars))
+            after = self.published[1]
+            if report.restart:
+                after = self.restart(record)
+            if report.folded:
+                after = self.fold(result, after)
+            self.published = [self.published[1], after]
+        return used
+
+
+def compare_region(result, constants=None):
     """Rows of (alpha_hw, alpha_float, w_hw, w_float) for the weighted neutrals."""
     rows = []
     record = result.record
+    means, ivars = constants if constants is not None else (record.pu_means, record.pu_ivars)
     for neutral in result.neutrals:
         zone = neutral.zone
         alpha = alpha_float(neutral, record)
-        weight = weight_float(alpha, record.pu_means[zone], record.pu_ivars[zone])
+        weight = weight_float(alpha, means[zone], ivars[zone])
         alpha_hw = neutral.alpha / 1024.0 if neutral.in_cone else None
         rows.append((alpha_hw, alpha, neutral.weight, weight))
     return rows
@@ -57,10 +113,11 @@ def accuracy(results):
     """Shares of neutrals inside the weight and alpha tolerances."""
     weight_ok = weight_total = alpha_ok = alpha_total = 0
     worst_weight = worst_alpha = 0.0
-    for result in results:
+    used = FloatEstimator().replay(results)
+    for result, constants in zip(results, used):
         if result.record.bypass:
             continue
-        for alpha_hw, alpha, w_hw, w_float in compare_region(result):
+        for alpha_hw, alpha, w_hw, w_float in compare_region(result, constants):
             error = abs(w_hw / 256.0 - w_float)
             worst_weight = max(worst_weight, error)
             weight_total += 1

@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 from . import fields as F
 from . import region as R
+from .estimator import Estimator
 from .config import Config, CNT_REGIONS, CNT_BAD, CNT_CH_KEPT, CNT_CH_TRUNC, CNT_NE_KEPT, \
     CNT_NE_TRUNC, CNT_PV, CNT_CAPPED, CNT_WATCHDOG, CNT_ENGINE, CNT_ARRAY, CNT_CRC0, CNT_REGNUM0
 from .packer import OutputLane
@@ -24,12 +25,14 @@ class AvpModel:
         self.config = Config()
         self.receiver = Receiver(self.config)
         self.outputs = [OutputLane(lane, self.config) for lane in range(F.OUT_LANES)]
+        self.estimator = Estimator()
         self.regions = []
         self.errors = self.receiver.errors
 
     def reset(self):
         self.config.reset()
         self.receiver.reset()
+        self.estimator.reset()
         for lane in self.outputs:
             lane.reset()
 
@@ -57,12 +60,18 @@ class AvpModel:
                     self.config.count(9)
 
         transfers = [lane.step(cycle, out_ready[i]) for i, lane in enumerate(self.outputs)]
+
+        # ESTIMATE REGISTERS, new values from the cycle after the fold slot
+        self.estimator.step(cycle)
+        self.config.estimate = self.estimator.visible
         return apb_result, transfers, result
 
     def _complete(self, closed):
         record = closed.record
+        use_estimate, means, ivars = self.estimator.constants(record)
         result = R.process_region(closed.number, closed.charged, closed.neutrals, record,
-                                  closed.flags, closed.bad)
+                                  closed.flags, closed.bad, constants=(means, ivars))
+        result.estimate = self.estimator.region(record, closed.bad, result.samples, closed.t0)
         result.t0 = closed.t0
         result.closed = closed
         self.regions.append(result)

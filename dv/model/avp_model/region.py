@@ -19,8 +19,13 @@ class Record:
     pu_means: tuple = (0, 0, 0, 0)
     pu_ivars: tuple = (0xFFFF,) * 4
     thresholds: tuple = (0, 0, 0, 0)
+    est_shift: int = 3
     cdf: list = None
     cdf_bank: int = 0
+
+    @property
+    def running(self):
+        return self.pumode and not self.bypass
 
     @property
     def k_eff(self):
@@ -61,6 +66,13 @@ class RegionResult:
     capped: bool
     kept_charged: int
     kept_neutral: int
+    pileup: list = dc_field(default_factory=list)
+    estimate: object = None
+
+    @property
+    def samples(self):
+        """(zone, alpha) of the PU slots with a pair in the cone."""
+        return [(slot.zone, slot.alpha) for slot in self.pileup if slot.in_cone]
 
     @property
     def count(self):
@@ -111,7 +123,7 @@ def neighbor_list(pv, neutrals, record):
     return entries[:F.NBR_MAX], len(entries) > F.NBR_MAX
 
 
-def weigh_neutral(cand, neighbors, record):
+def slot_alpha(cand, neighbors, record):
     zone = N.zone_of(cand.eta, record.zone_bounds)
     result = NeutralResult(candidate=cand, zone=zone)
     total = 0
@@ -126,11 +138,18 @@ def weigh_neutral(cand, neighbors, record):
         result.pairs.append(entry)
     result.total = total
     result.alpha = N.alpha_of_sum(total)
+    return result
+
+
+def weigh_neutral(cand, neighbors, record, means=None, ivars=None):
+    means = record.pu_means if means is None else means
+    ivars = record.pu_ivars if ivars is None else ivars
+    result = slot_alpha(cand, neighbors, record)
+    zone = result.zone
     if result.in_cone:
         if record.cdf is None:
             raise ValueError("region reads a CDF table that was never loaded")
-        weight, code = N.neutral_weight(result.alpha, True, record.pu_means[zone],
-                                        record.pu_ivars[zone], record.cdf)
+        weight, code = N.neutral_weight(result.alpha, True, means[zone], ivars[zone], record.cdf)
         if weight is None:
             raise ValueError(f"CDF entry {code} was never loaded")
         result.weight, result.cdf_code = weight, code
@@ -146,8 +165,22 @@ def output_neutral_word(cand, wpt, weight):
 
 
 # WHOLE REGION
-def process_region(number, charged, neutrals, record, flags=(), bad=False):
-    """Charged and neutrals are the kept candidates with index and lane set."""
+def pileup_slots(charged, pv, neutrals, neighbors, record):
+    """Kept PU charged in the free row slots after the neutrals, in index order."""
+    if not record.running:
+        return []
+    primary = {cand.index for cand in pv}
+    pileup = [cand for cand in charged if cand.index not in primary]
+    free = F.SLOTS - len(neutrals)
+    return [slot_alpha(cand, neighbors, record) for cand in pileup[:free]]
+
+
+def process_region(number, charged, neutrals, record, flags=(), bad=False, constants=None):
+    """Charged and neutrals are the kept candidates with index and lane set.
+
+    constants is (means, ivars) to weigh with in place of the record's.
+    """
+    means, ivars = constants if constants is not None else (None, None)
     flags = set(flags)
     vbin = vertex_bin(charged)
     vz = vertex_z0(vbin)
@@ -170,7 +203,7 @@ def process_region(number, charged, neutrals, record, flags=(), bad=False):
     else:
         entries = [(cand.pt, cand.index, cand.word & F.DATA_MASK) for cand in pv]
         for cand in neutrals:
-            result = weigh_neutral(cand, neighbors, record)
+            result = weigh_neutral(cand, neighbors, record, means, ivars)
             neutral_results.append(result)
             if result.kept:
                 entries.append((result.wpt, cand.index, output_neutral_word(cand, result.wpt, result.weight)))
@@ -183,6 +216,7 @@ def process_region(number, charged, neutrals, record, flags=(), bad=False):
         ranked=held, sent=[entry[2] for entry in held[:count]], vertex_bin=vbin,
         pv=pv, neighbors=neighbors, neutrals=neutral_results, capped=capped,
         kept_charged=len(charged), kept_neutral=len(neutrals),
+        pileup=pileup_slots(charged, pv, neutrals, neighbors, record),
     )
 
 
@@ -190,6 +224,6 @@ def engine_cycles(result):
     """Enabled engine-cycles of one region under the row-enable rule."""
     if result.record.bypass:
         return 0
-    slots = len(result.neutrals)
+    slots = len(result.neutrals) + len(result.pileup)
     beats = -(-len(result.neighbors) // F.COLS)
     return F.COLS * slots * beats
