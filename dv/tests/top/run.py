@@ -12,6 +12,7 @@ import simrun  # noqa: E402
 
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
+MODULES = ["test_top", "test_running"]
 
 
 def main():
@@ -20,12 +21,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
-    # A shard "i/N" takes every N-th test of the module, starting with the i-th
+    # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
     shard = os.environ.get("TOP_SHARD")
     if shard and not tests:
         index, count = (int(part) for part in shard.split("/"))
-        names = re.findall(r"^class (\w+)\(AvpTest\):", (Path(__file__).parent / "test_top.py").read_text(), re.M)
+        names = []
+        for module in MODULES:
+            text = (Path(__file__).parent / f"{module}.py").read_text()
+            names += re.findall(r"^@pyuvm\.test\(.*\)\nclass (\w+)\(", text, re.M)
         tests = names[index - 1::count]
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
@@ -52,7 +56,7 @@ def main():
         toplevel=TOP,
         sources=sources,
         includes=includes or [REPO_ROOT / "rtl" / "include"],
-        test_module="test_top",
+        test_module=",".join(MODULES),
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
