@@ -11,6 +11,8 @@ SEED = 5514
 SOURCES = [
     "rtl/avp_clock_gate.v",
     "rtl/avp_recip_rom.v",
+    "rtl/avp_count_rom.v",
+    "rtl/avp_pu_fold.v",
     "rtl/avp_pu_estimator.v",
 ]
 

@@ -158,6 +158,8 @@ class Bench:
 
     async def start(self):
         dut = self.dut
+        # Reset is held from time zero, so that a four-state run starts no checker on X
+        dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start()
         self.idle()
         dut.cfg_rec_flat.value = self.flat(self.records, REC["AVP_REC_W"])
