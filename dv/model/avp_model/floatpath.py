@@ -49,6 +49,7 @@ class FloatEstimator:
         self.means = [0.0] * F.ZONES
         self.squares = [0.0] * F.ZONES
         self.published = [None, None]
+        self.after = []
 
     def restart(self, record):
         for zone in range(F.ZONES):
@@ -74,7 +75,8 @@ class FloatEstimator:
         return means, ivars
 
     def replay(self, results):
-        """Float constants (means, ivars) that each region weighs with."""
+        """Float constants (means, ivars) that each region weighs with. The state after
+        the fold slot of every running region is left in after."""
         used = []
         for result in results:
             report = result.estimate
@@ -92,6 +94,7 @@ class FloatEstimator:
             if report.folded:
                 after = self.fold(result, after)
             self.published = [self.published[1], after]
+            self.after.append(after)
         return used
 
 
