@@ -28,8 +28,10 @@ SystemVerilog checkers are bound to the RTL in every run. They check the
 AXI4-Stream and APB handshakes, FIFO overflow and underflow, store bank
 ownership, T0 spacing of at least 36 cycles and the fixed latency.
 
-The pair engine, the pair array, the sorter and the link receiver have unit
-testbenches of their own, and the other units have small unit tests. Every
+The pair engine, the pair array, the sorter, the link receiver and the
+pileup estimator have unit testbenches of their own, and the other units have
+small unit tests. The estimator bench compares ``pe_run``, ``pe_mean``,
+``pe_ivar`` and the register outputs with the model in every cycle. Every
 test runs on both simulators on fixed seeds in ``make test``.
 
 Test plan
@@ -70,12 +72,18 @@ Test plan
        count
    * - Modes
      - Charged plus neutral alpha with a capped list (DR-15)
-   * - Running estimate (not built yet)
+   * - Running estimate
      - Zones with one PU slot per region over many regions, against the
-       averaged mean and mean square (DR-18); the first two running regions
-       after a mode change, and a bad first running region (DR-19); running,
-       fixed, running at two region spacings (DR-11); isolated PU charged
-       left out of the sums (DR-12)
+       averaged mean and mean square (DR-18, ``RunningOneSlotPerZone``); the
+       first two running regions after a mode change, and a bad first running
+       region (DR-19, ``RunningFirstRegions``); running, fixed, running at two
+       region spacings (DR-11, ``RunningSpacing``); isolated PU charged left
+       out of the sums (DR-12, ``RunningIsolatedPileup``); CRC and watchdog
+       regions (``RunningBadRegions``); mode changes without an idle gap
+       (``RunningModeChanges``); reset in a run (``RunningReset``); a long run
+       with the accuracy figures (``RunningLongRun``); the fold at the limits
+       of every field, the use rule with gaps and bad regions in the
+       estimator unit test
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
