@@ -107,7 +107,7 @@ def sample_slots(rng, count, zone=None, alpha=None):
     return samples
 
 
-def running(rng=None, **changes):
+def running(**changes):
     fields = dict(bypass=False, pumode=True, pu_means=(9000, 9000, 4700, 4700),
                   pu_ivars=(5350, 5350, 28000, 28000), est_shift=3)
     fields.update(changes)
@@ -209,7 +209,6 @@ class Bench:
                 offset = 12 * g + k
                 self.at(h + SAMPLE_AT + offset, lambda lanes=by_offset.get(offset, []): self.pair(tag, lanes))
 
-        # Alphas with the take bit cleared still carry values, to show they are ignored.
         taken = [(zone, alpha) for _, _, zone, alpha in region.samples]
         region.report = self.model.region(region.record, bool(region.bad), taken, t0=h - 4)
         self.windows.append((h + SAMPLE_AT, region))
@@ -229,6 +228,7 @@ class Bench:
         getattr(self.dut, f"sq_{name}_tag").value = tag
 
     def pair(self, tag, lanes):
+        # Lanes without the take bit still carry an alpha, which must be ignored
         dut = self.dut
         take, alphas, zones = 0, [self.rng_noise(), self.rng_noise()], [0, 0]
         for lane, zone, alpha in lanes:
