@@ -12,6 +12,8 @@ import simrun  # noqa: E402
 
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
+# The directed tests of the default module are spread with the running-mode tests
+DIRECTED = ["test_top", "test_running"]
 
 
 def test_names(module):
@@ -26,13 +28,14 @@ def main():
     parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "test_top"),
                         help="test module, test_top or test_random")
     args = parser.parse_args()
+    modules = DIRECTED if args.module == "test_top" else [args.module]
 
-    # A shard "i/N" takes every N-th test of the module, starting with the i-th
+    # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
     shard = os.environ.get("TOP_SHARD")
     if shard and not tests:
         index, count = (int(part) for part in shard.split("/"))
-        tests = test_names(args.module)[index - 1::count]
+        tests = [name for module in modules for name in test_names(module)][index - 1::count]
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
 
@@ -58,7 +61,7 @@ def main():
         toplevel=TOP,
         sources=sources,
         includes=includes or [REPO_ROOT / "rtl" / "include"],
-        test_module=args.module,
+        test_module=",".join(modules),
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
