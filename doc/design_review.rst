@@ -104,8 +104,7 @@ test that runs in CI yet.
      - Every estimator change happens in the region's fold slot in region
        order; bad regions and other modes do not fold.
      - Top-level test ``RunningSpacing`` (36-cycle and about 150-cycle
-       spacing give the same words) and ``RunningBadRegions`` (known
-       failure on the estimate register reads); estimator
+       spacing give the same words) and ``RunningBadRegions``; estimator
        unit tests ``test_restart_and_use_rule_with_gaps`` and
        ``test_bad_regions``
    * - DR-12
@@ -113,8 +112,7 @@ test that runs in CI yet.
        estimator sums.
      - Medium
      - Slots without an in-cone pair are left out of the estimator.
-     - Top-level test ``RunningIsolatedPileup``, a known failure until the
-       estimate registers answer reads, with every output word matching
+     - Top-level test ``RunningIsolatedPileup``
    * - DR-13
      - Under sustained backpressure a frame loses its trailer and the region
        vanishes with its flags.
@@ -159,16 +157,15 @@ test that runs in CI yet.
      - Medium
      - The moving average is taken over the region mean and mean square; the
        variance is derived from them.
-     - Top-level test ``RunningOneSlotPerZone`` (known failure on the
-       estimate register reads); estimator unit test ``test_variance_floor``
+     - Top-level test ``RunningOneSlotPerZone``; estimator unit test
+       ``test_variance_floor``
    * - DR-19
      - The first two running-estimate regions after a mode change use reset or
        stale constants, and a bad first region skips the restart.
      - Medium
      - Those regions use the fixed constants of their own record; the restart
        happens at the first running region even if it is bad.
-     - Top-level tests ``RunningFirstRegions`` and ``RunningModeChanges``
-       (known failures on the estimate register reads);
+     - Top-level tests ``RunningFirstRegions`` and ``RunningModeChanges``;
        estimator unit tests ``test_restart_and_use_rule_with_gaps`` and
        ``test_bad_regions``
    * - DR-20

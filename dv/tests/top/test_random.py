@@ -11,9 +11,6 @@ from avp_model import fields as F
 from avp_model import standard_cdf_table
 from workload import OCCUPANCY, frame
 
-# Set once the model and the RTL both have the running pileup estimate
-RUNNING_ESTIMATE = False
-
 TIMEOUT_US = 4000
 REGIONS_PER_TEST = 255
 REGIONS_SENT_MAX = 500
@@ -50,7 +47,7 @@ class RandomRegression(AvpTest):
 
     # SETUP
     async def body(self):
-        self.modes = ["bypass", "default", "charged_neutral"] + (["running"] if RUNNING_ESTIMATE else [])
+        self.modes = ["bypass", "default", "charged_neutral", "running"]
         self.config_task = None
         self.short_watchdog = False
         self.sink_throttle = Throttle(self.rng)
