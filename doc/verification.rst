@@ -153,8 +153,9 @@ Every output word of every region is compared with the model, and the
 invariants above are checked on every region with at least one output frame
 (a region whose frames were lost on both lanes has nothing to check). The
 latency is checked on every lane whose output FIFO was empty when the
-region's frame started, which is the condition of the interface note. The
-last ``make test`` gave:
+region's frame started, which is the condition of the interface note. A run
+of the random suites on the current RTL, with the running estimate in the
+mix, gave:
 
 .. list-table::
    :header-rows: 1
@@ -163,36 +164,36 @@ last ``make test`` gave:
      - Regions
      - Bad
      - Regions checked by the invariants
-     - Candidate words matched
+     - Output words compared
      - Latency checks
    * - ``RandomRegression1``
-     - 258
-     - 47
-     - 234
-     - 3,928
-     - 416
+     - 257
+     - 35
+     - 237
+     - 3,707
+     - 455
    * - ``RandomRegression2``
      - 258
-     - 24
-     - 245
-     - 4,503
-     - 424
+     - 33
+     - 214
+     - 3,832
+     - 373
    * - ``RandomRegression3``
      - 258
-     - 46
-     - 242
-     - 2,699
-     - 431
+     - 17
+     - 222
+     - 2,437
+     - 417
    * - ``RandomRegression4``
      - 258
-     - 38
-     - 249
-     - 3,738
-     - 488
+     - 26
+     - 236
+     - 3,675
+     - 456
 
-The running pileup estimate is one more mode choice behind the switch
-``RUNNING_ESTIMATE`` in ``dv/tests/top/test_random.py``, which stays off
-until the model and the RTL both have it.
+The mode of each commit is drawn from bypass, default, charged plus neutral
+and running estimate, so runs of running regions of random length, with and
+without bad regions inside them, fall between the other modes.
 
 Coverage
 --------
