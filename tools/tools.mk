@@ -10,6 +10,12 @@ elab:
 synth:
 	bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
+# The full-size netlist for the gate-level targets
+SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
+
+$(SYNTH_NETLIST): $(FILELIST) $(SDC) $(wildcard rtl/*.v rtl/include/*.vh) tools/synth.sh tools/synth.tcl
+	$(MAKE) synth
+
 # PLACE AND ROUTE, THEN EQUIVALENCE OF EACH ROUTED UNIT
 # Every line of the unit list is laid out, and the target fails if any unit
 # fails its checks. PNR_UNITS picks a few of them by name.
