@@ -7,7 +7,7 @@ FILELIST  = rtl/$(TOP).f
 CLOCK_GATE = avp_clock_gate
 SDC       = syn/avp.sdc
 
-# SIMULATORS, elab, synth and pnr come from the tool include
+# SIMULATORS, SYNTH_NETLIST, elab, synth and pnr come from the tool include
 include tools/tools.mk
 
 .PHONY: ci lint test coverage coverage-report formal clean
@@ -35,6 +35,16 @@ MUTANT_JOBS ?= 4
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+
+# GATE LEVEL, OUTSIDE CI
+# Both run on the netlist of make synth, which is made again when its inputs change.
+.PHONY: gate power
+
+gate: $(SYNTH_NETLIST)
+	$(PYTHON) dv/tests/gate/run.py --netlist $(SYNTH_NETLIST) --build $(BUILD)/gate
+
+power: $(SYNTH_NETLIST)
+	$(PYTHON) syn/power/power.py --netlist $(SYNTH_NETLIST) --build $(BUILD)/power
 
 clean:
 	rm -rf $(BUILD)
