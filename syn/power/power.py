@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
+sys.path.insert(0, str(REPO_ROOT / "dv" / "tests" / "top"))
+
+from avp_env import CLOCK_PS  # noqa: E402
+from avp_model import fields as F  # noqa: E402
+
+TARGET = 0.40
+OCCUPANCIES = ["quarter", "full"]
+
+# WORKLOAD AND WINDOW, in clock cycles
+# Regions start on a fixed cycle after the configuration. The window opens
+# once the first region has passed the whole pipeline and closes while
+# regions are still arriving, so every stage is busy for all of it.
+FIRST_REGION_CYCLE = 5000
+WARMUP_INTERVALS = 6
+WINDOW_INTERVALS = 10
+REGIONS = WARMUP_INTERVALS + WINDOW_INTERVALS
+
+LIBRARIES = [
+    "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+    "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+    "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
+    "fakeram7_256x32.lib",
+    "fakeregfile_128x64.lib",
+]
+TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
+ANNOTATED = re.compile(r"^saif\s+(\d+)$")
+
+
+def run(command, log, env=None):
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env, cwd=REPO_ROOT).returncode
+    return status, time.monotonic() - start
+
+
+def closing_line(log):
+    lines = [line.strip() for line in Path(log).read_text(errors="replace").splitlines() if line.strip()]
+    return lines[-1] if lines else "(empty log)"
+
+
+def simulate(occupancy, netlist, build, threads):
+    folder = build / occupancy
+    folder.mkdir(parents=True, exist_ok=True)
+    window = (FIRST_REGION_CYCLE + WARMUP_INTERVALS * F.INTERVAL, FIRST_REGION_CYCLE + REGIONS * F.INTERVAL)
+    window_ps = (window[0] * CLOCK_PS, window[1] * CLOCK_PS)
+    activity = folder / "activity.saif"
+    for stale in (activity, folder / "pins.saif", folder / "power.rpt"):
+        stale.unlink(missing_ok=True)
+
+    # GATE-LEVEL RUN
+    # Cycle N of the testbench falls at N clock periods, and the run ends at the stop cycle.
+    command = [sys.executable, str(REPO_ROOT / "dv" / "tests" / "gate" / "run.py"), "--power", occupancy,
+               "--first-cycle", str(FIRST_REGION_CYCLE), "--regions", str(REGIONS), "--stop-cycle", str(window[1]),
+               "--netlist", str(netlist), "--build", str(folder / "sim"), "--threads", str(threads),
+               "--activity", str(activity), "--activity-from", str(window_ps[0])]
+    status, seconds = run(command, folder / "sim.log")
+    print(f"power: {occupancy}: gate-level run {seconds:.0f} s, {closing_line(folder / 'sim.log')}")
+    if status != 0 or not activity.is_file():
+        raise SystemExit(f"power: {occupancy}: the gate-level run failed, see {folder / 'sim.log'}")
+    with open(activity, errors="replace") as handle:
+        duration = re.search(r"\(DURATION (\d+)\)", handle.read(4096))
+    if not duration or int(duration.group(1)) != window_ps[1] - window_ps[0]:
+        found = duration.group(1) if duration else "none"
+        raise SystemExit(f"power: {occupancy}: activity covers {found} ps, the window is "
+                         f"{window_ps[1] - window_ps[0]} ps")
+
+    # ACTIVITY ON THE DRIVING PINS
+    lib_dir = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
+    command = [sys.executable, str(Path(__file__).parent / "saif_pins.py"), "--netlist", str(netlist),
+               "--activity", str(activity), "--output", str(folder / "pins.saif"),
+               "--liberty", *[str(lib_dir / name) for name in LIBRARIES]]
+    status, seconds = run(command, folder / "saif_pins.log")
+    print(f"power: {occupancy}: {closing_line(folder / 'saif_pins.log')} ({seconds:.0f} s)")
+    if status != 0:
+        raise SystemExit(f"power: {occupancy}: activity conversion failed, see {folder / 'saif_pins.log'}")
+    return int(re.search(r"(\d+) driver pins", closing_line(folder / "saif_pins.log")).group(1))
+
+
+def analyse(occupancy, netlist, build, written):
+    folder = build / occupancy
+    env = dict(os.environ)
+    env.update({"POWER_NETLIST": str(netlist), "POWER_ACTIVITY": str(folder / "pins.saif"),
+                "POWER_REPORT": str(folder / "power.rpt")})
+    command = ["sta", "-no_init", "-no_splash", "-exit", str(Path(__file__).parent / "power.tcl")]
+    status, seconds = run(command, folder / "sta.log", env)
+    report = folder / "power.rpt"
+    if status != 0 or not report.is_file():
+        raise SystemExit(f"power: {occupancy}: report_power failed, see {folder / 'sta.log'}")
+    totals = [TOTAL.match(line) for line in report.read_text().splitlines()]
+    totals = [match for match in totals if match]
+    annotation = [ANNOTATED.match(line.strip()) for line in Path(f"{report}.annotation").read_text().splitlines()]
+    annotation = [match for match in annotation if match]
+    if len(totals) != 1 or len(annotation) != 1:
+        raise SystemExit(f"power: {occupancy}: could not read {report} or its annotation summary")
+    internal, switching, leakage, total = (float(value) for value in totals[0].groups())
+    annotated = int(annotation[0].group(1))
+    print(f"power: {occupancy}: report_power {seconds:.0f} s, {annotated} pins annotated from "
+          f"{written} written")
+    if annotated < written:
+        raise SystemExit(f"power: {occupancy}: only {annotated} of {written} pin records were annotated")
+    return {"internal": internal, "switching": switching, "leakage": leakage, "total": total,
+            "dynamic": internal + switching}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Dynamic power at quarter and full occupancy from gate-level activity.")
+    parser.add_argument("--netlist", type=Path, default=REPO_ROOT / "build" / "synth" / "avp_top.v")
+    parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "power")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--only", choices=OCCUPANCIES, help="measure one occupancy, for a trial")
+    args = parser.parse_args()
+    if not args.netlist.is_file():
+        raise SystemExit(f"power: netlist {args.netlist} is missing")
+    if "FLOW_HOME" not in os.environ:
+        raise SystemExit("power: FLOW_HOME must point at OpenROAD-flow-scripts for the ASAP7 libraries")
+    netlist = args.netlist.resolve()
+    build = args.build.resolve()
+
+    # The timer of one occupancy runs while the next one is simulated, so at
+    # most two jobs run at a time.
+    results = {}
+    with ThreadPoolExecutor(max_workers=1) as timer:
+        pending = {}
+        for occupancy in [args.only] if args.only else OCCUPANCIES:
+            written = simulate(occupancy, netlist, build, args.threads)
+            pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written)
+        for occupancy, future in pending.items():
+            results[occupancy] = future.result()
+
+    # SUMMARY
+    lines = [f"window: {WINDOW_INTERVALS} region intervals of {F.INTERVAL} cycles at {CLOCK_PS} ps, "
+             f"after {WARMUP_INTERVALS} intervals of warm-up, {REGIONS} regions in all",
+             f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12}"]
+    for occupancy, power in results.items():
+        lines.append(f"{occupancy:10} {power['internal']:12.6e} {power['switching']:12.6e} "
+                     f"{power['dynamic']:12.6e} {power['leakage']:12.6e}")
+    status = 0
+    if len(results) == len(OCCUPANCIES):
+        ratio = results["quarter"]["dynamic"] / results["full"]["dynamic"]
+        verdict = "met" if ratio <= TARGET else "NOT met"
+        lines.append(f"dynamic power, quarter against full: {100 * ratio:.1f}% (target at most "
+                     f"{100 * TARGET:.0f}%, {verdict})")
+        status = 0 if ratio <= TARGET else 1
+    else:
+        lines.append("one occupancy only: no ratio")
+    (build / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
