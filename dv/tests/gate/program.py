@@ -10,10 +10,9 @@ from avp_env import DEFAULT_IVARS, DEFAULT_MEANS  # noqa: E402
 from avp_model import config as C  # noqa: E402
 from avp_model import fields as F  # noqa: E402
 from avp_model import standard_cdf_table  # noqa: E402
-from workload import RegionGenerator, frame  # noqa: E402
+from workload import OCCUPANCY, RegionGenerator, frame  # noqa: E402
 
 # Sizes of the testbench tables (avp_gate_tb.v)
-OCCUPANCY = ["quarter", "typical", "full", "power", "overflow"]
 MAX_BEATS = 8192
 MAX_ACCESSES = 4096
 MAX_CYCLES = 65536
