@@ -36,7 +36,7 @@ LIBRARIES = [
     "fakeram7_256x32.lib",
     "fakeregfile_128x64.lib",
 ]
-TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
+ROW = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad|Total)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
 ANNOTATED = re.compile(r"^saif\s+(\d+)$")
 
 
@@ -97,23 +97,39 @@ def analyse(occupancy, netlist, build, written):
                 "POWER_REPORT": str(folder / "power.rpt")})
     command = ["sta", "-no_init", "-no_splash", "-exit", str(Path(__file__).parent / "power.tcl")]
     status, seconds = run(command, folder / "sta.log", env)
-    report = folder / "power.rpt"
-    if status != 0 or not report.is_file():
+    if status != 0 or not (folder / "power.rpt").is_file():
         raise SystemExit(f"power: {occupancy}: report_power failed, see {folder / 'sta.log'}")
-    totals = [TOTAL.match(line) for line in report.read_text().splitlines()]
-    totals = [match for match in totals if match]
+    print(f"power: {occupancy}: report_power {seconds:.0f} s")
+    return read_report(occupancy, build, written)
+
+
+def read_report(occupancy, build, written):
+    """Groups of report_power, in W, after checking that every written pin record was annotated."""
+    report = build / occupancy / "power.rpt"
+    rows = {}
+    for line in report.read_text().splitlines():
+        match = ROW.match(line)
+        if match:
+            rows[match.group(1)] = [float(value) for value in match.groups()[1:]]
     annotation = [ANNOTATED.match(line.strip()) for line in Path(f"{report}.annotation").read_text().splitlines()]
     annotation = [match for match in annotation if match]
-    if len(totals) != 1 or len(annotation) != 1:
+    if "Total" not in rows or "Macro" not in rows or len(annotation) != 1:
         raise SystemExit(f"power: {occupancy}: could not read {report} or its annotation summary")
-    internal, switching, leakage, total = (float(value) for value in totals[0].groups())
     annotated = int(annotation[0].group(1))
-    print(f"power: {occupancy}: report_power {seconds:.0f} s, {annotated} pins annotated from "
-          f"{written} written")
+    print(f"power: {occupancy}: {annotated} pins annotated from {written} pin records")
     if annotated < written:
         raise SystemExit(f"power: {occupancy}: only {annotated} of {written} pin records were annotated")
-    return {"internal": internal, "switching": switching, "leakage": leakage, "total": total,
-            "dynamic": internal + switching}
+    internal, switching, leakage, _ = rows["Total"]
+    return {"internal": internal, "switching": switching, "leakage": leakage,
+            "dynamic": internal + switching, "macro_dynamic": rows["Macro"][0] + rows["Macro"][1]}
+
+
+def written_records(build, occupancy):
+    log = build / occupancy / "saif_pins.log"
+    match = re.search(r"(\d+) driver pins", closing_line(log)) if log.is_file() else None
+    if not match:
+        raise SystemExit(f"power: {occupancy}: no pin count in {log}")
+    return int(match.group(1))
 
 
 def main():
@@ -122,6 +138,7 @@ def main():
     parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "power")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--only", choices=OCCUPANCIES, help="measure one occupancy, for a trial")
+    parser.add_argument("--report-only", action="store_true", help="summarize the reports of an earlier run")
     args = parser.parse_args()
     if not args.netlist.is_file():
         raise SystemExit(f"power: netlist {args.netlist} is missing")
@@ -130,9 +147,14 @@ def main():
     netlist = args.netlist.resolve()
     build = args.build.resolve()
 
+    results = {}
+    if args.report_only:
+        for occupancy in OCCUPANCIES:
+            results[occupancy] = read_report(occupancy, build, written_records(build, occupancy))
+        return summarize(results, build)
+
     # The timer of one occupancy runs while the next one is simulated, so at
     # most two jobs run at a time.
-    results = {}
     with ThreadPoolExecutor(max_workers=1) as timer:
         pending = {}
         for occupancy in [args.only] if args.only else OCCUPANCIES:
@@ -140,20 +162,28 @@ def main():
             pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written)
         for occupancy, future in pending.items():
             results[occupancy] = future.result()
+    return summarize(results, build)
 
-    # SUMMARY
+
+def summarize(results, build):
     lines = [f"window: {WINDOW_INTERVALS} region intervals of {F.INTERVAL} cycles at {CLOCK_PS} ps, "
              f"after {WARMUP_INTERVALS} intervals of warm-up, {REGIONS} regions in all",
-             f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12}"]
+             f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12} "
+             f"{'macros, dynamic W':>18}"]
     for occupancy, power in results.items():
         lines.append(f"{occupancy:10} {power['internal']:12.6e} {power['switching']:12.6e} "
-                     f"{power['dynamic']:12.6e} {power['leakage']:12.6e}")
+                     f"{power['dynamic']:12.6e} {power['leakage']:12.6e} {power['macro_dynamic']:18.6e}")
     status = 0
     if len(results) == len(OCCUPANCIES):
         ratio = results["quarter"]["dynamic"] / results["full"]["dynamic"]
         verdict = "met" if ratio <= TARGET else "NOT met"
         lines.append(f"dynamic power, quarter against full: {100 * ratio:.1f}% (target at most "
                      f"{100 * TARGET:.0f}%, {verdict})")
+        # The macro models charge every clock edge whether or not the macro is
+        # enabled, so the cells alone are given beside the target figure.
+        cells = [results[name]["dynamic"] - results[name]["macro_dynamic"] for name in ("quarter", "full")]
+        lines.append(f"cells without the RAM macros, quarter against full: {100 * cells[0] / cells[1]:.1f}% "
+                     "(not the target figure)")
         status = 0 if ratio <= TARGET else 1
     else:
         lines.append("one occupancy only: no ratio")
