@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import ast
 import fnmatch
 import os
 import re
@@ -7,7 +8,7 @@ import shutil
 import subprocess
 import sys
 from collections import defaultdict
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from pathlib import Path
 
 import yaml
@@ -23,9 +24,7 @@ PLAN = REPO_ROOT / "doc" / "verification.rst"
 GOAL = 90.0
 SIM = "verilator"
 TARGET = "make coverage"
-
-# Verilator separates the fields of a point key with these two bytes.
-FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
+SUMMARY = re.compile(r"^\s*(lines|branches)\.+:\s*([\d.]+)% \((\d+) of (\d+) ")
 
 # Builds the design with coverage on and writes every point with a zero count,
 # so units that no test reaches still count against the total.
@@ -44,73 +43,21 @@ int main(int argc, char** argv) {{
 
 
 @dataclass
-class Point:
-    path: str
-    line: int
-    column: int
-    kind: str
-    comment: str
-    lines: frozenset
-    count: int = 0
-
-    @property
-    def branch(self):
-        # Verilator files the arms of if/else chains and case items as line
-        # points, so every line point other than a plain block is a branch arm.
-        return self.kind == "branch" or self.comment != "block"
-
-
-@dataclass
-class FileFigures:
-    lines: dict = field(default_factory=dict)
-    branches: list = field(default_factory=list)
-
-    def line_counts(self):
-        return sum(1 for count in self.lines.values() if count), len(self.lines)
-
-    def branch_counts(self):
-        return sum(1 for point in self.branches if point.count), len(self.branches)
-
-
-@dataclass
 class Exclusion:
-    path: str
+    target: str
     first: int
     last: int
     reason: str
     used: bool = False
 
     @property
-    def whole_file(self):
-        return self.first is None
+    def cover_bin(self):
+        return self.target.startswith("cover:")
 
-    def covers(self, path, line):
-        if not fnmatch.fnmatchcase(path, self.path):
+    def covers(self, path, line=None):
+        if not fnmatch.fnmatchcase(path, self.target):
             return False
-        return self.whole_file or self.first <= line <= self.last
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-def line_set(text):
-    lines = set()
-    for part in filter(None, text.split(",")):
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return frozenset(lines)
-
-
-def ranges(numbers):
-    numbers = sorted(numbers)
-    groups = []
-    for number in numbers:
-        if groups and number == groups[-1][1] + 1:
-            groups[-1][1] = number
-        else:
-            groups.append([number, number])
-    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in groups)
+        return self.first is None or (line is not None and self.first <= line <= self.last)
 
 
 def read_exclusions():
@@ -125,42 +72,15 @@ def read_exclusions():
         if len(parts) < 2:
             raise SystemExit(f"{EXCLUSIONS.name}:{number}: every exclusion needs a reason")
         target, reason = parts
-        path, _, span = target.partition(":")
         first = last = None
-        if span:
+        if not target.startswith("cover:") and ":" in target:
+            target, span = target.split(":", 1)
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
             if not match:
                 raise SystemExit(f"{EXCLUSIONS.name}:{number}: lines must read FILE:LINE or FILE:FIRST-LAST")
             first, last = int(match.group(1)), int(match.group(2) or match.group(1))
-        entries.append(Exclusion(path, first, last, reason))
+        entries.append(Exclusion(target, first, last, reason))
     return entries
-
-
-def read_points(dat):
-    """Points of a Verilator coverage file, keyed without the instance so instances merge."""
-    points = {}
-    for text in Path(dat).read_text(errors="replace").splitlines():
-        if not text.startswith("C '"):
-            continue
-        key, _, count = text[3:].rpartition("' ")
-        fields = dict(FIELD.findall(key))
-        if fields.get("t") not in ("line", "branch"):
-            continue
-        point = Point(
-            path=fields["f"],
-            line=int(fields["l"]),
-            column=int(fields.get("n", 0)),
-            kind=fields["t"],
-            comment=fields.get("o", ""),
-            lines=line_set(fields.get("S", "")),
-        )
-        identity = (point.path, point.line, point.column, point.kind, point.comment, point.lines)
-        if identity in points:
-            points[identity].count += int(count)
-        else:
-            point.count = int(count)
-            points[identity] = point
-    return points
 
 
 def relative(path):
@@ -170,20 +90,14 @@ def relative(path):
         return str(path)
 
 
-def write_dat(points, destination):
-    with open(destination, "w") as out:
-        out.write("# SystemC::Coverage-3\n")
-        for point in points:
-            module = Path(point.path).stem
-            fields = [
-                ("f", point.path), ("l", point.line), ("n", point.column), ("t", point.kind),
-                ("page", f"v_{point.kind}/{module}"), ("o", point.comment),
-            ]
-            if point.lines:
-                fields.append(("S", ranges(point.lines)))
-            fields.append(("h", module))
-            key = "".join(f"\x01{name}\x02{value}" for name, value in fields)
-            out.write(f"C '{key}' {point.count}\n")
+def ranges(numbers):
+    groups = []
+    for number in sorted(numbers):
+        if groups and number == groups[-1][1] + 1:
+            groups[-1][1] = number
+        else:
+            groups.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in groups)
 
 
 def run(command, log, **options):
@@ -217,40 +131,126 @@ def build_inventory(build, jobs):
     return dat
 
 
+def filter_info(source, destination, design, exclusions):
+    """Keep the design files of the file list and drop excluded files and lines.
+
+    Returns {path: (lines, branches)}, each a dict from a key to its count,
+    for the per-file table and the list of points not hit.
+    """
+    kept = {}
+    out = []
+    path = None
+    for text in Path(source).read_text().splitlines():
+        kind, _, value = text.partition(":")
+        if kind == "SF":
+            path = relative(value)
+            whole = next((entry for entry in exclusions if entry.first is None and entry.covers(path)), None)
+            if path not in design or whole:
+                if whole:
+                    whole.used = True
+                path = None
+                continue
+            kept.setdefault(path, ({}, {}))
+            out.append(f"SF:{REPO_ROOT / path}")
+        elif path is None or kind in ("LF", "LH", "BRF", "BRH"):
+            continue
+        elif kind in ("DA", "BRDA"):
+            fields = value.split(",")
+            line = int(fields[0])
+            span = next((entry for entry in exclusions if entry.first is not None and entry.covers(path, line)),
+                        None)
+            if span:
+                span.used = True
+                continue
+            count = 0 if fields[-1] == "-" else int(fields[-1])
+            lines, branches = kept[path]
+            if kind == "DA":
+                lines[line] = lines.get(line, 0) + count
+            else:
+                key = (line, fields[2])
+                branches[key] = branches.get(key, 0) + count
+            out.append(text)
+        elif kind == "end_of_record":
+            out.append(text)
+            path = None
+        else:
+            out.append(text)
+    Path(destination).write_text("\n".join(out) + "\n")
+    return kept
+
+
+def lcov_summary(info, log):
+    """Line and branch figures as lcov reads them: {kind: (percent, hit, total)}."""
+    command = ["lcov", "--summary", str(info), "--branch-coverage"]
+    if not run(command, log):
+        return {}
+    figures = {}
+    for text in Path(log).read_text().splitlines():
+        match = SUMMARY.match(text)
+        if match:
+            figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
+    return figures
+
+
+# FUNCTIONAL COVER POINTS
+def point_name(title):
+    return "plan." + re.sub(r"[^a-z0-9]+", "_", title.lower()).strip("_")
+
+
+def bin_key(name, label):
+    try:
+        parts = ast.literal_eval(label)
+    except (ValueError, SyntaxError):
+        parts = label
+    if not isinstance(parts, tuple):
+        parts = (parts,)
+    return name + "/" + "/".join(re.sub(r"[^a-z0-9]+", "_", str(part).lower()).strip("_") for part in parts)
+
+
 def plan_cover_points():
-    if not PLAN.is_file():
-        return []
-    text = PLAN.read_text()
-    start = text.find("\nCover points\n")
-    if start < 0:
-        return []
-    names = re.findall(r"^\s+\* - (.+)$", text[start:], flags=re.MULTILINE)
-    return names[1:]
+    """Rows of the cover point table of the plan: {title: [bins]}."""
+    text = PLAN.read_text() if PLAN.is_file() else ""
+    section = re.search(r"\nCover points\n-+\n(.*?)(?=\n[^\n]+\n-{3,}\n|\Z)", text, re.S)
+    table = re.search(r"\.\. list-table::.*?\n\n(.*?)(?=\n\S|\Z)", section.group(1), re.S) if section else None
+    rows = {}
+    for row in re.split(r"\n\s*\* - ", "\n" + table.group(1))[1:] if table else []:
+        cells = [" ".join(cell.split()) for cell in re.split(r"\n\s*- ", row)]
+        if len(cells) == 2:
+            rows[cells[0]] = [part.strip() for part in cells[1].split(",")]
+    rows.pop("Cover point", None)
+    return rows
 
 
 def functional_coverage(build):
-    """Bins of every cocotb-coverage point that a top-level test exported, hit in any run."""
-    bins = defaultdict(dict)
-    files = sorted((build / "test" / "top").rglob("coverage_*.yml"))
+    """Hits per bin, the highest of each shard's exports summed over the shards."""
+    shards = defaultdict(lambda: defaultdict(dict))
+    files = sorted(path for path in (build / "test" / "top").rglob("coverage_*.yml")
+                   if SIM in path.relative_to(build / "test" / "top").parts)
     for path in files:
         data = yaml.safe_load(path.read_text()) or {}
         for name, item in data.items():
-            for value, hits in (item.get("bins:_hits") or {}).items():
-                bins[name][str(value)] = max(bins[name].get(str(value), 0), hits)
-    return files, bins
+            for label, hits in (item.get("bins:_hits") or {}).items():
+                bins = shards[path.parent][name]
+                bins[str(label)] = max(bins.get(str(label), 0), hits)
+    total = defaultdict(dict)
+    for shard in shards.values():
+        for name, bins in shard.items():
+            for label, hits in bins.items():
+                total[name][label] = total[name].get(label, 0) + hits
+    return files, total
 
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Line and branch coverage of the RTL over every unit and top-level test, on Verilator.",
-        epilog=f"Each line of {relative(EXCLUSIONS)} is FILE, FILE:LINE or FILE:FIRST-LAST and a reason. "
-        f"A shortfall below {GOAL:.0f}% is a known issue when dv/known_failures.txt lists "
-        f"coverage:lines@{SIM} or coverage:branches@{SIM}.",
+        description="Line and branch coverage of the RTL over every unit and top-level test on Verilator, "
+        "with the cover points of the verification plan.",
+        epilog=f"Each line of {relative(EXCLUSIONS)} is FILE, FILE:LINE, FILE:FIRST-LAST or cover:POINT/BIN "
+        "(shell wildcards allowed), then a reason.",
     )
     parser.add_argument("--build", default=str(REPO_ROOT / "build" / "coverage"), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS") or 0), help="parallel jobs")
     parser.add_argument("--report-only", action="store_true",
-                        help="merge and report the coverage files of the last run without running the tests")
+                        help="report the coverage files of the last run without running the tests")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
@@ -258,7 +258,7 @@ def main():
     jobs = args.jobs or os.cpu_count() or 1
     known = run_tests.read_known_failures()
     exclusions = read_exclusions()
-    passed, failed, expected = [], [], []
+    passed, failed = [], []
 
     def check(name, ok, text):
         if ok:
@@ -266,188 +266,170 @@ def main():
             return
         match = next((reason for pattern, reason in known if fnmatch.fnmatchcase(name, pattern)), None)
         if match:
-            expected.append(name)
             print(f"KNOWN ISSUE {name}: {text} ({match})")
         else:
             failed.append(name)
             print(f"FAILED {name}: {text}")
 
+    def finish():
+        print(f"coverage: {len(passed)} passed, {len(failed)} failed")
+        return 1 if failed else 0
+
     # RUN THE TESTS
     if not args.report_only:
         for stale in [*(build / "test").rglob("coverage.dat"), *(build / "test").rglob("coverage_*.yml")]:
             stale.unlink()
-        command = [sys.executable, str(REPO_ROOT / "dv" / "run_tests.py"), "--sims", SIM,
+        command = [sys.executable, str(REPO_ROOT / "dv" / "run_tests.py"), "--sims", SIM, "--coverage",
                    "--build", str(build), "--jobs", str(jobs)]
-        status = subprocess.run(command, cwd=REPO_ROOT, env=dict(os.environ, SIM_COVERAGE="1"),
-                                stdin=subprocess.DEVNULL).returncode
+        status = subprocess.run(command, cwd=REPO_ROOT, stdin=subprocess.DEVNULL).returncode
         print()
         check(f"coverage:tests@{SIM}", status == 0, f"the test run exited {status}")
     else:
         print("coverage: tests not run, reporting the coverage files left by the last run")
 
-    # MERGE
-    tool = shutil.which("verilator_coverage")
+    # MERGE INTO LCOV DATA
+    for tool in ("verilator_coverage", "lcov"):
+        check(f"coverage:{tool}@{SIM}", shutil.which(tool) is not None, f"{tool} is not on PATH")
+    if failed:
+        return finish()
     runs = sorted((build / "test").rglob("coverage.dat"))
     for results in sorted((build / "test").rglob("results.xml")):
         # make test also leaves the other simulator's results, which carry no coverage
-        if SIM not in results.relative_to(build / "test").parts:
-            continue
-        if not (results.parent / "coverage.dat").is_file():
+        if SIM in results.relative_to(build / "test").parts and not (results.parent / "coverage.dat").is_file():
             check(f"coverage:data@{SIM}", False, f"{relative(results.parent)} wrote results but no coverage file")
-    inventory = build_inventory(build, jobs) if tool else None
+    check(f"coverage:data@{SIM}", bool(runs), "no test wrote a coverage file")
+    inventory = build_inventory(build, jobs)
     check(f"coverage:inventory@{SIM}", inventory is not None, f"the {TOP} coverage build did not run")
-    merged = build / "merged.dat"
-    if merged.exists():
-        merged.unlink()
-    if tool and runs:
-        run([tool, "--write", str(merged), *[str(dat) for dat in runs]], build / "merge.log")
-        print(f"coverage: merged {len(runs)} coverage files from {relative(build / 'test')}")
-    if not merged.is_file() or inventory is None:
-        reason = "verilator_coverage is not on PATH" if not tool else \
-            "no test wrote a coverage file" if not runs else "the merge or the inventory failed"
-        check(f"coverage:report@{SIM}", False, reason)
-        print(f"coverage: {len(passed)} passed, {len(failed)} failed")
-        return 1
+    # Each file is written on its own, because points of differently rooted
+    # hierarchies (unit tests, the inventory) do not merge in one call, and
+    # lcov then sums the records of the same line and branch.
+    folder = build / "info"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir()
+    merged = build / "merged.info"
+    infos = [folder / f"{number}.info" for number in range(len(runs) + 1)]
+    ok = bool(runs) and inventory is not None
+    for dat, info in zip([inventory, *runs], infos) if ok else []:
+        ok = ok and run(["verilator_coverage", "--write-info", str(info), str(dat)], info.with_suffix(".log"))
+    if ok:
+        ok = run(["lcov", "--branch-coverage", *[word for info in infos for word in ("-a", str(info))],
+                  "-o", str(merged)], build / "merge.log")
+    if not ok:
+        check(f"coverage:report@{SIM}", False, "the coverage files could not be turned into lcov data")
+        return finish()
+    print(f"coverage: {len(runs)} coverage files from {relative(build / 'test')}")
 
-    # Points are matched by line and column, so a source edited after a test
-    # ran would split its counts from the inventory.
+    # A source edited after its test ran would no longer match its counts.
     design = [relative(source) for source in simrun.filelist_sources(FILE_LIST)[0]]
     oldest = min(dat.stat().st_mtime for dat in runs)
     changed = [path for path in design if (REPO_ROOT / path).stat().st_mtime > oldest]
     check(f"coverage:sources@{SIM}", not changed,
           f"{', '.join(changed)} changed after the tests ran, run the tests again")
 
-    # SORT POINTS BY FILE
-    whole_files = {}
-    for path in design:
-        for entry in exclusions:
-            if entry.whole_file and entry.covers(path, 0):
-                entry.used = True
-                whole_files[path] = entry.reason
-                break
-    spans = [entry for entry in exclusions if not entry.whole_file]
-
-    points = read_points(inventory)
-    for identity, point in read_points(merged).items():
-        if identity in points:
-            points[identity].count += point.count
-        else:
-            points[identity] = point
-
-    figures = {path: FileFigures() for path in design}
-    kept = []
-    for point in points.values():
-        path = relative(point.path)
-        if path not in figures:
-            continue
-        lines = set(point.lines)
-        if path not in whole_files:
-            # A point goes when a span holds all of its lines, and keeps the
-            # lines outside the span otherwise. An arm without a body of its
-            # own (an implied else) stands on the line of its if.
-            for entry in spans:
-                inside = {line for line in lines or {point.line} if entry.covers(path, line)}
-                if inside:
-                    entry.used = True
-                    lines -= inside
-                    if inside == (point.lines or {point.line}):
-                        point = None
-                        break
-            if point is None:
-                continue
-            kept.append(point)
-        target = figures[path]
-        for line in lines:
-            target.lines[line] = max(target.lines.get(line, 0), point.count)
-        if point.branch:
-            target.branches.append(point)
-
-    # ANNOTATED REPORT
-    report_dat = build / "rtl.dat"
-    write_dat(kept, report_dat)
-    annotated = build / "annotated"
-    shutil.rmtree(annotated, ignore_errors=True)
-    report_ok = run([tool, "--annotate", str(annotated), "--annotate-all", "--annotate-min", "1", str(report_dat)],
-                    build / "annotate.log")
-    report_ok &= run([tool, "--write-info", str(build / "rtl.info"), str(report_dat)], build / "info.log")
-
     # FIGURES
+    info = build / "rtl.info"
+    kept = filter_info(merged, info, design, [entry for entry in exclusions if not entry.cover_bin])
+    figures = lcov_summary(info, build / "summary.log")
     rows = []
     for path in design:
-        if path not in whole_files:
-            rows.append((path, *figures[path].line_counts(), *figures[path].branch_counts()))
-    total_lines = [sum(row[1] for row in rows), sum(row[2] for row in rows)]
-    total_branches = [sum(row[3] for row in rows), sum(row[4] for row in rows)]
-    line_figure = percent(*total_lines)
-    branch_figure = percent(*total_branches)
+        if path in kept:
+            lines, branches = kept[path]
+            rows.append((path, sum(1 for count in lines.values() if count), len(lines),
+                         sum(1 for count in branches.values() if count), len(branches)))
     width = max(len(row[0]) for row in rows) + 2
     table = [f"{'file':<{width}}{'lines':>17}{'branches':>19}"]
-    for path, line_hit, line_total, branch_hit, branch_total in rows + [("total", *total_lines, *total_branches)]:
-        line_text = f"{percent(line_hit, line_total):6.1f}%" if line_total else "     -"
-        branch_text = f"{percent(branch_hit, branch_total):6.1f}%" if branch_total else "     -"
-        table.append(f"{path:<{width}}{line_hit:>5}/{line_total:<5}{line_text}{branch_hit:>7}/{branch_total:<5}{branch_text}")
+    for path, line_hit, line_total, branch_hit, branch_total in rows:
+        line_text = f"{100.0 * line_hit / line_total:6.1f}%" if line_total else "      -"
+        branch_text = f"{100.0 * branch_hit / branch_total:6.1f}%" if branch_total else "      -"
+        table.append(f"{path:<{width}}{line_hit:>5}/{line_total:<5}{line_text}{branch_hit:>7}/{branch_total:<5}"
+                     f"{branch_text}")
 
     # NOT HIT
     missed = []
     for path, *_ in rows:
-        lines = [line for line, count in figures[path].lines.items() if not count]
-        arms = sorted({(point.line, point.comment) for point in figures[path].branches if not point.count})
-        if lines or arms:
+        lines, branches = kept[path]
+        idle = [line for line, count in lines.items() if not count]
+        arms = sorted(key for key, count in branches.items() if not count)
+        if idle or arms:
             missed.append(path)
-        if lines:
-            missed.append(f"  lines not hit: {ranges(lines)}")
+        if idle:
+            missed.append(f"  lines not hit: {ranges(idle)}")
         if arms:
-            missed.append("  branches not hit: " + ", ".join(f"{line} {comment}" for line, comment in arms))
+            missed.append("  branches not hit: " + ", ".join(f"{line} {name}" for line, name in arms))
 
     notes = []
-    for path, reason in whole_files.items():
-        line_hit, line_total = figures[path].line_counts()
-        branch_hit, branch_total = figures[path].branch_counts()
-        notes.append(f"excluded {path} ({line_hit}/{line_total} lines, {branch_hit}/{branch_total} branches "
-                     f"hit): {reason}")
-    for entry in spans:
-        if entry.used:
-            # Show the first excluded line, because an edit above the span moves it.
-            source = (REPO_ROOT / entry.path).read_text().splitlines()
-            first_line = source[entry.first - 1].strip() if entry.first <= len(source) else ""
-            notes.append(f"excluded {entry.path}:{entry.first}-{entry.last} ({first_line}): {entry.reason}")
     for entry in exclusions:
+        if entry.cover_bin:
+            continue
         if not entry.used:
-            notes.append(f"unused exclusion {entry.path}: it matches no point of the design")
+            notes.append(f"unused exclusion {entry.target}: it matches no point of the design")
+        elif entry.first is None:
+            notes.append(f"excluded {entry.target}: {entry.reason}")
+        else:
+            # Show the first excluded line, because an edit above the span moves it.
+            source = (REPO_ROOT / entry.target).read_text().splitlines()
+            first_line = source[entry.first - 1].strip() if entry.first <= len(source) else ""
+            notes.append(f"excluded {entry.target}:{entry.first}-{entry.last} ({first_line}): {entry.reason}")
 
     report = build / "report.txt"
     report.write_text("\n".join(table + [""] + notes + [""] + missed) + "\n")
     print("\n".join(table))
     print()
-    for text in notes:
-        print(text)
-    print(f"annotated sources in {annotated}, lines and branches not hit in {report}")
+    print("\n".join(notes))
+    print(f"lines and branches not hit in {report}, lcov data in {info}")
     print()
 
-    # FUNCTIONAL COVER POINTS
+    # COVER POINTS
     plan = plan_cover_points()
-    files, bins = functional_coverage(build)
-    points_collected = {name: hits for name, hits in bins.items() if hits}
-    if points_collected:
-        print(f"functional cover points from {len(files)} top-level coverage files:")
-        for name in sorted(points_collected):
-            hits = points_collected[name]
-            hit = sum(1 for count in hits.values() if count)
-            missing = [value for value, count in hits.items() if not count]
-            print(f"  {name}: {hit} of {len(hits)} bins" + (f", not hit: {', '.join(missing)}" if missing else ""))
-    else:
-        print("functional cover points: not collected, the top-level tests exported no cocotb-coverage file")
-    if plan:
-        print(f"the test plan lists {len(plan)} cover points: {'; '.join(plan)}")
+    files, collected = functional_coverage(build)
+    check(f"coverage:plan@{SIM}", bool(plan), "the cover point table of the verification plan could not be read")
+    check(f"coverage:cover_files@{SIM}", bool(files), "the top-level tests exported no cover point file")
+    print(f"cover points from {len(files)} files of the top-level tests, hits per bin:")
+    unhit, waived = [], []
+    names = [(title, point_name(title)) for title in plan]
+    names += [(name, name) for name in sorted(collected) if name.startswith("cross.")]
+    for title, name in names:
+        bins = collected.get(name)
+        if bins is None:
+            check(f"coverage:cover_points@{SIM}", False, f"cover point {title} was not collected")
+            continue
+        listed = plan.get(title, [])
+        if len(listed) > 1:
+            order = {label.lower(): position for position, label in enumerate(listed)}
+            if set(order) != {label.lower() for label in bins}:
+                check(f"coverage:cover_points@{SIM}", False, f"the bins of {title} are {', '.join(bins)}, "
+                      f"the plan lists {', '.join(listed)}")
+            bins = dict(sorted(bins.items(), key=lambda item: order.get(item[0].lower(), len(order))))
+        hit = sum(1 for hits in bins.values() if hits)
+        print(f"  {title} ({hit} of {len(bins)} bins)")
+        for label, hits in bins.items():
+            key = bin_key(name, label)
+            entry = next((entry for entry in exclusions
+                          if entry.cover_bin and fnmatch.fnmatchcase(key, entry.target[len("cover:"):])), None)
+            if entry:
+                entry.used = True
+            note = "" if hits else f"  excluded: {entry.reason}" if entry else "  not hit"
+            print(f"    {label:<40}{hits:>8}{note}")
+            if not hits:
+                (waived if entry else unhit).append(key)
+    for entry in exclusions:
+        if entry.cover_bin and not entry.used:
+            print(f"unused exclusion {entry.target}: it matches no bin")
+    print(f"cover bins: {len(unhit)} not hit, {len(waived)} excluded with a reason")
     print()
 
     # GOAL
-    check(f"coverage:report@{SIM}", report_ok, "verilator_coverage could not annotate the merged file")
-    for kind, figure in (("lines", line_figure), ("branches", branch_figure)):
-        print(f"{kind}: {figure:.1f}% of the RTL ({TARGET}, goal {GOAL:.0f}%)")
+    check(f"coverage:bins@{SIM}", not unhit, f"{len(unhit)} bins not hit: {', '.join(unhit)}")
+    for kind in ("lines", "branches"):
+        if kind not in figures:
+            check(f"coverage:{kind}@{SIM}", False, f"lcov printed no {kind} figure, see {build / 'summary.log'}")
+            continue
+        # lcov rounds its percentage, so the goal is judged on its counts.
+        _, hit, total = figures[kind]
+        figure = 100.0 * hit / total if total else 0.0
+        print(f"{kind}: {figure:.1f}% of the RTL, {hit} of {total} ({TARGET}, goal {GOAL:.0f}%)")
         check(f"coverage:{kind}@{SIM}", figure >= GOAL, f"{figure:.1f}% is below {GOAL:.0f}% ({TARGET})")
-    print(f"coverage: {len(passed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return finish()
 
 
 if __name__ == "__main__":
