@@ -22,6 +22,8 @@ from avp_model import config as C  # noqa: E402
 from avp_model import fields as F  # noqa: E402
 from workload import RegionGenerator, frame  # noqa: E402
 
+from avp_coverage import PlanCoverage  # noqa: E402
+
 CLOCK_PS = 2222
 DEFAULT_MEANS = (9000, 9000, 4700, 4700)
 DEFAULT_IVARS = (5350, 5350, 28000, 28000)
@@ -205,6 +207,7 @@ class Scoreboard(uvm_component):
         self.results = []
         self.commit_writes = []
         self.check_commit_reads = False
+        self.plan_coverage = PlanCoverage()
 
     def error(self, text):
         if len(self.errors) < 200:
@@ -224,6 +227,7 @@ class Scoreboard(uvm_component):
         self.latency_checks.clear()
         self.last_t0 = None
         self.apb_waits = 0
+        self.plan_coverage.reset()
 
     def quiet_check(self):
         bench = self.bench
@@ -298,11 +302,13 @@ class Scoreboard(uvm_component):
         # MODEL
         pending_before = self.model.config.pending or (access is not None and access.write
                                                        and access.address & 0x1FFC == C.COMMIT)
+        self.plan_coverage.before(self.model)
         try:
             apb_result, expected, result = self.model.step(self.cycle, accepted, in_ready, out_ready, access)
         except ValueError as problem:
             self.error(f"model: {problem}")
             return
+        self.plan_coverage.after(self.model, self.cycle, dut, access, result)
         self._commit_relation(pending_before)
         for text in self.model.errors:
             self.error(f"input rule: {text}")
@@ -330,6 +336,7 @@ class Scoreboard(uvm_component):
         self.results.append(result)
         self.t0_cycles.append(result.t0)
         sample_region(result, spacing)
+        self.plan_coverage.region(result, spacing)
 
     def _commit_relation(self, pending_before):
         if not pending_before or self.model.config.pending:
