@@ -389,6 +389,14 @@ and table accesses take wait states. An access to an unmapped address, a write
 to a read-only register and a write that the commit rule refuses complete with
 ``apb_pslverr`` high, change nothing and read as zero.
 
+A transfer may follow the previous one without an idle cycle. Its setup phase
+is then the cycle after the previous access phase, with ``apb_psel`` still
+high, and it completes with the same data, ``apb_pslverr`` and effect as it
+would after an idle cycle. This holds for reads, writes and table accesses in
+any order. The master must hold ``apb_psel``, the address, the control signals
+and the write data from the setup phase until ``apb_pready`` is high, as APB4
+requires. A transfer abandoned earlier has no defined outcome.
+
 .. list-table::
    :header-rows: 1
 
