@@ -20,12 +20,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
-    # A shard "i/N" takes every N-th test of the module, starting with the i-th
+    # A shard "i/N" takes every N-th test of the modules, starting with the i-th
+    modules = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py"))
     tests = args.tests
     shard = os.environ.get("TOP_SHARD")
     if shard and not tests:
         index, count = (int(part) for part in shard.split("/"))
-        names = re.findall(r"^class (\w+)\(AvpTest\):", (Path(__file__).parent / "test_top.py").read_text(), re.M)
+        names = [name for module in modules for name in
+                 re.findall(r"^class (\w+)\(AvpTest\):", (Path(__file__).parent / f"{module}.py").read_text(), re.M)]
         tests = names[index - 1::count]
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
@@ -52,7 +54,7 @@ def main():
         toplevel=TOP,
         sources=sources,
         includes=includes or [REPO_ROOT / "rtl" / "include"],
-        test_module="test_top",
+        test_module=",".join(modules),
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,

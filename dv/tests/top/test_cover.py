@@ -1,0 +1,303 @@
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from avp_env import AvpTest
+from avp_model import config as C
+from avp_model import fields as F
+from workload import frame
+
+TIMEOUT_US = 2000
+ACCESS_LIMIT = 1000
+
+
+def charged(pt, eta=0, phi=0, z0=0):
+    return F.pack(pt, eta, phi, z0, F.ID_CHHAD)
+
+
+def neutral(pt, eta=0, phi=0):
+    return F.pack(pt, eta, phi, 0, F.ID_PHOTON)
+
+
+class ApbPins:
+    """Drives the APB port directly, one transfer after another with no idle cycle."""
+
+    def __init__(self, test):
+        self.test = test
+        self.dut = test.dut
+        self.clk = test.dut.clk
+
+    async def burst(self, accesses):
+        dut = self.dut
+        master = self.test.bench.apb
+        if not master.idle:
+            await master.wait()
+        # The master clears the bus one edge after its last transfer.
+        await ClockCycles(self.clk, 2)
+        results = []
+        for write, address, data in accesses:
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_paddr.value = address
+            dut.apb_pwrite.value = int(write)
+            dut.apb_pwdata.value = data if write else 0
+            await RisingEdge(self.clk)
+
+            # Hold the access phase for as many wait states as the block takes.
+            dut.apb_penable.value = 1
+            for _ in range(ACCESS_LIMIT):
+                await FallingEdge(self.clk)
+                if str(dut.apb_pready.value) == "1":
+                    break
+            else:
+                self.test.scoreboard.error(f"APB transfer to {address:#06x} got no pready")
+            results.append((int(dut.apb_prdata.value) if not write else None, str(dut.apb_pslverr.value) == "1"))
+            await RisingEdge(self.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        return results
+
+
+# APB
+async def check_burst(test, accesses):
+    board = test.scoreboard
+    start = board.cycle
+    results = await ApbPins(test).burst(accesses)
+    log = [entry for entry in board.apb_log if entry[0] > start]
+    if len(log) != len(accesses):
+        board.error(f"{len(accesses)} back-to-back transfers driven, {len(log)} completed")
+        return
+    for (write, address, _), (cycle, access, dut_result, model_result), result in zip(accesses, log, results):
+        if access.address != address or access.write != write:
+            board.error(f"transfer to {address:#06x} seen as {access.address:#06x}")
+        elif not write and model_result[0] is not None and result[0] != model_result[0]:
+            board.error(f"back-to-back read of {address:#06x} gave {result[0]:#x}, "
+                        f"model {model_result[0]:#x}")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class BackToBackApb(AvpTest):
+    seed = 201
+
+    async def body(self):
+        registers = [
+            (True, C.CTRL, (33 << 8) | 3),
+            (False, C.CTRL, 0),
+            (False, C.ID, 0),
+            (True, C.THRESH0, 77),
+            (True, C.THRESH0 + 4, 78),
+            (False, C.THRESH0 + 4, 0),
+            (False, C.THRESH0, 0),
+            (True, 0x02C, 5),
+            (False, 0x02C, 0),
+            (True, C.ID, 9),
+            (False, C.VERSION, 0),
+        ]
+        table = [
+            (True, C.CDF0 + 4 * 9, 200),
+            (False, C.CDF0 + 4 * 9, 0),
+            (True, C.CDF0 + 4 * 10, 300),
+            (True, C.CDF0 + 4 * 11, 17),
+            (False, C.CDF0 + 4 * 10, 0),
+            (False, C.CDF0 + 4 * 11, 0),
+            (True, C.THRESH0 + 8, 5),
+            (False, C.CDF0 + 4 * 9, 0),
+            (True, C.CDF0 + 4 * 12, 1),
+            (False, C.THRESH0 + 8, 0),
+        ]
+        commit = [
+            (True, C.COMMIT, 1),
+            (False, C.COMMIT, 0),
+            (True, C.CTRL, (5 << 8) | 1),
+            (False, C.STATUS, 0),
+            (False, C.CTRL, 0),
+        ]
+        await check_burst(self, registers)
+        await check_burst(self, table)
+        await check_burst(self, commit)
+        await self.registers.wait_commit()
+        await self.send_region([charged(40 + k) for k in range(8)] + [neutral(30)])
+
+        # the same transfers while regions flow
+        self.bench.source_steady()
+        for _ in range(3):
+            await self.send_region([charged(20 + k, 3 * k, 2 * k) for k in range(12)])
+        await check_burst(self, registers + table)
+        await check_burst(self, commit)
+        await self.drain()
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class BackToBackCounterClear(AvpTest):
+    seed = 206
+
+    async def body(self):
+        words = [charged(40 + k) for k in range(8)]
+        for _ in range(2):
+            await self.send_region(words)
+        await self.drain()
+
+        # The design counts a completed region some cycles after its T0, so
+        # counters are read here only once every region has drained.
+        await check_burst(self, [(True, C.CNT0, 0), (False, C.CNT0, 0), (False, C.CNT0 + 4 * C.CNT_CH_KEPT, 0)])
+        await self.send_region(words)
+        await self.drain()
+        await check_burst(self, [(False, C.STATUS, 0), (True, C.CNT0 + 4 * C.CNT_CH_KEPT, 0),
+                                 (False, C.CNT0 + 4 * C.CNT_CH_KEPT, 0), (False, C.CNT0, 0)])
+
+
+# MODES, OCCUPANCY AND SPACING
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ModeOccupancySpacing(AvpTest):
+    seed = 202
+
+    async def set_mode(self, bypass, amode, pumode=0, k=64):
+        await self.registers.write(C.CTRL, (k << 8) | (pumode << 2) | (amode << 1) | bypass)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+
+    async def then_wait(self, occupancy, gap):
+        """Send a region, wait for its T0 and then gap cycles more."""
+        done = len(self.scoreboard.results)
+        if occupancy == "empty":
+            await self.send_region([])
+        else:
+            await self.send_generated(occupancy)
+        await self.wait_regions(done + 1)
+        await ClockCycles(self.dut.clk, gap)
+
+    async def body(self):
+        await self.registers.load_default_mode(thresholds=(6, 6, 6, 6))
+        self.bench.source_steady()
+        for bypass, amode in [(1, 0), (1, 1), (0, 0), (0, 1)]:
+            await self.set_mode(bypass, amode)
+
+            # back to back, so each T0 waits for the 36-cycle rule
+            await self.send_region([])
+            for occupancy in ["quarter", "typical", "full", "overflow"]:
+                await self.send_generated(occupancy)
+            await self.drain()
+
+            # a small list of neighbors, and one of exactly 96
+            few = [charged(300 + k, 20 * k, 10 * k, 40) for k in range(5)]
+            await self.send_region(few + [neutral(50, 10, 10), neutral(60, 30, 20)])
+            primary = [charged(100 + k, 4 * k - 180, 3 * k - 140, 40) for k in range(96 - 36 * amode)]
+            photons = [neutral(40 + j, 5 * j - 90, 4 * j - 70) for j in range(36 if amode else 20)]
+            await self.send_region(primary + photons)
+
+            # gaps after T0 for the two longer spacings
+            await self.drain()
+            for occupancy, gap in [("quarter", 40), ("typical", 30), ("empty", 150), ("quarter", 0)]:
+                await self.then_wait(occupancy, gap)
+            await self.drain()
+
+        # PUMODE has no effect in bypass
+        for amode in (0, 1):
+            await self.set_mode(1, amode, pumode=1)
+            await self.send_generated("typical")
+            await self.drain()
+
+
+# ERRORS AND RECOVERY
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ErrorsTogether(AvpTest):
+    seed = 203
+
+    async def body(self):
+        words = [charged(25 + k) for k in range(6)]
+        await self.send_region(words, shuffle=False)
+
+        # a CRC error and a number mismatch in one region
+        number = self.number()
+        self.number()
+        frames = [frame(number, [word]) for word in words]
+        frames[1] = frame(number, [words[1]], corrupt=True)
+        frames[4] = frame(number + 1, [words[4]])
+        await self.send(frames)
+        await self.send_region(words, shuffle=False)
+        await self.drain()
+
+        # a CRC error in a region closed by the watchdog
+        await self.registers.write(C.WATCHDOG, 120)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        number = self.number()
+        frames = [frame(number, [word]) for word in words[:5]] + [None]
+        frames[0] = frame(number, [words[0]], corrupt=True)
+        done = len(self.scoreboard.results)
+        await self.send(frames)
+        await self.wait_regions(done + 1)
+
+        # lane 5 drops its late frame, then the lanes agree again
+        await self.send([None] * 5 + [frame(number, [words[5]])])
+        for _ in range(3):
+            await self.send_region(words, shuffle=False)
+        await self.drain()
+
+        # a header behind the last region number is discarded
+        await self.send([None, None, frame(self.next_number - 1, [words[2]]), None, None, None])
+        for _ in range(2):
+            await self.send_region(words, shuffle=False)
+        await self.drain()
+        await self.registers.counters([C.CNT_BAD, C.CNT_WATCHDOG, C.CNT_DISCARD, C.CNT_CRC0, C.CNT_CRC0 + 1,
+                                       C.CNT_REGNUM0, C.CNT_REGNUM0 + 4])
+        flags = [sorted(result.flags) for result in self.scoreboard.results]
+        self.logger.info(f"region flags: {flags}")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LaneMaskEntry(AvpTest):
+    seed = 204
+
+    async def commit_mask(self, mask):
+        await self.registers.write(C.LANE_MASK, mask)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+
+    async def body(self):
+        words = [charged(30 + k, 2 * k, 3 * k) for k in range(10)]
+        await self.commit_mask(0x1B)
+        for _ in range(2):
+            await self.send_region(words, mask=0x1B)
+        await self.drain()
+
+        # lanes 2 and 5 enter and drop words up to their next tlast
+        await self.commit_mask(0x3F)
+        number = self.next_number - 1
+        await self.send([None, None, frame(number, [words[0]]), None, None, frame(number, [words[1]])])
+        for _ in range(3):
+            await self.send_region(words)
+        await self.drain()
+        await self.registers.counters([C.CNT_DISCARD, C.CNT_BAD])
+
+
+# WATCHDOG AT ITS TOP VALUE
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class WatchdogTopValue(AvpTest):
+    seed = 205
+
+    async def body(self):
+        limit = 0xFFFF
+        await self.registers.write(C.WATCHDOG, limit)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        words = [charged(40 + k) for k in range(6)]
+        await self.send_region(words, shuffle=False)
+        await self.drain()
+
+        # lane 5 stays silent, so only the watchdog closes the region
+        number = self.number()
+        done = len(self.scoreboard.results)
+        await self.send([frame(number, [word]) for word in words[:5]] + [None])
+        await self.wait_regions(done + 1, limit=limit + 1000)
+        closed = self.scoreboard.results[-1].closed
+        self.logger.info(f"region opened in cycle {closed.open_cycle} closed in cycle {closed.t0}")
+        if not closed.timeout or closed.t0 - closed.open_cycle != limit - 1:
+            self.scoreboard.error(f"the model closed the region {closed.t0 - closed.open_cycle} cycles after "
+                                  f"it opened, expected {limit - 1} by the watchdog")
+
+        await self.send([None] * 5 + [frame(number, [words[5]])])
+        for _ in range(2):
+            await self.send_region(words, shuffle=False)
+        await self.drain()
+        await self.registers.counters([C.CNT_WATCHDOG, C.CNT_BAD])
