@@ -84,16 +84,55 @@ Coverage
 --------
 
 ``make test`` builds every Verilator model with line coverage, and
-``make coverage-report`` merges the results of that run and reports line and
-branch coverage of the files in ``rtl/avp_top.f`` against the 90% goal.
-``make coverage`` runs the Verilator half of the tests again on its own for
-the same report. Exclusions are listed with their reasons in
-``dv/coverage_exclusions.txt``. The top-level tests collect functional
-coverage with cocotb-coverage, and the report prints it beside the cover
-points below.
+``make coverage-report`` reports line and branch coverage of the files in
+``rtl/avp_top.f`` from the coverage files of that run. ``make coverage`` runs
+the Verilator half of the tests again on its own for the same report.
+
+- Verilator's coverage tool writes each coverage file as lcov data on its own,
+  because points of differently rooted hierarchies (unit tests, top level) do
+  not merge in one call. lcov merges the files and gives the figures.
+- A point is a branch when the coverage tool writes it as one. It does so for
+  every point of a line that holds more than one point, so the arms of an if
+  and the two sides of a conditional operator count, and a case item on a line
+  of its own counts as a line.
+- A build of ``avp_top`` that runs no test adds every point with a zero count,
+  so a unit that no test reaches still counts against the total.
+- The goal is 90% of lines and 90% of branches, judged on lcov's counts. The
+  target fails below the goal, and also when lcov prints no figure or a test
+  wrote no coverage file.
+
+Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``.
+A line names a file, a line span of a file, or a cover bin
+(``cover:POINT/BIN``, with shell wildcards). The report prints every file and
+span that it excluded with the first excluded line, and flags an exclusion
+that matches nothing.
 
 Cover points
 ------------
+
+The top-level tests collect the cover points below with cocotb-coverage. Each
+point is named after its row and has the row's bins. A collector samples the
+model after every cycle, so a bin counts what the model predicted and the
+scoreboard then compared at the ports.
+
+- Region points are sampled once per completed region. Neighbor list length
+  uses the list that the region formed in any mode, and K is sampled for good
+  regions only.
+- Neutral weight and Neutral outcome are sampled once per weighed neutral of
+  a good region outside bypass. A neutral with no neighbor in the cone counts
+  as no neighbor whatever its threshold.
+- Pair class is sampled once per good region outside bypass, with the set of
+  classes that its row and neighbor pairs met, so its hits count regions.
+- Commit sorts each commit by when the COMMIT write completed: while no region
+  is open (while idle), in the T0 cycle (at T0), or before a region that it
+  then waited for (pending over a region).
+- A table write waits on a busy bank when it takes a wait state while a
+  region that reads the shadow bank is open or completed within the last 130
+  cycles.
+- Recovery counts a lane that discards its first frame after reset, a header
+  behind the last region number, and a lane entering the mask.
+- Output FIFO counts a frame whose first word is written to an empty FIFO and
+  every drop, lost frame and rise of the sustained-backpressure flag.
 
 .. list-table::
    :header-rows: 1
@@ -129,3 +168,14 @@ Cover points
      - 0, 1, below count, 64
    * - Region spacing
      - Exactly 36, 37 to 72, longer
+
+All legal combinations are the eight settings of ``CTRL`` bits AMODE, PUMODE
+and BYPASS, because the register map refuses none of them. Mode (bypass,
+default, charged plus neutral, running estimate) is also crossed with Charged
+kept per region, Neutral kept per region and Region spacing.
+
+Every test exports its points, and the coverage report adds up the shards of
+the Verilator run and prints every point and cross with its hits per bin. The
+report fails when a point of this table was not collected, when its bins
+differ from the table, or when a bin is neither hit nor excluded with its
+reason.
