@@ -6,9 +6,9 @@ from avp_model import config as C
 from avp_model import fields as F
 from avp_model import numeric as N
 
-# Bins carry the wording of the verification plan, so the report can match
-# every point against its row there.
-BUSY_BANK_CYCLES = 130
+# Bin labels keep the wording of the cover point table, because the coverage
+# report checks them against it.
+BUSY_BANK_CYCLES = 130  # a region passes the weight unit within this after T0
 BAD_FLAGS = (F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT)
 
 
