@@ -12,8 +12,8 @@ import simrun  # noqa: E402
 
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
-# The directed tests of the default module are spread with the running-mode tests
-DIRECTED = ["test_top", "test_running"]
+# The random regression has suites of its own, every other module is directed
+RANDOM = "test_random"
 
 
 def test_names(module):
@@ -28,7 +28,8 @@ def main():
     parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "test_top"),
                         help="test module, test_top or test_random")
     args = parser.parse_args()
-    modules = DIRECTED if args.module == "test_top" else [args.module]
+    directed = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py") if path.stem != RANDOM)
+    modules = directed if args.module == "test_top" else [args.module]
 
     # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
