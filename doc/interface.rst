@@ -398,14 +398,6 @@ An access to an unmapped address, a write to a read-only register and a write
 that the commit rule refuses complete with ``apb_pslverr`` high, change nothing
 and read as zero.
 
-A transfer may follow the previous one without an idle cycle. Its setup phase
-is then the cycle after the previous access phase, with ``apb_psel`` still
-high, and it completes with the same data, ``apb_pslverr`` and effect as it
-would after an idle cycle. This holds for reads, writes and table accesses in
-any order. The master must hold ``apb_psel``, the address, the control signals
-and the write data from the setup phase until ``apb_pready`` is high, as APB4
-requires. A transfer abandoned earlier has no defined outcome.
-
 .. list-table::
    :header-rows: 1
 
@@ -571,7 +563,9 @@ counter in the completing access cycle.
 
 A setup cycle may follow the completing access cycle directly, with no idle
 cycle between the transfers (``apb_psel`` stays high). The new transfer then
-has exactly the timing given above.
+has exactly the timing given above, and it completes with the same data,
+``apb_pslverr`` and effect as it would after an idle cycle, for reads, writes
+and table accesses in any order.
 
 A master must keep ``apb_psel`` high from the setup cycle until the transfer
 completes. Dropping it earlier is a protocol error, and the block abandons the

@@ -287,10 +287,8 @@ scoreboard then compared at the ports.
 All legal combinations are the eight settings of ``CTRL`` bits AMODE, PUMODE
 and BYPASS, because the register map refuses none of them. Mode (bypass,
 default, charged plus neutral, running estimate) is also crossed with Charged
-kept per region, Neutral kept per region and Region spacing. The bins of
-the running-estimate mode (PUMODE set outside bypass, and the running estimate
-row of every cross) are excluded until the estimator is built. Every other bin
-can be reached from the ports.
+kept per region, Neutral kept per region and Region spacing. Every bin can
+be reached from the ports.
 
 Every test exports its points, and the coverage report adds up the shards of
 the Verilator run and prints every point and cross with its hits per bin. The
