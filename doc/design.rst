@@ -649,13 +649,17 @@ increments and adds them to the sums five cycles after the tap, so the last
 sum is final at H + 112.
 
 The fold datapath ``avp_pu_fold`` takes one zone per cycle and has 14
-stages, with every product split into partial products of at most 22 x 9
-bits and every sum kept to one adder per stage. The drain strobe (H + 120)
-latches the record and status of the region. Zones 0 to 3 enter at H + 121 to
-H + 124, and their results are staged by H + 138. In cycle H + 143 the staged
-values are written to the state and the state before the fold to the previous
-copy, so a read in that cycle still sees the old values. Restart and fold run
-in the same pass. A zone of a first running region that is not bad and has
+stages, with every product split into partial products of at most 12 x 12
+bits and every sum kept to one adder per stage. ``T`` enters the products in
+three 12-bit slices. The region mean square, the new mean and the new mean
+square are added in two halves over two stages, with the carry of the lower
+half registered.
+
+The drain strobe (H + 120) latches the record and status of the region.
+Zones 0 to 3 enter at H + 121 to H + 124, and their results are staged by
+H + 138. In cycle H + 143 the staged values are written to the state and the
+state before the fold to the previous copy, so a read in that cycle still
+sees the old values. Restart and fold run in the same pass. A zone of a first running region that is not bad and has
 samples is restarted and then folded. A zone that is restarted but not folded
 takes ``PU_MEAN`` and ``PU_IVAR`` unchanged. The restart reads ``RECIP`` in
 stage 2 and the fold in stage 12, so both share one table.
@@ -666,8 +670,9 @@ previous copy if it was that of region n - 1. These outputs carry the same
 values when ``pe_run`` is low, and the weight unit then takes the record's
 constants. Because the estimator values reach the weight unit in the cycle
 they are used, the weight unit forms ``alpha - mean`` against both in stage 2
-and ``pe_run`` selects one of the two differences. The magnitude of the
-difference is taken in stage 3, in front of the partial squares.
+and registers both differences with ``pe_run``. In stage 3 the registered
+``pe_run`` selects one of them, and the magnitude is taken in front of the
+partial squares.
 
 The state, previous and published registers have no reset of their own,
 because their gated clocks do not run in reset. A valid bit on the

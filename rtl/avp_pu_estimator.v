@@ -46,6 +46,8 @@ module avp_pu_estimator (
   localparam integer MAG_HALF  = ALPHA_W / 2;
   localparam integer DN_W      = 2;                    // samples of one zone in one cycle
   localparam integer STEP_W    = 5;
+  localparam integer T_LO      = T_W / 2;              // carry-select split of the square sum
+  localparam integer T_HI      = T_W - T_LO;
   localparam integer FOLD_LAST = AVP_SCH_FOLD_END - AVP_SCH_FOLD;
 
   localparam [STEP_W-1:0] COMMIT_STEP = FOLD_LAST[STEP_W-1:0];
@@ -81,7 +83,6 @@ module avp_pu_estimator (
   reg [LANES-1:0] pe_smp_take_p1;
   reg [LANES-1:0] pe_smp_take_p2;
   reg [LANES-1:0] pe_smp_take_p3;
-  reg [LANES-1:0] pe_smp_take_p4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,14 +91,12 @@ module avp_pu_estimator (
       pe_smp_take_p1  <= {LANES{1'b0}};
       pe_smp_take_p2  <= {LANES{1'b0}};
       pe_smp_take_p3  <= {LANES{1'b0}};
-      pe_smp_take_p4  <= {LANES{1'b0}};
     end else begin
       pe_smp_v_pipe   <= {pe_smp_v_pipe[4:1], wt_pe_v};
       pe_smp_set_pipe <= {pe_smp_set_pipe[4:1], wt_pe_tag[0]};
       pe_smp_take_p1  <= wt_pe_take & {LANES{wt_pe_v}};
       pe_smp_take_p2  <= pe_smp_take_p1;
       pe_smp_take_p3  <= pe_smp_take_p2;
-      pe_smp_take_p4  <= pe_smp_take_p3;
     end
   end
 
@@ -113,9 +112,9 @@ module avp_pu_estimator (
 
   // SAMPLE LANES
 
-  wire [LANES*ALPHA_W-1:0] pe_smp_alpha_p4;
-  wire [LANES*ZONE_W-1:0]  pe_smp_zone_p4;
-  wire [LANES*SQ_W-1:0]    pe_smp_sq_p4;
+  wire [LANES*ALPHA_W-1:0]    pe_smp_alpha_p4;
+  wire [LANES*ZONES-1:0]      pe_smp_hit_p4;
+  wire [LANES*ZONES*SQ_W-1:0] pe_smp_sq_p4;
 
   genvar l;
   generate
@@ -130,12 +129,17 @@ module avp_pu_estimator (
       reg  [ALPHA_W-1:0] sq_ll_p3;
       reg  [ALPHA_W-1:0] alpha_p3;
       reg  [ZONE_W-1:0]  zone_p3;
-      reg  [SQ_W-1:0]    sq_p4;
       reg  [ALPHA_W-1:0] alpha_p4;
-      reg  [ZONE_W-1:0]  zone_p4;
+      reg  [ZONES-1:0]   hit_p4;       // sample taken in zone z
+      reg  [ZONES*SQ_W-1:0] sq_p4;     // square in the slot of its zone, zero elsewhere
+      integer               zone_slot;
 
       wire [MAG_HALF-1:0] mag_hi = mag_p2[ALPHA_W-1:MAG_HALF];
       wire [MAG_HALF-1:0] mag_lo = mag_p2[MAG_HALF-1:0];
+      wire [SQ_W-1:0]     square = {sq_hh_p3, {ALPHA_W{1'b0}}}
+                                 + {{(MAG_HALF - 1) {1'b0}}, sq_hl_p3, {(MAG_HALF + 1) {1'b0}}}
+                                 + {{ALPHA_W{1'b0}}, sq_ll_p3};
+      wire [ZONES-1:0]    hit    = {ZONES{pe_smp_take_p3[l]}} & ({{(ZONES - 1) {1'b0}}, 1'b1} << zone_p3);
 
       always @(posedge pe_smp_gclk) begin
         alpha_p1 <= wt_pe_alpha[l*ALPHA_W+:ALPHA_W];
@@ -151,15 +155,21 @@ module avp_pu_estimator (
         alpha_p3 <= alpha_p2;
         zone_p3  <= zone_p2;
 
-        sq_p4    <= {sq_hh_p3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_p3, {(MAG_HALF + 1) {1'b0}}}
-                  + {{ALPHA_W{1'b0}}, sq_ll_p3};
         alpha_p4 <= alpha_p3;
-        zone_p4  <= zone_p3;
+        hit_p4   <= hit;
       end
 
-      assign pe_smp_alpha_p4[l*ALPHA_W+:ALPHA_W] = alpha_p4;
-      assign pe_smp_zone_p4[l*ZONE_W+:ZONE_W]    = zone_p4;
-      assign pe_smp_sq_p4[l*SQ_W+:SQ_W]          = sq_p4;
+      // The square is steered to its zone here, because masking it in front
+      // of the zone adder put a wide fan-out ahead of a 32-bit sum.
+      always @(posedge pe_smp_gclk) begin
+        for (zone_slot = 0; zone_slot < ZONES; zone_slot = zone_slot + 1) begin
+          sq_p4[zone_slot*SQ_W+:SQ_W] <= hit[zone_slot] ? square : {SQ_W{1'b0}};
+        end
+      end
+
+      assign pe_smp_alpha_p4[l*ALPHA_W+:ALPHA_W]    = alpha_p4;
+      assign pe_smp_hit_p4[l*ZONES+:ZONES]          = hit_p4;
+      assign pe_smp_sq_p4[l*ZONES*SQ_W+:ZONES*SQ_W] = sq_p4;
     end
   endgenerate
 
@@ -186,10 +196,10 @@ module avp_pu_estimator (
         dt = {SQ_W{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           lane_alpha = pe_smp_alpha_p4[lane*ALPHA_W+:ALPHA_W];
-          if (pe_smp_take_p4[lane] && (pe_smp_zone_p4[lane*ZONE_W+:ZONE_W] == z)) begin
+          dt         = dt + pe_smp_sq_p4[(lane*ZONES+z)*SQ_W+:SQ_W];
+          if (pe_smp_hit_p4[lane*ZONES+z]) begin
             dn = dn + 1'b1;
             ds = ds + {lane_alpha[ALPHA_W-1], lane_alpha};
-            dt = dt + pe_smp_sq_p4[lane*SQ_W+:SQ_W];
           end
         end
       end
@@ -234,6 +244,13 @@ module avp_pu_estimator (
         reg [S_W-1:0]    ssum_q;
         reg [T_W-1:0]    tsum_q;
         wire [ALPHA_W:0] ds = pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1];
+        wire [T_W-1:0]   dt = {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};
+
+        // Both upper sums are formed and the lower carry picks one, because
+        // synthesis built the whole sum as one ripple adder that missed the clock.
+        wire [T_LO:0]   tsum_lo     = {1'b0, tsum_q[T_LO-1:0]} + {1'b0, dt[T_LO-1:0]};
+        wire [T_HI-1:0] tsum_hi     = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO];
+        wire [T_HI-1:0] tsum_hi_inc = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO] + 1'b1;
 
         always @(posedge set_gclk) begin
           if (clear) begin
@@ -243,7 +260,7 @@ module avp_pu_estimator (
           end else begin
             cnt_q  <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p5[z*DN_W+:DN_W]};
             ssum_q <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
-            tsum_q <= tsum_q + {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};
+            tsum_q <= {tsum_lo[T_LO] ? tsum_hi_inc : tsum_hi, tsum_lo[T_LO-1:0]};
           end
         end
 

@@ -45,7 +45,7 @@ module avp_pu_fold (
   localparam integer V1       = AVP_PE_V_ONE;       // 1.0 in the variance format
   localparam integer RC_LO    = 9;                  // low part of RC in the products
   localparam integer RC_HI    = RC_W - RC_LO;
-  localparam integer T_HALF   = T_W / 2;
+  localparam integer T_PART   = T_W / 3;            // T is taken in three slices
   localparam integer MAG_HALF = ALPHA_W / 2;
   localparam integer SQ_W     = 2 * ALPHA_W;
   localparam integer S_LO     = S_W / 2;
@@ -55,9 +55,17 @@ module avp_pu_fold (
   localparam integer SPHL_W   = S_HI + RC_LO + 1;
   localparam integer SPHH_W   = S_HI + RC_HI + 1;
   localparam integer SPS_W    = S_W + RC_W + 2;
-  localparam integer TP_W     = T_HALF + RC_LO;
+  localparam integer TPL_W    = T_PART + RC_LO;     // partial products of T and RC
+  localparam integer TPH_W    = T_PART + RC_HI;
+  localparam integer TQL_W    = 2 * T_PART + TPL_W;
+  localparam integer TQH_W    = 2 * T_PART + TPH_W;
+  localparam integer TQH_KEEP = Q_W - RC_LO;        // bits of the high sum below 2^48
   localparam integer VS_W     = ROM_W + V1 - 8;     // seeded variance, shift 32 - p for p >= 8
   localparam integer D_W      = Q_W + 1;            // signed differences
+  localparam integer Q_LO     = Q_W / 2;            // lower half of a split mean square sum
+  localparam integer Q_HI     = Q_W - Q_LO;
+  localparam integer M_LO     = (M_W + 1) / 2;      // lower half of the split mean sum
+  localparam integer M_HI     = M_W + 1 - M_LO;
   localparam integer MH_W     = M_W - 10;           // M >>> 10, LSB 2^-16
   localparam integer MH_HALF  = MH_W / 2;
   localparam integer MH2_W    = 2 * MH_W;
@@ -205,9 +213,13 @@ module avp_pu_fold (
     pf_seed_frac = pf_seed_align[FRAC_W-1:0];
   end
 
-  reg [RC_W-1:0]    pf_rc_s2;          // for the products with S
-  reg [RC_W-1:0]    pf_rc_tlo_s2;      // for the products with the low half of T
-  reg [RC_W-1:0]    pf_rc_thi_s2;      // for the products with the high half of T
+  // One copy of RC for the S products and one for each slice of T. The keep
+  // attribute stops synthesis from merging them, because one shared copy
+  // drove over 50 product cells through its recoding and missed the clock.
+  (* keep *) reg [RC_W-1:0] pf_rc_s2;
+  (* keep *) reg [RC_W-1:0] pf_rc_t0_s2;
+  (* keep *) reg [RC_W-1:0] pf_rc_t1_s2;
+  (* keep *) reg [RC_W-1:0] pf_rc_t2_s2;
   reg [P_W-1:0]     pf_seed_msb_s2;
   reg [ALPHA_W-1:0] pf_pm_mag_s2;
   reg [SHIFT_W-1:0] pf_shift_s2;
@@ -219,8 +231,9 @@ module avp_pu_fold (
 
   always @(posedge pf_gclk) begin
     pf_rc_s2        <= pf_rc;
-    pf_rc_tlo_s2    <= pf_rc;
-    pf_rc_thi_s2    <= pf_rc;
+    pf_rc_t0_s2     <= pf_rc;
+    pf_rc_t1_s2     <= pf_rc;
+    pf_rc_t2_s2     <= pf_rc;
     pf_seed_msb_s2  <= pf_seed_msb;
     pf_seed_frac_s2 <= pf_seed_frac;
     pf_pm_mag_s2    <= pf_pu_mean_s1[ALPHA_W-1] ? (~pf_pu_mean_s1 + 1'b1) : pf_pu_mean_s1;
@@ -233,22 +246,28 @@ module avp_pu_fold (
   end
 
   // STAGE 3, PARTIAL PRODUCTS
-  // RC is registered three times, because one copy drove some 60 product cells
+  // T is cut into three 12-bit slices, because the product adders of two
+  // 18-bit halves were too long for one cycle.
   wire               [S_LO-1:0]  pf_s_lo  = pf_s_s2[S_LO-1:0];
   wire signed        [S_HI-1:0]  pf_s_hi  = pf_s_s2[S_W-1:S_LO];
   wire signed        [RC_LO:0]   pf_rc_lo = {1'b0, pf_rc_s2[RC_LO-1:0]};
   wire signed        [RC_HI:0]   pf_rc_hi = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
   wire [MAG_HALF-1:0]            pf_pm_hi = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
   wire [MAG_HALF-1:0]            pf_pm_lo = pf_pm_mag_s2[MAG_HALF-1:0];
+  wire [T_PART-1:0]              pf_t0    = pf_t_s2[T_PART-1:0];
+  wire [T_PART-1:0]              pf_t1    = pf_t_s2[2*T_PART-1:T_PART];
+  wire [T_PART-1:0]              pf_t2    = pf_t_s2[T_W-1:2*T_PART];
 
   reg [SPLL_W-1:0]          pf_sp_ll_s3;
   reg [SPLH_W-1:0]          pf_sp_lh_s3;
   reg signed [SPHL_W-1:0]   pf_sp_hl_s3;
   reg signed [SPHH_W-1:0]   pf_sp_hh_s3;
-  reg [TP_W-1:0]            pf_tp_ll_s3;
-  reg [TP_W-1:0]            pf_tp_lh_s3;
-  reg [TP_W-1:0]            pf_tp_hl_s3;
-  reg [TP_W-1:0]            pf_tp_hh_s3;
+  reg [TPL_W-1:0]           pf_tp_l0_s3;     // slice k of T times the low part of RC
+  reg [TPL_W-1:0]           pf_tp_l1_s3;
+  reg [TPL_W-1:0]           pf_tp_l2_s3;
+  reg [TPH_W-1:0]           pf_tp_h0_s3;     // slice k of T times the high part of RC
+  reg [TPH_W-1:0]           pf_tp_h1_s3;
+  reg [TPH_W-1:0]           pf_tp_h2_s3;
   reg [ROM_W-1:0]           pf_seed_rcp_s3;
   reg [P_W-1:0]             pf_seed_msb_s3;
   reg [ALPHA_W-1:0]         pf_pm2_hh_s3;
@@ -264,10 +283,12 @@ module avp_pu_fold (
     pf_sp_lh_s3    <= pf_s_lo * pf_rc_s2[RC_W-1:RC_LO];
     pf_sp_hl_s3    <= pf_s_hi * pf_rc_lo;
     pf_sp_hh_s3    <= pf_s_hi * pf_rc_hi;
-    pf_tp_ll_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_tlo_s2[RC_LO-1:0];
-    pf_tp_lh_s3    <= pf_t_s2[T_HALF-1:0] * pf_rc_tlo_s2[RC_W-1:RC_LO];
-    pf_tp_hl_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_thi_s2[RC_LO-1:0];
-    pf_tp_hh_s3    <= pf_t_s2[T_W-1:T_HALF] * pf_rc_thi_s2[RC_W-1:RC_LO];
+    pf_tp_l0_s3    <= pf_t0 * pf_rc_t0_s2[RC_LO-1:0];
+    pf_tp_l1_s3    <= pf_t1 * pf_rc_t1_s2[RC_LO-1:0];
+    pf_tp_l2_s3    <= pf_t2 * pf_rc_t2_s2[RC_LO-1:0];
+    pf_tp_h0_s3    <= pf_t0 * pf_rc_t0_s2[RC_W-1:RC_LO];
+    pf_tp_h1_s3    <= pf_t1 * pf_rc_t1_s2[RC_W-1:RC_LO];
+    pf_tp_h2_s3    <= pf_t2 * pf_rc_t2_s2[RC_W-1:RC_LO];
     pf_seed_rcp_s3 <= pf_rom_value;
     pf_seed_msb_s3 <= pf_seed_msb_s2;
     pf_pm2_hh_s3   <= pf_pm_hi * pf_pm_hi;
@@ -279,24 +300,27 @@ module avp_pu_fold (
     pf_pu_mean_s3  <= pf_pu_mean_s2;
   end
 
-  // STAGE 4, REGION MEAN AND MEAN SQUARE, SEEDED VARIANCE, MEAN BEFORE THE FOLD
+  // STAGE 4, REGION MEAN, MEAN SQUARE SUMS, SEEDED VARIANCE, MEAN BEFORE THE FOLD
   // Both products are below 2^33 and 2^47 in magnitude, so the top bits are dropped
   wire [SPS_W-1:0]             pf_sp_sum = {{(SPS_W - SPHH_W - S_LO - RC_LO) {pf_sp_hh_s3[SPHH_W-1]}}, pf_sp_hh_s3,
                                             {(S_LO + RC_LO) {1'b0}}}
                                          + {{(SPS_W - SPHL_W - S_LO) {pf_sp_hl_s3[SPHL_W-1]}}, pf_sp_hl_s3, {S_LO{1'b0}}}
                                          + {{(SPS_W - SPLH_W - RC_LO) {1'b0}}, pf_sp_lh_s3, {RC_LO{1'b0}}}
                                          + {{(SPS_W - SPLL_W) {1'b0}}, pf_sp_ll_s3};
-  wire [TP_W+T_HALF+RC_LO-1:0] pf_tp_sum = {pf_tp_hh_s3, {(T_HALF + RC_LO) {1'b0}}}
-                                         + {{RC_LO{1'b0}}, pf_tp_hl_s3, {T_HALF{1'b0}}}
-                                         + {{T_HALF{1'b0}}, pf_tp_lh_s3, {RC_LO{1'b0}}}
-                                         + {{(T_HALF + RC_LO) {1'b0}}, pf_tp_ll_s3};
+  wire [TQL_W-1:0]             pf_tq_lo  = {pf_tp_l2_s3, {(2 * T_PART) {1'b0}}}
+                                         + {{T_PART{1'b0}}, pf_tp_l1_s3, {T_PART{1'b0}}}
+                                         + {{(2 * T_PART) {1'b0}}, pf_tp_l0_s3};
+  wire [TQH_W-1:0]             pf_tq_hi  = {pf_tp_h2_s3, {(2 * T_PART) {1'b0}}}
+                                         + {{T_PART{1'b0}}, pf_tp_h1_s3, {T_PART{1'b0}}}
+                                         + {{(2 * T_PART) {1'b0}}, pf_tp_h0_s3};
   wire [SHL_W-1:0]             pf_seed_shl = V1_SHL - {{(SHL_W - P_W) {1'b0}}, pf_seed_msb_s3};
   wire [VS_W-1:0]              pf_vs       = {{(VS_W - ROM_W) {1'b0}}, pf_seed_rcp_s3} << pf_seed_shl;
   wire [M_W-1:0]               pf_m_seed   = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s3[ALPHA_W-1]}}, pf_pu_mean_s3,
                                               {PM_SH{1'b0}}};
 
   reg [M_W-1:0]        pf_mr_s4;
-  reg [Q_W-1:0]        pf_qr_s4;
+  reg [TQL_W-1:0]      pf_tq_lo_s4;
+  reg [TQH_KEEP-1:0]   pf_tq_hi_s4;
   reg [VS_W-1:0]       pf_vs_s4;
   reg [SQ_W-1:0]       pf_pm2_s4;
   reg [M_W-1:0]        pf_m_in_s4;
@@ -305,7 +329,8 @@ module avp_pu_fold (
 
   always @(posedge pf_gclk) begin
     pf_mr_s4    <= pf_sp_sum[M_W-1:0];
-    pf_qr_s4    <= pf_tp_sum[Q_W-1:0];
+    pf_tq_lo_s4 <= pf_tq_lo;
+    pf_tq_hi_s4 <= pf_tq_hi[TQH_KEEP-1:0];
     pf_vs_s4    <= pf_vs;
     pf_pm2_s4   <= {pf_pm2_hh_s3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, pf_pm2_hl_s3, {(MAG_HALF + 1) {1'b0}}}
                  + {{ALPHA_W{1'b0}}, pf_pm2_ll_s3};
@@ -314,14 +339,20 @@ module avp_pu_fold (
     pf_q_s4     <= pf_q_s3;
   end
 
-  // STAGE 5, SEEDED MEAN SQUARE AND MEAN DIFFERENCE
+  // STAGE 5, SEEDED MEAN SQUARE, LOWER REGION MEAN SQUARE AND MEAN DIFFERENCE
+  // The region mean square is added in two halves over stages 5 and 6 with the
+  // carry registered, because the 48-bit sum missed the clock in one stage.
   wire [Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
                             + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
+  wire [Q_W-1:0] pf_qr_a   = {{(Q_W - TQL_W) {1'b0}}, pf_tq_lo_s4};
+  wire [Q_W-1:0] pf_qr_b   = {pf_tq_hi_s4, {RC_LO{1'b0}}};
 
   reg signed [M_W:0] pf_dm_s5;
   reg [M_W-1:0]      pf_m_in_s5;
   reg [Q_W-1:0]      pf_q_seed_s5;
-  reg [Q_W-1:0]      pf_qr_s5;
+  reg [Q_LO:0]       pf_qr_lo_s5;      // lower half and its carry
+  reg [Q_HI-1:0]     pf_qr_hi_a_s5;
+  reg [Q_HI-1:0]     pf_qr_hi_b_s5;
   reg [SHIFT_W-1:0]  pf_shift_s5;
   reg [Q_W-1:0]      pf_q_s5;
 
@@ -329,30 +360,38 @@ module avp_pu_fold (
     pf_dm_s5     <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in_s4[M_W-1], pf_m_in_s4};
     pf_m_in_s5   <= pf_m_in_s4;
     pf_q_seed_s5 <= pf_q_seed;
-    pf_qr_s5     <= pf_qr_s4;
+    pf_qr_lo_s5   <= {1'b0, pf_qr_a[Q_LO-1:0]} + {1'b0, pf_qr_b[Q_LO-1:0]};
+    pf_qr_hi_a_s5 <= pf_qr_a[Q_W-1:Q_LO];
+    pf_qr_hi_b_s5 <= pf_qr_b[Q_W-1:Q_LO];
     pf_shift_s5  <= pf_shift_s4;
     pf_q_s5      <= pf_q_s4;
   end
 
-  // STAGE 6, SHIFTED MEAN STEP, MEAN SQUARE BEFORE THE FOLD
-  // A zone that does not fold gets a zero step, which keeps the select off the adders
+  // STAGE 6, SHIFTED MEAN STEP AND LOWER NEW MEAN, MEAN SQUARE BEFORE THE FOLD, UPPER REGION MEAN SQUARE
+  // A zone that does not fold gets a zero step, which keeps the select off the adders.
+  // The new mean is added in two halves over stages 6 and 7 with the carry
+  // registered, because the 35-bit sum missed the clock in one stage.
   wire signed [M_W:0]  pf_dm_shifted = pf_dm_s5 >>> pf_shift_s5;
-  reg signed [M_W:0]   pf_dm_step_s6;
-  reg [M_W-1:0]        pf_m_in_s6;
+  wire [M_W:0]         pf_dm_step    = pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
+  wire [M_W:0]         pf_m_in_wide  = {pf_m_in_s5[M_W-1], pf_m_in_s5};
+  reg [M_LO:0]         pf_m_lo_s6;       // lower half and its carry
+  reg [M_HI-1:0]       pf_m_hi_a_s6;
+  reg [M_HI-1:0]       pf_m_hi_b_s6;
   reg [Q_W-1:0]        pf_q_in_s6;
   reg [Q_W-1:0]        pf_qr_s6;
   reg [SHIFT_W-1:0]    pf_shift_s6;
 
   always @(posedge pf_gclk) begin
-    pf_dm_step_s6 <= pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
-    pf_m_in_s6    <= pf_m_in_s5;
+    pf_m_lo_s6    <= {1'b0, pf_m_in_wide[M_LO-1:0]} + {1'b0, pf_dm_step[M_LO-1:0]};
+    pf_m_hi_a_s6  <= pf_m_in_wide[M_W:M_LO];
+    pf_m_hi_b_s6  <= pf_dm_step[M_W:M_LO];
     pf_q_in_s6    <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
-    pf_qr_s6      <= pf_qr_s5;
+    pf_qr_s6      <= {pf_qr_hi_a_s5 + pf_qr_hi_b_s5 + {{(Q_HI - 1) {1'b0}}, pf_qr_lo_s5[Q_LO]}, pf_qr_lo_s5[Q_LO-1:0]};
     pf_shift_s6   <= pf_shift_s5;
   end
 
-  // STAGE 7, NEW MEAN AND MEAN SQUARE DIFFERENCE
-  wire [M_W:0] pf_m_sum = {pf_m_in_s6[M_W-1], pf_m_in_s6} + pf_dm_step_s6;
+  // STAGE 7, UPPER NEW MEAN AND MEAN SQUARE DIFFERENCE
+  wire [M_HI-1:0] pf_m_hi = pf_m_hi_a_s6 + pf_m_hi_b_s6 + {{(M_HI - 1) {1'b0}}, pf_m_lo_s6[M_LO]};
 
   reg [M_W-1:0]        pf_m_new_s7;
   reg signed [D_W-1:0] pf_dq_s7;
@@ -360,7 +399,7 @@ module avp_pu_fold (
   reg [SHIFT_W-1:0]    pf_shift_s7;
 
   always @(posedge pf_gclk) begin
-    pf_m_new_s7 <= pf_m_sum[M_W-1:0];
+    pf_m_new_s7 <= {pf_m_hi[M_HI-2:0], pf_m_lo_s6[M_LO-1:0]};
     pf_dq_s7    <= {1'b0, pf_qr_s6} - {1'b0, pf_q_in_s6};
     pf_q_in_s7  <= pf_q_in_s6;
     pf_shift_s7 <= pf_shift_s6;
@@ -389,15 +428,17 @@ module avp_pu_fold (
     pf_mh_mag_s8  <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
   end
 
-  // STAGE 9, NEW MEAN SQUARE AND PARTIAL SQUARES OF Mh
-  wire [D_W-1:0]     pf_q_sum = {1'b0, pf_q_in_s8} + pf_dq_step_s8;
+  // STAGE 9, LOWER NEW MEAN SQUARE AND PARTIAL SQUARES OF Mh
+  // The new mean square is also added in two halves, over stages 9 and 10
   wire [MH_HALF-1:0] pf_mh_hi = pf_mh_mag_s8[MH_W-1:MH_HALF];
   wire [MH_HALF-1:0] pf_mh_lo = pf_mh_mag_s8[MH_HALF-1:0];
 
   reg [MH_W-1:0]    pf_mh2_hh_s9;
   reg [MH_W-1:0]    pf_mh2_hl_s9;
   reg [MH_W-1:0]    pf_mh2_ll_s9;
-  reg [Q_W-1:0]     pf_q_new_s9;
+  reg [Q_LO:0]      pf_q_lo_s9;       // lower half and its carry
+  reg [Q_HI-1:0]    pf_q_hi_a_s9;
+  reg [Q_HI-1:0]    pf_q_hi_b_s9;
   reg [M_W-1:0]     pf_m_new_s9;
   reg [ALPHA_W-1:0] pf_mean_s9;
 
@@ -405,12 +446,14 @@ module avp_pu_fold (
     pf_mh2_hh_s9 <= pf_mh_hi * pf_mh_hi;
     pf_mh2_hl_s9 <= pf_mh_hi * pf_mh_lo;
     pf_mh2_ll_s9 <= pf_mh_lo * pf_mh_lo;
-    pf_q_new_s9  <= pf_q_sum[Q_W-1:0];
+    pf_q_lo_s9   <= {1'b0, pf_q_in_s8[Q_LO-1:0]} + {1'b0, pf_dq_step_s8[Q_LO-1:0]};
+    pf_q_hi_a_s9 <= pf_q_in_s8[Q_W-1:Q_LO];
+    pf_q_hi_b_s9 <= pf_dq_step_s8[Q_W-1:Q_LO];
     pf_m_new_s9  <= pf_m_new_s8;
     pf_mean_s9   <= pf_mean_s8;
   end
 
-  // STAGE 10, Mh SQUARED
+  // STAGE 10, Mh SQUARED, UPPER NEW MEAN SQUARE
   reg [MH2_W-1:0]   pf_mh2_s10;
   reg [Q_W-1:0]     pf_q_new_s10;
   reg [M_W-1:0]     pf_m_new_s10;
@@ -419,7 +462,7 @@ module avp_pu_fold (
   always @(posedge pf_gclk) begin
     pf_mh2_s10   <= {pf_mh2_hh_s9, {MH_W{1'b0}}} + {{(MH_HALF - 1) {1'b0}}, pf_mh2_hl_s9, {(MH_HALF + 1) {1'b0}}}
                   + {{MH_W{1'b0}}, pf_mh2_ll_s9};
-    pf_q_new_s10 <= pf_q_new_s9;
+    pf_q_new_s10 <= {pf_q_hi_a_s9 + pf_q_hi_b_s9 + {{(Q_HI - 1) {1'b0}}, pf_q_lo_s9[Q_LO]}, pf_q_lo_s9[Q_LO-1:0]};
     pf_m_new_s10 <= pf_m_new_s9;
     pf_mean_s10  <= pf_mean_s9;
   end
@@ -500,7 +543,7 @@ module avp_pu_fold (
 
   // Top bits that the value ranges leave unused, and the bits below f
   wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SPS_W-1:M_W],
-                     pf_tp_sum[TP_W+T_HALF+RC_LO-1:Q_W], pf_m_sum[M_W], pf_q_sum[D_W-1]};
+                     pf_tq_hi[TQH_W-1:TQH_KEEP], pf_m_hi[M_HI-1], pf_dq_step_s8[D_W-1]};
 
   assign pf_m    = pf_m_new_s14;
   assign pf_q    = pf_q_new_s14;

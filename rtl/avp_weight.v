@@ -291,7 +291,10 @@ module avp_weight (
       wire [ALPHA_W-1:0]    mean_pe;
       wire [DIFF_W-1:0]     diff_rec;
       wire [DIFF_W-1:0]     diff_pe;
-      reg  [DIFF_W-1:0]     diff_s2;
+      reg  [DIFF_W-1:0]     diff_rec_s2;
+      reg  [DIFF_W-1:0]     diff_pe_s2;
+      reg                   run_s2;
+      wire [DIFF_W-1:0]     diff_s2;
       wire                  neg_s2;
       wire [MAG_W-1:0]      diff_neg;
       wire [MAG_W-1:0]      mag;
@@ -309,10 +312,10 @@ module avp_weight (
 
       reg  [SQ_W-1:0]       sq_s4;
       reg                   neg_s4;
-      reg  [IVAR_HALF-1:0]  ivar_hh_s4;
-      reg  [IVAR_HALF-1:0]  ivar_hl_s4;
-      reg  [IVAR_HALF-1:0]  ivar_lh_s4;
-      reg  [IVAR_HALF-1:0]  ivar_ll_s4;
+      (* keep *) reg [IVAR_HALF-1:0] ivar_hh_s4;
+      (* keep *) reg [IVAR_HALF-1:0] ivar_hl_s4;
+      (* keep *) reg [IVAR_HALF-1:0] ivar_lh_s4;
+      (* keep *) reg [IVAR_HALF-1:0] ivar_ll_s4;
       reg  [THR_W-1:0]      thr_s4;
 
       reg  [PART_W-1:0]     part_hh_s5;
@@ -376,19 +379,23 @@ module avp_weight (
 
       // Stage 2, alpha - mean against the record and against the estimator
       // The estimator constants arrive from another unit in the cycle they are
-      // used, so both differences are formed and pe_run only picks one.
+      // used, so both differences are registered and pe_run, registered beside
+      // them, picks one in stage 3.
       assign mean_rec = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
       assign mean_pe  = pe_mean[zone_s1*ALPHA_W+:ALPHA_W];
       assign diff_rec = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_rec[ALPHA_W-1], mean_rec};
       assign diff_pe  = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_pe[ALPHA_W-1], mean_pe};
 
       always @(posedge clk) begin
-        diff_s2 <= pe_run ? diff_pe : diff_rec;
-        ivar_s2 <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
-        thr_s2  <= wt_thr_s1[zone_s1*THR_W+:THR_W];
+        diff_rec_s2 <= diff_rec;
+        diff_pe_s2  <= diff_pe;
+        run_s2      <= pe_run;
+        ivar_s2     <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
+        thr_s2      <= wt_thr_s1[zone_s1*THR_W+:THR_W];
       end
 
       // Stage 3, |alpha - mean| and partial squares
+      assign diff_s2  = run_s2 ? diff_pe_s2 : diff_rec_s2;
       assign neg_s2   = diff_s2[DIFF_W-1];
       assign diff_neg = ~diff_s2[MAG_W-1:0] + 1'b1;
       assign mag      = neg_s2 ? diff_neg[MAG_W-1:0] : diff_s2[MAG_W-1:0];
@@ -406,7 +413,8 @@ module avp_weight (
 
       // Stage 4, square
       // The inverse variance is registered once per partial product, because one
-      // copy drove about 30 multiplier cells and missed the clock.
+      // copy drove about 30 multiplier cells and missed the clock. The keep
+      // attribute stops synthesis from merging the copies again.
       always @(posedge clk) begin
         sq_s4      <= {sq_hh_s3, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s3, {(MAG_HALF + 1) {1'b0}}}
                     + {{MAG_W{1'b0}}, sq_ll_s3};
