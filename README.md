@@ -98,7 +98,7 @@ requirements' figures.
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | not measured | none yet |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | met by 1 ps by the layout estimate of synthesis; -199.4 ps with an ideal clock | `make synth` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for ten units, four of them at reduced sizes | `make pnr` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 99.9% of lines, 99.6% of branches | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | five proofs, all unbounded by k-induction | `make formal` |
 | Mutants | 30 caught or closed | 29 killed, 1 proved equivalent, none waived | `make mutants` |
@@ -129,7 +129,9 @@ Each line is an open item with its reason. None of them fails `make ci`.
   are an unbuffered partial-product fan-out in the weight unit, the header
   number select of the receiver, the APB read select and, within 41 ps, a
   sorter FIFO count and the accumulator read. They are listed in
-  Synthesis and layout (section Failing paths).
+  Synthesis and layout (section Failing paths). The weight unit has since
+  been changed and meets the clock with an ideal clock when synthesized
+  alone, but the full design has not been synthesized again.
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter and event store only at reduced sizes, so
   paths between units and the real clock and reset trees are timed only in
