@@ -101,7 +101,7 @@ requirements' figures.
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 99.9% of lines, 99.6% of branches | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | five proofs, all unbounded by k-induction | `make formal` |
-| Mutants | 30 caught or closed | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| Mutants | 30 caught or closed | 33 killed, 1 proved equivalent, none waived | `make mutants` (rows 31 to 34 by `dv/mutants/run.py --ids`) |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
 (section Unit layout), the proofs in Formal proofs (section Results) and the
