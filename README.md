@@ -97,7 +97,7 @@ requirements' figures.
 | Alpha within 0.04 of the floating-point model | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | not measured | none yet |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | met by 5 ps by the layout estimate of synthesis; -188.2 ps with an ideal clock | `make synth` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | missed by 1 ps by the layout estimate of synthesis; -76.1 ps with an ideal clock | `make synth` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 99.9% of lines, 99.6% of branches | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | five proofs, all unbounded by k-induction | `make formal` |
@@ -123,14 +123,14 @@ Each line is an open item with its reason. None of them fails `make ci`.
   run, so the 40% target is unmeasured. The storage and engine-row clock gates
   it relies on are built and checked in simulation.
 - The full design misses 450 MHz with an ideal clock in synthesis, worst
-  -188.2 ps over 19 endpoints. Every failing endpoint is on the unbuffered
-  partial-product fan-out of `ivar_s4` in the weight unit. The receiver,
-  sorter FIFO and accumulator paths of earlier runs were mended in the RTL
-  and now meet. The layout estimate of synthesis meets the clock by 5 ps.
-  The runs and mends are listed in Synthesis and layout (section Failing
-  paths). The weight unit has since been changed and meets the clock with an
-  ideal clock when synthesized alone, but the full design has not been
-  synthesized again.
+  -76.1 ps over 7 endpoints, and the layout estimate of synthesis misses it
+  by 1 ps. The failing endpoints are in the pileup estimator (the partial
+  squares of the running mean and two wide differences of the fold) and in
+  the weight unit (the weighted pT product behind the CDF table read). Both
+  units meet the clock with an ideal clock when synthesized alone. A second
+  attempt on these paths moved the miss to other paths, because the slack of
+  a path moves from run to run. The runs and mends are listed in Synthesis
+  and layout (section Failing paths).
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter and event store only at reduced sizes, so
   paths between units and the real clock and reset trees are timed only in
