@@ -169,8 +169,8 @@ class ModeOccupancySpacing(AvpTest):
     async def body(self):
         await self.registers.load_default_mode(thresholds=(6, 6, 6, 6))
         self.bench.source_steady()
-        for bypass, amode in [(1, 0), (1, 1), (0, 0), (0, 1)]:
-            await self.set_mode(bypass, amode)
+        for bypass, amode, pumode in [(1, 0, 0), (1, 1, 0), (0, 0, 0), (0, 1, 0), (0, 0, 1), (0, 1, 1)]:
+            await self.set_mode(bypass, amode, pumode)
 
             # back to back, so each T0 waits for the 36-cycle rule
             await self.send_region([])
