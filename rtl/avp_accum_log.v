@@ -22,15 +22,15 @@ module avp_accum_log (
   `include "avp_params.vh"
   `include "avp_num.vh"
 
-  parameter integer ROWS    = AVP_ROWS;
-  parameter integer GROUPS  = AVP_GROUPS;
-  parameter integer TAG_W   = AVP_TAG_W;
-  parameter integer SUM_W   = AVP_SUM_W;
+  parameter integer ROWS = AVP_ROWS;
+  parameter integer GROUPS = AVP_GROUPS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer SUM_W = AVP_SUM_W;
   parameter integer ALPHA_W = AVP_ALPHA_W;
-  parameter integer FRAC_W  = AVP_LOG_IDX_W;
-  parameter integer MSB_W   = AVP_LOG_MSB_W;
+  parameter integer FRAC_W = AVP_LOG_IDX_W;
+  parameter integer MSB_W = AVP_LOG_MSB_W;
   parameter integer GROUP_W = 2;
-  parameter integer PAIR_W  = 3;
+  parameter integer PAIR_W = 3;
 
   localparam integer SLOTS = ROWS * GROUPS;
   localparam integer LOW_W = SUM_W / 2;
@@ -39,39 +39,39 @@ module avp_accum_log (
   localparam integer LANES = 2;
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
   localparam integer LAST_PAIR_I = PAIRS - 1;
-  localparam integer TOP_BIT_I   = SUM_W - 1;
+  localparam integer TOP_BIT_I = SUM_W - 1;
   localparam [PAIR_W-1:0] LAST_PAIR = LAST_PAIR_I[PAIR_W-1:0];
-  localparam [MSB_W-1:0]  TOP_BIT   = TOP_BIT_I[MSB_W-1:0];
-  localparam [MSB_W-1:0]  HIGH_LSB  = LOW_W[MSB_W-1:0];
+  localparam [MSB_W-1:0] TOP_BIT = TOP_BIT_I[MSB_W-1:0];
+  localparam [MSB_W-1:0] HIGH_LSB = LOW_W[MSB_W-1:0];
 
-  input  wire                     clk;
-  input  wire                     rst_n;
-  input  wire                     sq_acc_v;
-  input  wire [TAG_W-1:0]         sq_acc_tag;
-  input  wire                     ar_v;
-  input  wire [TAG_W-1:0]         ar_tag;
-  input  wire [GROUP_W-1:0]       ar_group;
-  input  wire                     ar_first;
-  input  wire                     ar_last;
-  input  wire [ROWS*SUM_W-1:0]    ar_row_sum;
-  input  wire [ROWS-1:0]          ar_row_incone;
-  output reg                      al_v;
-  output reg  [TAG_W-1:0]         al_tag;
-  output reg  [GROUP_W-1:0]       al_group;
-  output reg  [PAIR_W-1:0]        al_pair;
-  output reg  [LANES*ALPHA_W-1:0] al_alpha;
-  output reg  [LANES-1:0]         al_incone;
+  input wire clk;
+  input wire rst_n;
+  input wire sq_acc_v;
+  input wire [TAG_W-1:0] sq_acc_tag;
+  input wire ar_v;
+  input wire [TAG_W-1:0] ar_tag;
+  input wire [GROUP_W-1:0] ar_group;
+  input wire ar_first;
+  input wire ar_last;
+  input wire [ROWS*SUM_W-1:0] ar_row_sum;
+  input wire [ROWS-1:0] ar_row_incone;
+  output reg al_v;
+  output reg [TAG_W-1:0] al_tag;
+  output reg [GROUP_W-1:0] al_group;
+  output reg [PAIR_W-1:0] al_pair;
+  output reg [LANES*ALPHA_W-1:0] al_alpha;
+  output reg [LANES-1:0] al_incone;
 
   // The beats carry their own group and first flags, so the acc strobe is only checked
-  wire al_unused = &{1'b0, sq_acc_v, sq_acc_tag};
+  wire                    al_unused = &{1'b0, sq_acc_v, sq_acc_tag};
 
   // SLOT SUMS
 
-  wire [SLOTS*LOW_W-1:0]  al_slot_low;
+  wire [ SLOTS*LOW_W-1:0] al_slot_low;
   wire [SLOTS*HIGH_W-1:0] al_slot_high;
-  wire [SLOTS-1:0]        al_slot_carry;
-  wire [SLOTS-1:0]        al_slot_over;
-  wire [SLOTS-1:0]        al_slot_incone;
+  wire [       SLOTS-1:0] al_slot_carry;
+  wire [       SLOTS-1:0] al_slot_over;
+  wire [       SLOTS-1:0] al_slot_incone;
 
   genvar g;
   genvar r;
@@ -84,23 +84,23 @@ module avp_accum_log (
 
       // Group clock gate
       avp_clock_gate u_gate (
-        .clk(clk),
-        .rst_n(rst_n),
-        .en(al_group_en),
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (al_group_en),
         .test_en(1'b0),
-        .gclk(al_group_gclk)
+        .gclk   (al_group_gclk)
       );
 
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        reg  [LOW_W-1:0]  low_q;
+        reg  [ LOW_W-1:0] low_q;
         reg  [HIGH_W-1:0] high_q;
         reg               carry_q;
         reg               over_q;
         reg               incone_q;
-        wire [LOW_W-1:0]  row_low;
+        wire [ LOW_W-1:0] row_low;
         wire [HIGH_W-1:0] row_high;
-        wire [LOW_W:0]    low_add;
-        wire [HIGH_W:0]   high_add;
+        wire [   LOW_W:0] low_add;
+        wire [  HIGH_W:0] high_add;
 
         assign row_low  = ar_row_sum[r*SUM_W+:LOW_W];
         assign row_high = ar_row_sum[r*SUM_W+LOW_W+:HIGH_W];
@@ -143,9 +143,9 @@ module avp_accum_log (
   // PAIR READ SEQUENCE
 
   reg               al_rd_v;
-  reg [TAG_W-1:0]   al_rd_tag;
+  reg [  TAG_W-1:0] al_rd_tag;
   reg [GROUP_W-1:0] al_rd_group;
-  reg [PAIR_W-1:0]  al_rd_pair;
+  reg [ PAIR_W-1:0] al_rd_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,9 +167,9 @@ module avp_accum_log (
   // STAGE 1 SELECT AND LEADING ONE
 
   reg               al_v_s1;
-  reg [TAG_W-1:0]   al_tag_s1;
+  reg [  TAG_W-1:0] al_tag_s1;
   reg [GROUP_W-1:0] al_group_s1;
-  reg [PAIR_W-1:0]  al_pair_s1;
+  reg [ PAIR_W-1:0] al_pair_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,13 +188,13 @@ module avp_accum_log (
   // STAGES 2 TO 4 CONTROL
 
   reg               al_v_s2;
-  reg [TAG_W-1:0]   al_tag_s2;
+  reg [  TAG_W-1:0] al_tag_s2;
   reg [GROUP_W-1:0] al_group_s2;
-  reg [PAIR_W-1:0]  al_pair_s2;
+  reg [ PAIR_W-1:0] al_pair_s2;
   reg               al_v_s3;
-  reg [TAG_W-1:0]   al_tag_s3;
+  reg [  TAG_W-1:0] al_tag_s3;
   reg [GROUP_W-1:0] al_group_s3;
-  reg [PAIR_W-1:0]  al_pair_s3;
+  reg [ PAIR_W-1:0] al_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,39 +231,39 @@ module avp_accum_log (
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      integer            group_index;
-      reg  [LOW_W-1:0]   pick_low;
-      reg  [HIGH_W-1:0]  pick_high;
-      reg                pick_carry;
-      reg                pick_over;
-      reg                pick_incone;
-      wire [HIGH_W-1:0]  high_sum;
-      wire               slot_over;
-      wire [SUM_W-1:0]   slot_total;
-      wire [SUM_W-1:0]   slot_sum;
-      wire               carry_run;
-      reg  [MSB_W-1:0]   lead;
-      reg  [MSB_W-1:0]   lead_carry;
-      reg  [MSB_W-1:0]   lead_total;
-      integer            bit_pos;
+      integer               group_index;
+      reg     [  LOW_W-1:0] pick_low;
+      reg     [ HIGH_W-1:0] pick_high;
+      reg                   pick_carry;
+      reg                   pick_over;
+      reg                   pick_incone;
+      wire    [ HIGH_W-1:0] high_sum;
+      wire                  slot_over;
+      wire    [  SUM_W-1:0] slot_total;
+      wire    [  SUM_W-1:0] slot_sum;
+      wire                  carry_run;
+      reg     [  MSB_W-1:0] lead;
+      reg     [  MSB_W-1:0] lead_carry;
+      reg     [  MSB_W-1:0] lead_total;
+      integer               bit_pos;
 
-      reg  [SUM_W-1:0]   sum_s1;
-      reg  [MSB_W-1:0]   msb_s1;
-      reg                incone_s1;
+      reg     [  SUM_W-1:0] sum_s1;
+      reg     [  MSB_W-1:0] msb_s1;
+      reg                   incone_s1;
 
-      wire [SUM_W-1:0]   norm;
-      wire               unused_norm;
-      reg  [FRAC_W-1:0]  frac_s2;
-      reg  [MSB_W-1:0]   msb_s2;
-      reg                zero_s2;
-      reg                incone_s2;
+      wire    [  SUM_W-1:0] norm;
+      wire                  unused_norm;
+      reg     [ FRAC_W-1:0] frac_s2;
+      reg     [  MSB_W-1:0] msb_s2;
+      reg                   zero_s2;
+      reg                   incone_s2;
 
-      wire [ALPHA_W-1:0] plog;
-      wire [ALPHA_W-1:0] mlog;
-      reg  [ALPHA_W-1:0] plog_s3;
-      reg  [ALPHA_W-1:0] mlog_s3;
-      reg                zero_s3;
-      reg                incone_s3;
+      wire    [ALPHA_W-1:0] plog;
+      wire    [ALPHA_W-1:0] mlog;
+      reg     [ALPHA_W-1:0] plog_s3;
+      reg     [ALPHA_W-1:0] mlog_s3;
+      reg                   zero_s3;
+      reg                   incone_s3;
 
       // Pair select
       // Groups are compared one by one so that no read passes the end of the slot arrays.
@@ -294,9 +294,8 @@ module avp_accum_log (
       // It is taken from the stored sum, before the carry of the last beat, so
       // that the carry add stays off this path. The carry only moves it when the
       // high half is a run of ones from bit 0, and then to the bit above the run.
-      assign slot_sum  = {pick_high, pick_low};
-      assign carry_run = pick_carry &&
-                         ((pick_high[HIGH_W-1:1] & ~pick_high[HIGH_W-2:0]) == {(HIGH_W - 1) {1'b0}});
+      assign slot_sum   = {pick_high, pick_low};
+      assign carry_run  = pick_carry && ((pick_high[HIGH_W-1:1] & ~pick_high[HIGH_W-2:0]) == {(HIGH_W - 1) {1'b0}});
 
       always @(*) begin
         lead = {MSB_W{1'b0}};
@@ -341,13 +340,13 @@ module avp_accum_log (
 
       // Table lookup
       avp_ptab_rom u_ptab (
-        .al_msb(msb_s2),
+        .al_msb (msb_s2),
         .al_plog(plog)
       );
 
       avp_log_rom u_ltab (
         .al_frac(frac_s2),
-        .al_log(mlog)
+        .al_log (mlog)
       );
 
       always @(posedge clk) begin

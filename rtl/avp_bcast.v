@@ -186,56 +186,56 @@ module avp_bcast (
 
   // The bc and alpha strobes arrive in the very cycle whose registered outputs they mark, so the
   // unit times both phases from the cls strobe and the bound checker compares them instead.
-  wire unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
+  wire               unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
 
   // REGION RECORD AND STATUS
-  wire rec_bypass = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
-  wire rec_amode = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_AMODE];
-  wire rec_pumode = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_PUMODE];
+  wire               rec_bypass = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
+  wire               rec_amode = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_AMODE];
+  wire               rec_pumode = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_PUMODE];
   wire [CONE2_W-1:0] rec_cone2 = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_CONE2+:CONE2_W];
   wire [CONE2_W-1:0] rec_floor2 = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_FLOOR2+:CONE2_W];
-  wire [NNE_W-1:0] stat_nne = sq_stat_flat[sq_cls_tag*RST_W+AVP_RST_NNE+:NNE_W];
+  wire [  NNE_W-1:0] stat_nne = sq_stat_flat[sq_cls_tag*RST_W+AVP_RST_NNE+:NNE_W];
 
   // BUILD CONTEXT
-  reg build_busy;
-  reg [BUILD_W-1:0] build_step;
-  reg [TAG_W-1:0] build_tag;
-  reg build_nbuf;
-  reg [1:0] build_sbuf;
-  reg build_bypass;
-  reg build_amode;
-  reg build_pu_fill;
-  reg [CONE2_W-1:0] build_cone2;
-  reg [CONE2_W-1:0] build_floor2;
-  reg [NNE_W-1:0] build_nne;
-  reg [NBR_N_W-1:0] pv_count;
-  reg [COUNT_W-1:0] pu_count;
+  reg                build_busy;
+  reg  [BUILD_W-1:0] build_step;
+  reg  [  TAG_W-1:0] build_tag;
+  reg                build_nbuf;
+  reg  [        1:0] build_sbuf;
+  reg                build_bypass;
+  reg                build_amode;
+  reg                build_pu_fill;
+  reg  [CONE2_W-1:0] build_cone2;
+  reg  [CONE2_W-1:0] build_floor2;
+  reg  [  NNE_W-1:0] build_nne;
+  reg  [NBR_N_W-1:0] pv_count;
+  reg  [COUNT_W-1:0] pu_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_busy <= 1'b0;
-      build_step <= {BUILD_W{1'b0}};
-      build_tag <= {TAG_W{1'b0}};
-      build_nbuf <= 1'b0;
-      build_sbuf <= 2'd0;
-      build_bypass <= 1'b0;
-      build_amode <= 1'b0;
+      build_busy    <= 1'b0;
+      build_step    <= {BUILD_W{1'b0}};
+      build_tag     <= {TAG_W{1'b0}};
+      build_nbuf    <= 1'b0;
+      build_sbuf    <= 2'd0;
+      build_bypass  <= 1'b0;
+      build_amode   <= 1'b0;
       build_pu_fill <= 1'b0;
-      build_cone2 <= {CONE2_W{1'b0}};
-      build_floor2 <= {CONE2_W{1'b0}};
-      build_nne <= {NNE_W{1'b0}};
+      build_cone2   <= {CONE2_W{1'b0}};
+      build_floor2  <= {CONE2_W{1'b0}};
+      build_nne     <= {NNE_W{1'b0}};
     end else if (sq_cls_v) begin
-      build_busy <= 1'b1;
-      build_step <= {{(BUILD_W - 1) {1'b0}}, 1'b1};
-      build_tag <= sq_cls_tag;
-      build_nbuf <= ~build_nbuf;
-      build_sbuf <= (build_sbuf == 2'd2) ? 2'd0 : build_sbuf + 2'd1;
-      build_bypass <= rec_bypass;
-      build_amode <= rec_amode;
+      build_busy    <= 1'b1;
+      build_step    <= {{(BUILD_W - 1) {1'b0}}, 1'b1};
+      build_tag     <= sq_cls_tag;
+      build_nbuf    <= ~build_nbuf;
+      build_sbuf    <= (build_sbuf == 2'd2) ? 2'd0 : build_sbuf + 2'd1;
+      build_bypass  <= rec_bypass;
+      build_amode   <= rec_amode;
       build_pu_fill <= rec_pumode && !rec_bypass;
-      build_cone2 <= rec_cone2;
-      build_floor2 <= rec_floor2;
-      build_nne <= stat_nne;
+      build_cone2   <= rec_cone2;
+      build_floor2  <= rec_floor2;
+      build_nne     <= stat_nne;
     end else if (build_busy) begin
       build_busy <= (build_step != BEAT_STEP);
       build_step <= build_step + 1'b1;
@@ -250,7 +250,7 @@ module avp_bcast (
   assign ns_rd_bank = sq_cls_v ? sq_cls_tag[0] : build_tag[0];
   assign ns_rd_beat = sq_cls_v ? {NE_BEAT_W{1'b0}} : build_step[NE_BEAT_W-1:0];
 
-  reg ne_wr_v;
+  reg                 ne_wr_v;
   reg [NE_BEAT_W-1:0] ne_wr_row;
 
   always @(posedge clk or negedge rst_n) begin
@@ -267,63 +267,63 @@ module avp_bcast (
   function [COLS-1:0] ne_row_mask;
     input [NE_BEAT_W-1:0] row;
     input [NNE_W-1:0] count;
-    integer lane;
-    reg [NE_BEAT_W+COL_W-1:0] index;
+    integer                       lane;
+    reg     [NE_BEAT_W+COL_W-1:0] index;
     begin
       for (lane = 0; lane < COLS; lane = lane + 1) begin
-        index = {row, lane[COL_W-1:0]};
+        index             = {row, lane[COL_W-1:0]};
         ne_row_mask[lane] = (index < count);
       end
     end
   endfunction
 
   // PILEUP CHARGED SLOT PLACEMENT
-  wire [COLS-1:0] pu_mask = cl_pu & cl_kept & {COLS{cl_valid && build_pu_fill}};
-  wire [COUNT_W-1:0] pu_base = {{(COUNT_W - NNE_W) {1'b0}}, build_nne} + pu_count;
-  wire [COUNT_W-COL_W-1:0] pu_base_row = pu_base[COUNT_W-1:COL_W];
+  wire [             COLS-1:0] pu_mask = cl_pu & cl_kept & {COLS{cl_valid && build_pu_fill}};
+  wire [          COUNT_W-1:0] pu_base = {{(COUNT_W - NNE_W) {1'b0}}, build_nne} + pu_count;
+  wire [    COUNT_W-COL_W-1:0] pu_base_row = pu_base[COUNT_W-1:COL_W];
   wire [COLS*SLOT_ENTRY_W-1:0] cl_entry;
-  wire [COLS*IDX_W-1:0] cl_idx;
+  wire [       COLS*IDX_W-1:0] cl_idx;
 
   genvar lane;
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_cl_lane
       localparam [COL_W-1:0] LANE = lane;
-      assign cl_idx[lane*IDX_W+:IDX_W] = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat, LANE};
+      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat, LANE};
       assign cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] = {cl_idx[lane*IDX_W+:IDX_W], cl_word[lane*DATA_W+:DATA_W]};
     end
   endgenerate
 
-  wire [COLS-1:0] pu_placed_v;
+  wire [             COLS-1:0] pu_placed_v;
   wire [COLS*SLOT_ENTRY_W-1:0] pu_placed;
-  wire [COL_W:0] pu_placed_n;
+  wire [              COL_W:0] pu_placed_n;
 
   avp_bcast_place #(
     .LANES (COLS),
     .DATA_W(SLOT_ENTRY_W)
   ) u_place_pu (
-    .pl_mask(pu_mask),
-    .pl_data(cl_entry),
-    .pl_start(pu_base[COL_W-1:0]),
-    .pl_col_v(pu_placed_v),
+    .pl_mask    (pu_mask),
+    .pl_data    (cl_entry),
+    .pl_start   (pu_base[COL_W-1:0]),
+    .pl_col_v   (pu_placed_v),
     .pl_col_data(pu_placed),
-    .pl_count(pu_placed_n)
+    .pl_count   (pu_placed_n)
   );
 
-  reg [COLS-1:0] pu_col_we;
-  reg [COLS*SLOT_ROW_W-1:0] pu_col_row;
-  reg [COUNT_W-COL_W-1:0] pu_row;
-  integer col;
+  reg     [           COLS-1:0] pu_col_we;
+  reg     [COLS*SLOT_ROW_W-1:0] pu_col_row;
+  reg     [  COUNT_W-COL_W-1:0] pu_row;
+  integer                       col;
 
   always @(*) begin
     for (col = 0; col < COLS; col = col + 1) begin
-      pu_row = (col[COL_W-1:0] < pu_base[COL_W-1:0]) ? pu_base_row + 1'b1 : pu_base_row;
-      pu_col_we[col] = pu_placed_v[col] && (pu_row < SLOT_ROWS[COUNT_W-COL_W-1:0]);
+      pu_row                                 = (col[COL_W-1:0] < pu_base[COL_W-1:0]) ? pu_base_row + 1'b1 : pu_base_row;
+      pu_col_we[col]                         = pu_placed_v[col] && (pu_row < SLOT_ROWS[COUNT_W-COL_W-1:0]);
       pu_col_row[col*SLOT_ROW_W+:SLOT_ROW_W] = pu_row[SLOT_ROW_W-1:0];
     end
   end
 
-  reg [COLS-1:0] pu_we_s1;
-  reg [COLS*SLOT_ROW_W-1:0] pu_row_s1;
+  reg [             COLS-1:0] pu_we_s1;
+  reg [  COLS*SLOT_ROW_W-1:0] pu_row_s1;
   reg [COLS*SLOT_ENTRY_W-1:0] pu_data_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -366,34 +366,34 @@ module avp_bcast (
     .DATA_W(DATA_W),
     .IDX_W (IDX_W)
   ) u_slot (
-    .clk(clk),
-    .rst_n(rst_n),
-    .test_en(test_en),
-    .sl_ne_we(ne_wr_v),
-    .sl_ne_buf(build_sbuf),
-    .sl_ne_row(ne_wr_row[SLOT_ROW_W-1:0]),
-    .sl_ne_mask(ne_row_mask(ne_wr_row, build_nne)),
-    .sl_ne_word(ns_rd_data),
-    .sl_pu_we(pu_we_s1),
-    .sl_pu_buf(build_sbuf),
-    .sl_pu_row(pu_row_s1),
-    .sl_pu_data(pu_data_s1),
-    .sl_grp_buf(beat_sbuf),
-    .sl_grp(beat_group),
-    .sl_grp_entry(grp_entry),
-    .sl_pair_buf(slot_sbuf),
-    .sl_pair(slot_pair),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .test_en      (test_en),
+    .sl_ne_we     (ne_wr_v),
+    .sl_ne_buf    (build_sbuf),
+    .sl_ne_row    (ne_wr_row[SLOT_ROW_W-1:0]),
+    .sl_ne_mask   (ne_row_mask(ne_wr_row, build_nne)),
+    .sl_ne_word   (ns_rd_data),
+    .sl_pu_we     (pu_we_s1),
+    .sl_pu_buf    (build_sbuf),
+    .sl_pu_row    (pu_row_s1),
+    .sl_pu_data   (pu_data_s1),
+    .sl_grp_buf   (beat_sbuf),
+    .sl_grp       (beat_group),
+    .sl_grp_entry (grp_entry),
+    .sl_pair_buf  (slot_sbuf),
+    .sl_pair      (slot_pair),
     .sl_pair_entry(pair_entry),
-    .sl_row_buf(build_sbuf),
-    .sl_row(append_row[SLOT_ROW_W-1:0]),
-    .sl_row_entry(append_entry)
+    .sl_row_buf   (build_sbuf),
+    .sl_row       (append_row[SLOT_ROW_W-1:0]),
+    .sl_row_entry (append_entry)
   );
 
   // NEIGHBOR LIST
   // PV charged stream in from the classifier, then in amode 1 the kept neutrals follow them.
-  wire nbr_in_v = cl_valid || append_v;
-  wire [COLS-1:0] nbr_in_mask = cl_valid ? (cl_pv & cl_kept) : ne_row_mask(append_row, build_nne);
-  wire [COLS*PT_W-1:0] nbr_in_pt;
+  wire                  nbr_in_v = cl_valid || append_v;
+  wire [      COLS-1:0] nbr_in_mask = cl_valid ? (cl_pv & cl_kept) : ne_row_mask(append_row, build_nne);
+  wire [ COLS*PT_W-1:0] nbr_in_pt;
   wire [COLS*ETA_W-1:0] nbr_in_eta;
   wire [COLS*PHI_W-1:0] nbr_in_phi;
   wire [COLS*IDX_W-1:0] nbr_in_idx;
@@ -402,7 +402,7 @@ module avp_bcast (
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_nbr_lane
       wire [SLOT_ENTRY_W-1:0] source = cl_valid ? cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] :
                                                   append_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W];
-      assign nbr_in_pt[lane*PT_W+:PT_W] = source[AVP_PT_LSB+:PT_W];
+      assign nbr_in_pt[lane*PT_W+:PT_W]    = source[AVP_PT_LSB+:PT_W];
       assign nbr_in_eta[lane*ETA_W+:ETA_W] = source[AVP_ETA_LSB+:ETA_W];
       assign nbr_in_phi[lane*PHI_W+:PHI_W] = source[AVP_PHI_LSB+:PHI_W];
       assign nbr_in_idx[lane*IDX_W+:IDX_W] = source[DATA_W+:IDX_W];
@@ -410,9 +410,9 @@ module avp_bcast (
     end
   endgenerate
 
-  wire [COUNT_W-1:0] nbr_count;
-  wire nbr_rd_buf;
-  wire [NBR_ROW_W-1:0] nbr_rd_row;
+  wire [         COUNT_W-1:0] nbr_count;
+  wire                        nbr_rd_buf;
+  wire [       NBR_ROW_W-1:0] nbr_rd_row;
   wire [COLS*NBR_ENTRY_W-1:0] nbr_entry;
 
   avp_bcast_nbr #(
@@ -427,26 +427,26 @@ module avp_bcast (
     .IDX_W  (IDX_W),
     .PT2_W  (PT2_W)
   ) u_nbr (
-    .clk(clk),
-    .rst_n(rst_n),
-    .test_en(test_en),
-    .nb_clear(sq_cls_v),
-    .nb_in_v(nbr_in_v),
-    .nb_in_buf(build_nbuf),
-    .nb_in_mask(nbr_in_mask),
-    .nb_in_pt(nbr_in_pt),
-    .nb_in_eta(nbr_in_eta),
-    .nb_in_phi(nbr_in_phi),
-    .nb_in_idx(nbr_in_idx),
-    .nb_count(nbr_count),
-    .nb_rd_buf(nbr_rd_buf),
-    .nb_rd_row(nbr_rd_row),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .test_en    (test_en),
+    .nb_clear   (sq_cls_v),
+    .nb_in_v    (nbr_in_v),
+    .nb_in_buf  (build_nbuf),
+    .nb_in_mask (nbr_in_mask),
+    .nb_in_pt   (nbr_in_pt),
+    .nb_in_eta  (nbr_in_eta),
+    .nb_in_phi  (nbr_in_phi),
+    .nb_in_idx  (nbr_in_idx),
+    .nb_count   (nbr_count),
+    .nb_rd_buf  (nbr_rd_buf),
+    .nb_rd_row  (nbr_rd_row),
     .nb_rd_entry(nbr_entry)
   );
 
   // PV COUNT
-  reg [COL_W:0] pv_beat_n;
-  integer pv_lane;
+  reg     [COL_W:0] pv_beat_n;
+  integer           pv_lane;
 
   always @(*) begin
     pv_beat_n = {(COL_W + 1) {1'b0}};
@@ -474,39 +474,39 @@ module avp_bcast (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bc_info_v <= 1'b0;
+      bc_info_v   <= 1'b0;
       bc_info_tag <= {TAG_W{1'b0}};
-      bc_nbr_n <= {NBR_N_W{1'b0}};
-      bc_pv_n <= {NBR_N_W{1'b0}};
-      bc_slot_n <= {SLOT_N_W{1'b0}};
-      bc_capped <= 1'b0;
+      bc_nbr_n    <= {NBR_N_W{1'b0}};
+      bc_pv_n     <= {NBR_N_W{1'b0}};
+      bc_slot_n   <= {SLOT_N_W{1'b0}};
+      bc_capped   <= 1'b0;
     end else begin
       bc_info_v <= info_load;
       if (info_load) begin
         bc_info_tag <= build_tag;
-        bc_nbr_n <= nbr_n_full[NBR_N_W-1:0];
-        bc_pv_n <= pv_count;
-        bc_slot_n <= slot_n_full[SLOT_N_W-1:0];
-        bc_capped <= (nbr_count > NBR_CAP);
+        bc_nbr_n    <= nbr_n_full[NBR_N_W-1:0];
+        bc_pv_n     <= pv_count;
+        bc_slot_n   <= slot_n_full[SLOT_N_W-1:0];
+        bc_capped   <= (nbr_count > NBR_CAP);
       end
     end
   end
 
   // CHARGED TO THE HOLDING FIFO
-  wire [COLS-1:0] chg_placed_v;
+  wire [             COLS-1:0] chg_placed_v;
   wire [COLS*SLOT_ENTRY_W-1:0] chg_placed;
-  wire [COL_W:0] chg_placed_n;
+  wire [              COL_W:0] chg_placed_n;
 
   avp_bcast_place #(
     .LANES (COLS),
     .DATA_W(SLOT_ENTRY_W)
   ) u_place_chg (
-    .pl_mask(cl_pass & {COLS{cl_valid}}),
-    .pl_data(cl_entry),
-    .pl_start({COL_W{1'b0}}),
-    .pl_col_v(chg_placed_v),
+    .pl_mask    (cl_pass & {COLS{cl_valid}}),
+    .pl_data    (cl_entry),
+    .pl_start   ({COL_W{1'b0}}),
+    .pl_col_v   (chg_placed_v),
     .pl_col_data(chg_placed),
-    .pl_count(chg_placed_n)
+    .pl_count   (chg_placed_n)
   );
 
   wire unused_chg_v = |chg_placed_v;
@@ -528,7 +528,7 @@ module avp_bcast (
       always @(posedge clk) begin
         if (cl_valid) begin
           bc_chg_word[lane*DATA_W+:DATA_W] <= chg_placed[lane*SLOT_ENTRY_W+:DATA_W];
-          bc_chg_idx[lane*IDX_W+:IDX_W] <= chg_placed[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
+          bc_chg_idx[lane*IDX_W+:IDX_W]    <= chg_placed[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
         end
       end
     end
@@ -546,54 +546,54 @@ module avp_bcast (
     .DATA_W (DATA_W),
     .IDX_W  (IDX_W)
   ) u_beat (
-    .clk(clk),
-    .rst_n(rst_n),
-    .test_en(test_en),
-    .bt_load(build_busy && (build_step == BEAT_STEP)),
-    .bt_tag(build_tag),
-    .bt_nbuf(build_nbuf),
-    .bt_sbuf(build_sbuf),
-    .bt_bypass(build_bypass),
-    .bt_nbr_n(nbr_n_full[NBR_N_W-1:0]),
-    .bt_slot_n(slot_n_full[SLOT_N_W-1:0]),
-    .bt_nne(build_nne),
-    .bt_cone2(build_cone2),
-    .bt_floor2(build_floor2),
-    .bt_grp_buf(beat_sbuf),
-    .bt_grp(beat_group),
-    .bt_grp_entry(grp_entry),
-    .bt_nbr_buf(nbr_rd_buf),
-    .bt_nbr_row(nbr_rd_row),
-    .bt_nbr_entry(nbr_entry),
-    .bt_pair_buf(slot_sbuf),
-    .bt_pair(slot_pair),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .test_en      (test_en),
+    .bt_load      (build_busy && (build_step == BEAT_STEP)),
+    .bt_tag       (build_tag),
+    .bt_nbuf      (build_nbuf),
+    .bt_sbuf      (build_sbuf),
+    .bt_bypass    (build_bypass),
+    .bt_nbr_n     (nbr_n_full[NBR_N_W-1:0]),
+    .bt_slot_n    (slot_n_full[SLOT_N_W-1:0]),
+    .bt_nne       (build_nne),
+    .bt_cone2     (build_cone2),
+    .bt_floor2    (build_floor2),
+    .bt_grp_buf   (beat_sbuf),
+    .bt_grp       (beat_group),
+    .bt_grp_entry (grp_entry),
+    .bt_nbr_buf   (nbr_rd_buf),
+    .bt_nbr_row   (nbr_rd_row),
+    .bt_nbr_entry (nbr_entry),
+    .bt_pair_buf  (slot_sbuf),
+    .bt_pair      (slot_pair),
     .bt_pair_entry(pair_entry),
-    .bc_beat_v(bc_beat_v),
-    .bc_tag(bc_tag),
-    .bc_group(bc_group),
-    .bc_beat(bc_beat),
-    .bc_first(bc_first),
-    .bc_last(bc_last),
-    .bc_row_v(bc_row_v),
-    .bc_row_eta(bc_row_eta),
-    .bc_row_phi(bc_row_phi),
-    .bc_row_ebin(bc_row_ebin),
-    .bc_row_pbin(bc_row_pbin),
-    .bc_row_idx(bc_row_idx),
-    .bc_col_v(bc_col_v),
-    .bc_col_eta(bc_col_eta),
-    .bc_col_phi(bc_col_phi),
-    .bc_col_ebin(bc_col_ebin),
-    .bc_col_pbin(bc_col_pbin),
-    .bc_col_idx(bc_col_idx),
-    .bc_col_pt2(bc_col_pt2),
-    .bc_cone2(bc_cone2),
-    .bc_floor2(bc_floor2),
-    .bc_slot_v(bc_slot_v),
-    .bc_slot_tag(bc_slot_tag),
-    .bc_slot_kind(bc_slot_kind),
-    .bc_slot_word(bc_slot_word),
-    .bc_slot_idx(bc_slot_idx)
+    .bc_beat_v    (bc_beat_v),
+    .bc_tag       (bc_tag),
+    .bc_group     (bc_group),
+    .bc_beat      (bc_beat),
+    .bc_first     (bc_first),
+    .bc_last      (bc_last),
+    .bc_row_v     (bc_row_v),
+    .bc_row_eta   (bc_row_eta),
+    .bc_row_phi   (bc_row_phi),
+    .bc_row_ebin  (bc_row_ebin),
+    .bc_row_pbin  (bc_row_pbin),
+    .bc_row_idx   (bc_row_idx),
+    .bc_col_v     (bc_col_v),
+    .bc_col_eta   (bc_col_eta),
+    .bc_col_phi   (bc_col_phi),
+    .bc_col_ebin  (bc_col_ebin),
+    .bc_col_pbin  (bc_col_pbin),
+    .bc_col_idx   (bc_col_idx),
+    .bc_col_pt2   (bc_col_pt2),
+    .bc_cone2     (bc_cone2),
+    .bc_floor2    (bc_floor2),
+    .bc_slot_v    (bc_slot_v),
+    .bc_slot_tag  (bc_slot_tag),
+    .bc_slot_kind (bc_slot_kind),
+    .bc_slot_word (bc_slot_word),
+    .bc_slot_idx  (bc_slot_idx)
   );
 
 endmodule

@@ -165,46 +165,46 @@ module avp_bcast_beat (
   // BEAT SEQUENCER
   // Runs two cycles ahead of the array: row slots are read here, bins and the list row one
   // cycle later, and the outputs show beat b of group g at H + 44 + 12g + b.
-  reg [GROUP_W-1:0] beat_group;
-  reg beat_nbuf;
-  reg [1:0] beat_sbuf;
-  reg beat_busy;
-  reg [BEAT_W-1:0] beat_beat;
-  reg [TAG_W-1:0] beat_tag;
-  reg beat_bypass;
-  reg [NBR_N_W-1:0] beat_nbr_n;
-  reg [SLOT_N_W-1:0] beat_slot_n;
-  reg [NNE_W-1:0] beat_nne;
-  reg [CONE2_W-1:0] beat_cone2;
-  reg [CONE2_W-1:0] beat_floor2;
-  wire beat_end = (beat_group == LAST_GROUP) && (beat_beat == LAST_BEAT);
+  reg  [ GROUP_W-1:0] beat_group;
+  reg                 beat_nbuf;
+  reg  [         1:0] beat_sbuf;
+  reg                 beat_busy;
+  reg  [  BEAT_W-1:0] beat_beat;
+  reg  [   TAG_W-1:0] beat_tag;
+  reg                 beat_bypass;
+  reg  [ NBR_N_W-1:0] beat_nbr_n;
+  reg  [SLOT_N_W-1:0] beat_slot_n;
+  reg  [   NNE_W-1:0] beat_nne;
+  reg  [ CONE2_W-1:0] beat_cone2;
+  reg  [ CONE2_W-1:0] beat_floor2;
+  wire                beat_end = (beat_group == LAST_GROUP) && (beat_beat == LAST_BEAT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_busy <= 1'b0;
-      beat_group <= {GROUP_W{1'b0}};
-      beat_beat <= {BEAT_W{1'b0}};
-      beat_tag <= {TAG_W{1'b0}};
-      beat_nbuf <= 1'b0;
-      beat_sbuf <= 2'd0;
+      beat_busy   <= 1'b0;
+      beat_group  <= {GROUP_W{1'b0}};
+      beat_beat   <= {BEAT_W{1'b0}};
+      beat_tag    <= {TAG_W{1'b0}};
+      beat_nbuf   <= 1'b0;
+      beat_sbuf   <= 2'd0;
       beat_bypass <= 1'b0;
-      beat_nbr_n <= {NBR_N_W{1'b0}};
+      beat_nbr_n  <= {NBR_N_W{1'b0}};
       beat_slot_n <= {SLOT_N_W{1'b0}};
-      beat_nne <= {NNE_W{1'b0}};
-      beat_cone2 <= {CONE2_W{1'b0}};
+      beat_nne    <= {NNE_W{1'b0}};
+      beat_cone2  <= {CONE2_W{1'b0}};
       beat_floor2 <= {CONE2_W{1'b0}};
     end else if (bt_load) begin
-      beat_busy <= 1'b1;
-      beat_group <= {GROUP_W{1'b0}};
-      beat_beat <= {BEAT_W{1'b0}};
-      beat_tag <= bt_tag;
-      beat_nbuf <= bt_nbuf;
-      beat_sbuf <= bt_sbuf;
+      beat_busy   <= 1'b1;
+      beat_group  <= {GROUP_W{1'b0}};
+      beat_beat   <= {BEAT_W{1'b0}};
+      beat_tag    <= bt_tag;
+      beat_nbuf   <= bt_nbuf;
+      beat_sbuf   <= bt_sbuf;
       beat_bypass <= bt_bypass;
-      beat_nbr_n <= bt_nbr_n;
+      beat_nbr_n  <= bt_nbr_n;
       beat_slot_n <= bt_slot_n;
-      beat_nne <= bt_nne;
-      beat_cone2 <= bt_cone2;
+      beat_nne    <= bt_nne;
+      beat_cone2  <= bt_cone2;
       beat_floor2 <= bt_floor2;
     end else if (beat_busy) begin
       beat_busy <= !beat_end;
@@ -218,8 +218,8 @@ module avp_bcast_beat (
   end
 
   // Slot 16g + r is valid below the slot count, and never in bypass
-  reg [ROWS-1:0] beat_row_v;
-  integer row_lane;
+  reg     [ROWS-1:0] beat_row_v;
+  integer            row_lane;
 
   always @(*) begin
     for (row_lane = 0; row_lane < ROWS; row_lane = row_lane + 1) begin
@@ -228,43 +228,43 @@ module avp_bcast_beat (
   end
 
   // STAGE P1
-  reg p1_v;
-  reg p1_nbuf;
-  reg [BEAT_W-1:0] p1_beat;
-  reg [GROUP_W-1:0] p1_group;
-  reg [TAG_W-1:0] p1_tag;
-  reg p1_bypass;
-  reg [NBR_N_W-1:0] p1_nbr_n;
-  reg [CONE2_W-1:0] p1_cone2;
-  reg [CONE2_W-1:0] p1_floor2;
-  reg [ROWS-1:0] p1_row_v;
-  reg [ROWS*OPER_W-1:0] p1_row_entry;
-  wire group_start = beat_busy && (beat_beat == {BEAT_W{1'b0}});
+  reg                    p1_v;
+  reg                    p1_nbuf;
+  reg  [     BEAT_W-1:0] p1_beat;
+  reg  [    GROUP_W-1:0] p1_group;
+  reg  [      TAG_W-1:0] p1_tag;
+  reg                    p1_bypass;
+  reg  [    NBR_N_W-1:0] p1_nbr_n;
+  reg  [    CONE2_W-1:0] p1_cone2;
+  reg  [    CONE2_W-1:0] p1_floor2;
+  reg  [       ROWS-1:0] p1_row_v;
+  reg  [ROWS*OPER_W-1:0] p1_row_entry;
+  wire                   group_start = beat_busy && (beat_beat == {BEAT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_v <= 1'b0;
-      p1_nbuf <= 1'b0;
-      p1_group <= {GROUP_W{1'b0}};
-      p1_beat <= {BEAT_W{1'b0}};
-      p1_tag <= {TAG_W{1'b0}};
+      p1_v      <= 1'b0;
+      p1_nbuf   <= 1'b0;
+      p1_group  <= {GROUP_W{1'b0}};
+      p1_beat   <= {BEAT_W{1'b0}};
+      p1_tag    <= {TAG_W{1'b0}};
       p1_bypass <= 1'b0;
-      p1_nbr_n <= {NBR_N_W{1'b0}};
-      p1_cone2 <= {CONE2_W{1'b0}};
+      p1_nbr_n  <= {NBR_N_W{1'b0}};
+      p1_cone2  <= {CONE2_W{1'b0}};
       p1_floor2 <= {CONE2_W{1'b0}};
-      p1_row_v <= {ROWS{1'b0}};
+      p1_row_v  <= {ROWS{1'b0}};
     end else begin
       p1_v <= beat_busy;
       if (beat_busy) begin
-        p1_nbuf <= beat_nbuf;
-        p1_group <= beat_group;
-        p1_beat <= beat_beat;
-        p1_tag <= beat_tag;
+        p1_nbuf   <= beat_nbuf;
+        p1_group  <= beat_group;
+        p1_beat   <= beat_beat;
+        p1_tag    <= beat_tag;
         p1_bypass <= beat_bypass;
-        p1_nbr_n <= beat_nbr_n;
-        p1_cone2 <= beat_cone2;
+        p1_nbr_n  <= beat_nbr_n;
+        p1_cone2  <= beat_cone2;
         p1_floor2 <= beat_floor2;
-        p1_row_v <= beat_row_v;
+        p1_row_v  <= beat_row_v;
       end
     end
   end
@@ -274,11 +274,11 @@ module avp_bcast_beat (
   wire clk_rows;
 
   avp_clock_gate u_gate_rows (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(group_start || p1_group_start),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (group_start || p1_group_start),
     .test_en(test_en),
-    .gclk(clk_rows)
+    .gclk   (clk_rows)
   );
 
   always @(posedge clk_rows) begin
@@ -289,7 +289,7 @@ module avp_bcast_beat (
 
   // BEAT OUTPUTS
   genvar lane;
-  wire [COLS-1:0] col_v_next;
+  wire [       COLS-1:0] col_v_next;
   wire [ROWS*EBIN_W-1:0] row_ebin_next;
   wire [ROWS*PBIN_W-1:0] row_pbin_next;
 
@@ -317,14 +317,14 @@ module avp_bcast_beat (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bc_beat_v <= 1'b0;
-      bc_tag <= {TAG_W{1'b0}};
-      bc_group <= {GROUP_W{1'b0}};
-      bc_beat <= {BEAT_W{1'b0}};
-      bc_first <= 1'b0;
-      bc_last <= 1'b0;
-      bc_row_v <= {ROWS{1'b0}};
-      bc_col_v <= {COLS{1'b0}};
-      bc_cone2 <= {CONE2_W{1'b0}};
+      bc_tag    <= {TAG_W{1'b0}};
+      bc_group  <= {GROUP_W{1'b0}};
+      bc_beat   <= {BEAT_W{1'b0}};
+      bc_first  <= 1'b0;
+      bc_last   <= 1'b0;
+      bc_row_v  <= {ROWS{1'b0}};
+      bc_col_v  <= {COLS{1'b0}};
+      bc_cone2  <= {CONE2_W{1'b0}};
       bc_floor2 <= {CONE2_W{1'b0}};
     end else begin
       bc_beat_v <= p1_v;
@@ -333,10 +333,10 @@ module avp_bcast_beat (
       bc_row_v  <= p1_v ? p1_row_v : {ROWS{1'b0}};
       bc_col_v  <= p1_v ? col_v_next : {COLS{1'b0}};
       if (p1_v) begin
-        bc_tag <= p1_tag;
-        bc_group <= p1_group;
-        bc_beat <= p1_beat;
-        bc_cone2 <= p1_cone2;
+        bc_tag    <= p1_tag;
+        bc_group  <= p1_group;
+        bc_beat   <= p1_beat;
+        bc_cone2  <= p1_cone2;
         bc_floor2 <= p1_floor2;
       end
     end
@@ -346,9 +346,9 @@ module avp_bcast_beat (
     for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_row_out
       always @(posedge clk_rows) begin
         if (p1_group_start) begin
-          bc_row_eta[lane*ETA_W+:ETA_W] <= p1_row_entry[lane*OPER_W+:ETA_W];
-          bc_row_phi[lane*PHI_W+:PHI_W] <= p1_row_entry[lane*OPER_W+ETA_W+:PHI_W];
-          bc_row_idx[lane*IDX_W+:IDX_W] <= p1_row_entry[lane*OPER_W+ETA_W+PHI_W+:IDX_W];
+          bc_row_eta[lane*ETA_W+:ETA_W]    <= p1_row_entry[lane*OPER_W+:ETA_W];
+          bc_row_phi[lane*PHI_W+:PHI_W]    <= p1_row_entry[lane*OPER_W+ETA_W+:PHI_W];
+          bc_row_idx[lane*IDX_W+:IDX_W]    <= p1_row_entry[lane*OPER_W+ETA_W+PHI_W+:IDX_W];
           bc_row_ebin[lane*EBIN_W+:EBIN_W] <= row_ebin_next[lane*EBIN_W+:EBIN_W];
           bc_row_pbin[lane*PBIN_W+:PBIN_W] <= row_pbin_next[lane*PBIN_W+:PBIN_W];
         end
@@ -360,12 +360,12 @@ module avp_bcast_beat (
 
       always @(posedge clk) begin
         if (p1_v) begin
-          bc_col_eta[lane*ETA_W+:ETA_W] <= entry[NB_ETA+:ETA_W];
-          bc_col_phi[lane*PHI_W+:PHI_W] <= entry[NB_PHI+:PHI_W];
+          bc_col_eta[lane*ETA_W+:ETA_W]    <= entry[NB_ETA+:ETA_W];
+          bc_col_phi[lane*PHI_W+:PHI_W]    <= entry[NB_PHI+:PHI_W];
           bc_col_ebin[lane*EBIN_W+:EBIN_W] <= entry[NB_EBIN+:EBIN_W];
           bc_col_pbin[lane*PBIN_W+:PBIN_W] <= entry[NB_PBIN+:PBIN_W];
-          bc_col_pt2[lane*PT2_W+:PT2_W] <= entry[NB_PT2+:PT2_W];
-          bc_col_idx[lane*IDX_W+:IDX_W] <= entry[NB_IDX+:IDX_W];
+          bc_col_pt2[lane*PT2_W+:PT2_W]    <= entry[NB_PT2+:PT2_W];
+          bc_col_idx[lane*IDX_W+:IDX_W]    <= entry[NB_IDX+:IDX_W];
         end
       end
     end
@@ -373,34 +373,34 @@ module avp_bcast_beat (
 
   // SLOT INFORMATION SEQUENCER
   // Reads slot pair k of group g one cycle before H + 74 + 12g + k
-  reg slot_busy;
-  reg [GROUP_W-1:0] slot_group;
-  reg [BEAT_W-1:0] slot_pair;
-  reg [1:0] slot_sbuf;
-  reg [TAG_W-1:0] slot_tag;
-  reg [SLOT_N_W-1:0] slot_slot_n;
-  reg [NNE_W-1:0] slot_nne;
-  wire slot_load = beat_busy && (beat_group == SLOT_LOAD_GROUP) && (beat_beat == SLOT_LOAD_BEAT);
-  wire slot_end = (slot_group == LAST_GROUP) && (slot_pair == LAST_PAIR);
-  wire slot_read = slot_busy && (slot_pair <= LAST_PAIR);
+  reg                 slot_busy;
+  reg  [ GROUP_W-1:0] slot_group;
+  reg  [  BEAT_W-1:0] slot_pair;
+  reg  [         1:0] slot_sbuf;
+  reg  [   TAG_W-1:0] slot_tag;
+  reg  [SLOT_N_W-1:0] slot_slot_n;
+  reg  [   NNE_W-1:0] slot_nne;
+  wire                slot_load = beat_busy && (beat_group == SLOT_LOAD_GROUP) && (beat_beat == SLOT_LOAD_BEAT);
+  wire                slot_end = (slot_group == LAST_GROUP) && (slot_pair == LAST_PAIR);
+  wire                slot_read = slot_busy && (slot_pair <= LAST_PAIR);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy <= 1'b0;
-      slot_group <= {GROUP_W{1'b0}};
-      slot_pair <= {BEAT_W{1'b0}};
-      slot_tag <= {TAG_W{1'b0}};
-      slot_sbuf <= 2'd0;
+      slot_busy   <= 1'b0;
+      slot_group  <= {GROUP_W{1'b0}};
+      slot_pair   <= {BEAT_W{1'b0}};
+      slot_tag    <= {TAG_W{1'b0}};
+      slot_sbuf   <= 2'd0;
       slot_slot_n <= {SLOT_N_W{1'b0}};
-      slot_nne <= {NNE_W{1'b0}};
+      slot_nne    <= {NNE_W{1'b0}};
     end else if (slot_load) begin
-      slot_busy <= 1'b1;
-      slot_group <= {GROUP_W{1'b0}};
-      slot_pair <= {BEAT_W{1'b0}};
-      slot_tag <= beat_tag;
-      slot_sbuf <= beat_sbuf;
+      slot_busy   <= 1'b1;
+      slot_group  <= {GROUP_W{1'b0}};
+      slot_pair   <= {BEAT_W{1'b0}};
+      slot_tag    <= beat_tag;
+      slot_sbuf   <= beat_sbuf;
       slot_slot_n <= beat_slot_n;
-      slot_nne <= beat_nne;
+      slot_nne    <= beat_nne;
     end else if (slot_busy) begin
       slot_busy <= !slot_end;
       if (slot_pair == LAST_BEAT) begin
@@ -413,9 +413,9 @@ module avp_bcast_beat (
   end
 
   // Kind of slots 16g + 2k and 16g + 2k + 1
-  reg [2*KIND_W-1:0] slot_kind_next;
-  reg [SLOT_N_W-1:0] slot_index;
-  integer half;
+  reg     [2*KIND_W-1:0] slot_kind_next;
+  reg     [SLOT_N_W-1:0] slot_index;
+  integer                half;
 
   always @(*) begin
     for (half = 0; half < 2; half = half + 1) begin
@@ -432,8 +432,8 @@ module avp_bcast_beat (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bc_slot_v <= 1'b0;
-      bc_slot_tag <= {TAG_W{1'b0}};
+      bc_slot_v    <= 1'b0;
+      bc_slot_tag  <= {TAG_W{1'b0}};
       bc_slot_kind <= {(2 * KIND_W) {1'b0}};
     end else begin
       bc_slot_v <= slot_read;
@@ -449,18 +449,18 @@ module avp_bcast_beat (
       always @(posedge clk) begin
         if (slot_read) begin
           bc_slot_word[lane*DATA_W+:DATA_W] <= bt_pair_entry[lane*SLOT_ENTRY_W+:DATA_W];
-          bc_slot_idx[lane*IDX_W+:IDX_W] <= bt_pair_entry[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
+          bc_slot_idx[lane*IDX_W+:IDX_W]    <= bt_pair_entry[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
         end
       end
     end
   endgenerate
 
   // BUFFER READS
-  assign bt_grp_buf = beat_sbuf;
-  assign bt_grp = beat_group;
-  assign bt_nbr_buf = p1_nbuf;
-  assign bt_nbr_row = p1_beat[NBR_ROW_W-1:0];
+  assign bt_grp_buf  = beat_sbuf;
+  assign bt_grp      = beat_group;
+  assign bt_nbr_buf  = p1_nbuf;
+  assign bt_nbr_row  = p1_beat[NBR_ROW_W-1:0];
   assign bt_pair_buf = slot_sbuf;
-  assign bt_pair = {slot_group, slot_pair[PAIR_W-GROUP_W-1:0]};
+  assign bt_pair     = {slot_group, slot_pair[PAIR_W-GROUP_W-1:0]};
 
 endmodule

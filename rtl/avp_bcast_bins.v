@@ -38,7 +38,7 @@ module avp_bcast_bins (
   assign bn_ebin = eta_prod[RECIP_SHIFT+:EBIN_W];
 
   // PHI BIN
-  wire [X_W-1:0] phi_x = {bn_phi[PHI_W-1], bn_phi} + PHI_OFS;
+  wire [   X_W-1:0] phi_x = {bn_phi[PHI_W-1], bn_phi} + PHI_OFS;
   wire [PROD_W-1:0] phi_prod = phi_x[ETA_W-1:0] * MULT;
   wire [QUOT_W-1:0] phi_quot = phi_prod[PROD_W-1:RECIP_SHIFT];
 

@@ -76,22 +76,22 @@ module avp_bcast_nbr (
     end
   endgenerate
 
-  wire [COLS-1:0] placed_v;
+  wire [      COLS-1:0] placed_v;
   wire [COLS*RAW_W-1:0] placed_raw;
-  wire [COL_W:0] placed_count;
-  wire [COUNT_W-1:0] base = nb_clear ? {COUNT_W{1'b0}} : nb_count;
-  wire [POS_ROW_W-1:0] base_row = base[COUNT_W-1:COL_W];
+  wire [       COL_W:0] placed_count;
+  wire [   COUNT_W-1:0] base = nb_clear ? {COUNT_W{1'b0}} : nb_count;
+  wire [ POS_ROW_W-1:0] base_row = base[COUNT_W-1:COL_W];
 
   avp_bcast_place #(
     .LANES (COLS),
     .DATA_W(RAW_W)
   ) u_place (
-    .pl_mask(nb_in_mask & {COLS{nb_in_v}}),
-    .pl_data(raw_in),
-    .pl_start(base[COL_W-1:0]),
-    .pl_col_v(placed_v),
+    .pl_mask    (nb_in_mask & {COLS{nb_in_v}}),
+    .pl_data    (raw_in),
+    .pl_start   (base[COL_W-1:0]),
+    .pl_col_v   (placed_v),
     .pl_col_data(placed_raw),
-    .pl_count(placed_count)
+    .pl_count   (placed_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -103,50 +103,50 @@ module avp_bcast_nbr (
   end
 
   // A column below the start column wraps into the next list row
-  reg [COLS-1:0] col_we;
-  reg [COLS*ROW_W-1:0] col_row;
-  reg [POS_ROW_W-1:0] pos_row;
-  integer col;
+  reg     [      COLS-1:0] col_we;
+  reg     [COLS*ROW_W-1:0] col_row;
+  reg     [ POS_ROW_W-1:0] pos_row;
+  integer                  col;
 
   always @(*) begin
     for (col = 0; col < COLS; col = col + 1) begin
-      pos_row = (col[COL_W-1:0] < base[COL_W-1:0]) ? base_row + 1'b1 : base_row;
-      col_we[col] = placed_v[col] && (pos_row < ROWS[POS_ROW_W-1:0]);
+      pos_row                   = (col[COL_W-1:0] < base[COL_W-1:0]) ? base_row + 1'b1 : base_row;
+      col_we[col]               = placed_v[col] && (pos_row < ROWS[POS_ROW_W-1:0]);
       col_row[col*ROW_W+:ROW_W] = pos_row[ROW_W-1:0];
     end
   end
 
   // STREAM PIPELINE
-  reg [2:0] stage_v;
-  reg [2:0] stage_buf;
+  reg [     2:0] stage_v;
+  reg [     2:0] stage_buf;
   reg [COLS-1:0] we_s1;
   reg [COLS-1:0] we_s2;
   reg [COLS-1:0] we_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_v <= 3'b000;
+      stage_v   <= 3'b000;
       stage_buf <= 3'b000;
-      we_s1 <= {COLS{1'b0}};
-      we_s2 <= {COLS{1'b0}};
-      we_s3 <= {COLS{1'b0}};
+      we_s1     <= {COLS{1'b0}};
+      we_s2     <= {COLS{1'b0}};
+      we_s3     <= {COLS{1'b0}};
     end else begin
-      stage_v <= {stage_v[1:0], nb_in_v && (col_we != {COLS{1'b0}})};
+      stage_v   <= {stage_v[1:0], nb_in_v && (col_we != {COLS{1'b0}})};
       stage_buf <= {stage_buf[1:0], nb_in_buf};
-      we_s1 <= nb_in_v ? col_we : {COLS{1'b0}};
-      we_s2 <= we_s1;
-      we_s3 <= we_s2;
+      we_s1     <= nb_in_v ? col_we : {COLS{1'b0}};
+      we_s2     <= we_s1;
+      we_s3     <= we_s2;
     end
   end
 
   wire clk_stream;
 
   avp_clock_gate u_gate_stream (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(nb_in_v || (stage_v[1:0] != 2'b00)),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (nb_in_v || (stage_v[1:0] != 2'b00)),
     .test_en(test_en),
-    .gclk(clk_stream)
+    .gclk   (clk_stream)
   );
 
   reg [COLS*RAW_W-1:0] raw_s1;
@@ -163,13 +163,13 @@ module avp_bcast_nbr (
 
   // BINS AND PT SQUARED
   // The 16 x 16 square is split into three 8 x 8 products and summed one stage later.
-  reg [COLS*(ENTRY_W-PT2_W)-1:0] fields_s2;
-  reg [COLS*(ENTRY_W-PT2_W)-1:0] fields_s3;
-  reg [COLS*PT_W-1:0] pp_high_s2;
-  reg [COLS*PT_W-1:0] pp_mid_s2;
-  reg [COLS*PT_W-1:0] pp_low_s2;
-  reg [COLS*SQ_W-1:0] square_s3;
-  wire [COLS*ENTRY_W-1:0] entry_s3;
+  reg  [COLS*(ENTRY_W-PT2_W)-1:0] fields_s2;
+  reg  [COLS*(ENTRY_W-PT2_W)-1:0] fields_s3;
+  reg  [           COLS*PT_W-1:0] pp_high_s2;
+  reg  [           COLS*PT_W-1:0] pp_mid_s2;
+  reg  [           COLS*PT_W-1:0] pp_low_s2;
+  reg  [           COLS*SQ_W-1:0] square_s3;
+  wire [        COLS*ENTRY_W-1:0] entry_s3;
 
   genvar slot;
   generate
@@ -204,9 +204,9 @@ module avp_bcast_nbr (
       end
 
       // pT squared code at the write, shift = msb - 15 once the square reaches 2^16
-      wire [SQ_W-1:0] square = square_s3[slot*SQ_W+:SQ_W];
-      reg [MSB_W-1:0] square_msb;
-      integer bit_pos;
+      wire    [ SQ_W-1:0] square = square_s3[slot*SQ_W+:SQ_W];
+      reg     [MSB_W-1:0] square_msb;
+      integer             bit_pos;
 
       always @(*) begin
         square_msb = {MSB_W{1'b0}};
@@ -217,9 +217,9 @@ module avp_bcast_nbr (
         end
       end
 
-      wire [SQ_W-1:0] mant_wide = square >> square_msb;
+      wire [   SQ_W-1:0] mant_wide = square >> square_msb;
       wire [SHIFT_W-1:0] shift = square_msb[SHIFT_W-1:0];
-      wire unused_mant = |mant_wide[SQ_W-1:MANT_W];
+      wire               unused_mant = |mant_wide[SQ_W-1:MANT_W];
 
       assign entry_s3[slot*ENTRY_W+:ENTRY_W] = {
         fields_s3[slot*(ENTRY_W-PT2_W)+(ENTRY_W-PT2_W-IDX_W)+:IDX_W],
@@ -241,11 +241,11 @@ module avp_bcast_nbr (
       wire clk_bank;
 
       avp_clock_gate u_gate_bank (
-        .clk(clk),
-        .rst_n(rst_n),
-        .en(stage_v[2] && (stage_buf[2] == bank[0])),
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (stage_v[2] && (stage_buf[2] == bank[0])),
         .test_en(test_en),
-        .gclk(clk_bank)
+        .gclk   (clk_bank)
       );
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
@@ -265,9 +265,9 @@ module avp_bcast_nbr (
   endgenerate
 
   // READ PORT
-  reg [COLS*ENTRY_W-1:0] rd_entry;
-  integer rd_bank;
-  integer rd_row;
+  reg     [COLS*ENTRY_W-1:0] rd_entry;
+  integer                    rd_bank;
+  integer                    rd_row;
 
   always @(*) begin
     rd_entry = {(COLS * ENTRY_W) {1'b0}};

@@ -24,15 +24,15 @@ module avp_bcast_place (
 
   // LANE RANKS
   // Rank i counts the marked lanes below lane i, so the marked lanes keep their order.
-  reg [LANES*SEL_W-1:0] rank;
-  reg [SEL_W:0] running;
-  integer lane;
+  reg     [LANES*SEL_W-1:0] rank;
+  reg     [        SEL_W:0] running;
+  integer                   lane;
 
   always @(*) begin
     running = {(SEL_W + 1) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       rank[lane*SEL_W+:SEL_W] = running[SEL_W-1:0];
-      running = running + {{SEL_W{1'b0}}, pl_mask[lane]};
+      running                 = running + {{SEL_W{1'b0}}, pl_mask[lane]};
     end
   end
 
@@ -42,23 +42,23 @@ module avp_bcast_place (
   genvar col;
   generate
     for (col = 0; col < LANES; col = col + 1) begin : g_col
-      wire [SEL_W-1:0] want = col[SEL_W-1:0] - pl_start;
-      reg [DATA_W-1:0] picked;
-      reg hit;
-      integer src;
+      wire    [ SEL_W-1:0] want = col[SEL_W-1:0] - pl_start;
+      reg     [DATA_W-1:0] picked;
+      reg                  hit;
+      integer              src;
 
       always @(*) begin
         picked = {DATA_W{1'b0}};
-        hit = 1'b0;
+        hit    = 1'b0;
         for (src = 0; src < LANES; src = src + 1) begin
           if (pl_mask[src] && (rank[src*SEL_W+:SEL_W] == want)) begin
             picked = picked | pl_data[src*DATA_W+:DATA_W];
-            hit = 1'b1;
+            hit    = 1'b1;
           end
         end
       end
 
-      assign pl_col_v[col] = hit;
+      assign pl_col_v[col]                   = hit;
       assign pl_col_data[col*DATA_W+:DATA_W] = picked;
     end
   endgenerate

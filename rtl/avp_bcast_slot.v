@@ -81,11 +81,11 @@ module avp_bcast_slot (
       wire clk_bank;
 
       avp_clock_gate u_gate_bank (
-        .clk(clk),
-        .rst_n(rst_n),
-        .en(ne_here || pu_here),
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (ne_here || pu_here),
         .test_en(test_en),
-        .gclk(clk_bank)
+        .gclk   (clk_bank)
       );
 
       for (row = 0; row < SLOT_ROWS; row = row + 1) begin : g_row
@@ -93,9 +93,9 @@ module avp_bcast_slot (
           localparam integer NE_IDX = NCH + row * COLS + col;
           localparam [IDX_W-1:0] NE_IDX_V = NE_IDX[IDX_W-1:0];
 
-          wire ne_write = ne_here && (sl_ne_row == row[ROW_W-1:0]) && sl_ne_mask[col];
-          wire pu_write = pu_here && sl_pu_we[col] && (sl_pu_row[col*ROW_W+:ROW_W] == row[ROW_W-1:0]);
-          reg [ENTRY_W-1:0] entry_q;
+          wire               ne_write = ne_here && (sl_ne_row == row[ROW_W-1:0]) && sl_ne_mask[col];
+          wire               pu_write = pu_here && sl_pu_we[col] && (sl_pu_row[col*ROW_W+:ROW_W] == row[ROW_W-1:0]);
+          reg  [ENTRY_W-1:0] entry_q;
 
           // Neutrals fill slots below the neutral count and pileup charged the ones above,
           // so the two writes never meet on one entry.

@@ -19,74 +19,74 @@ module avp_chg_fifo (
   `include "avp_params.vh"
   `include "avp_word.vh"
 
-  parameter integer DEPTH  = AVP_CHG_FIFO;
-  parameter integer PUSH   = AVP_COLS;     // banks, a power of two dividing DEPTH
-  parameter integer POP    = 4;
-  parameter integer TAG_W  = AVP_TAG_W;
-  parameter integer IDX_W  = AVP_IDX_W;
+  parameter integer DEPTH = AVP_CHG_FIFO;
+  parameter integer PUSH = AVP_COLS;  // banks, a power of two dividing DEPTH
+  parameter integer POP = 4;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
 
-  localparam integer ROWS   = DEPTH / PUSH;
+  localparam integer ROWS = DEPTH / PUSH;
   localparam integer BANK_W = $clog2(PUSH);
-  localparam integer ROW_W  = $clog2(ROWS);
-  localparam integer CNT_W  = $clog2(DEPTH + 1);
-  localparam integer PN_W   = $clog2(PUSH + 1);
-  localparam integer QN_W   = $clog2(POP + 1);
-  localparam integer ENT_W  = TAG_W + IDX_W + DATA_W;
+  localparam integer ROW_W = $clog2(ROWS);
+  localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam integer PN_W = $clog2(PUSH + 1);
+  localparam integer QN_W = $clog2(POP + 1);
+  localparam integer ENT_W = TAG_W + IDX_W + DATA_W;
 
   localparam integer ROW_LAST_AT = ROWS - 1;
   localparam [ROW_W-1:0] ROW_LAST = ROW_LAST_AT[ROW_W-1:0];
 
-  input  wire                   clk;
-  input  wire                   rst_n;
-  input  wire                   test_en;
-  input  wire [PN_W-1:0]        cf_push_n;
-  input  wire [TAG_W-1:0]       cf_push_tag;
-  input  wire [PUSH*DATA_W-1:0] cf_push_word;
-  input  wire [PUSH*IDX_W-1:0]  cf_push_idx;
-  input  wire                   cf_pop_en;
-  input  wire [TAG_W-1:0]       cf_pop_tag;
-  output reg  [POP-1:0]         cf_pop_v;
-  output reg  [QN_W-1:0]        cf_pop_n;
-  output reg  [POP*DATA_W-1:0]  cf_pop_word;
-  output reg  [POP*IDX_W-1:0]   cf_pop_idx;
-  output reg  [CNT_W-1:0]       cf_count;
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+  input wire [PN_W-1:0] cf_push_n;
+  input wire [TAG_W-1:0] cf_push_tag;
+  input wire [PUSH*DATA_W-1:0] cf_push_word;
+  input wire [PUSH*IDX_W-1:0] cf_push_idx;
+  input wire cf_pop_en;
+  input wire [TAG_W-1:0] cf_pop_tag;
+  output reg [POP-1:0] cf_pop_v;
+  output reg [QN_W-1:0] cf_pop_n;
+  output reg [POP*DATA_W-1:0] cf_pop_word;
+  output reg [POP*IDX_W-1:0] cf_pop_idx;
+  output reg [CNT_W-1:0] cf_count;
 
   // POINTERS
-  reg  [BANK_W-1:0]       cf_wr_bank;
-  reg  [ROW_W-1:0]        cf_wr_row;
-  reg  [BANK_W-1:0]       cf_rd_bank;
-  reg  [ROW_W-1:0]        cf_rd_row;
+  reg     [     BANK_W-1:0] cf_wr_bank;
+  reg     [      ROW_W-1:0] cf_wr_row;
+  reg     [     BANK_W-1:0] cf_rd_bank;
+  reg     [      ROW_W-1:0] cf_rd_row;
 
   // STORAGE
-  wire [DEPTH*ENT_W-1:0]  cf_store;
-  wire [ROWS-1:0]         cf_row_gclk;
-  reg  [ROWS-1:0]         cf_row_en;
+  wire    [DEPTH*ENT_W-1:0] cf_store;
+  wire    [       ROWS-1:0] cf_row_gclk;
+  reg     [       ROWS-1:0] cf_row_en;
 
   // WRITE SIDE
-  reg  [PUSH-1:0]         cf_bank_we;
-  reg  [ROW_W*PUSH-1:0]   cf_bank_wrow;
-  reg  [ENT_W*PUSH-1:0]   cf_bank_wdata;
-  reg  [BANK_W-1:0]       cf_offset;
-  reg  [ROW_W-1:0]        cf_wr_row_next;
+  reg     [       PUSH-1:0] cf_bank_we;
+  reg     [ ROW_W*PUSH-1:0] cf_bank_wrow;
+  reg     [ ENT_W*PUSH-1:0] cf_bank_wdata;
+  reg     [     BANK_W-1:0] cf_offset;
+  reg     [      ROW_W-1:0] cf_wr_row_next;
 
   // READ SIDE
-  reg  [ENT_W*PUSH-1:0]   cf_bank_rdata;
-  reg  [ROW_W-1:0]        cf_bank_rrow;
-  reg  [ROW_W-1:0]        cf_rd_row_next;
-  reg  [BANK_W-1:0]       cf_head_bank;
-  reg  [ENT_W-1:0]        cf_head;
-  reg                     cf_run;
+  reg     [ ENT_W*PUSH-1:0] cf_bank_rdata;
+  reg     [      ROW_W-1:0] cf_bank_rrow;
+  reg     [      ROW_W-1:0] cf_rd_row_next;
+  reg     [     BANK_W-1:0] cf_head_bank;
+  reg     [      ENT_W-1:0] cf_head;
+  reg                       cf_run;
 
   // POINTER UPDATE
-  reg  [BANK_W:0]         cf_wr_sum;
-  reg  [BANK_W:0]         cf_rd_sum;
-  reg  [CNT_W-1:0]        cf_count_push;
-  reg  [CNT_W-1:0]        cf_count_next;
+  reg     [       BANK_W:0] cf_wr_sum;
+  reg     [       BANK_W:0] cf_rd_sum;
+  reg     [      CNT_W-1:0] cf_count_push;
+  reg     [      CNT_W-1:0] cf_count_next;
 
-  integer b;
-  integer j;
-  integer k;
+  integer                   b;
+  integer                   j;
+  integer                   k;
 
   always @(*) begin
     cf_wr_row_next = (cf_wr_row == ROW_LAST) ? {ROW_W{1'b0}} : cf_wr_row + 1'b1;
@@ -96,18 +96,16 @@ module avp_chg_fifo (
   // BANK WRITE STEERING
   always @(*) begin
     cf_bank_we    = {PUSH{1'b0}};
-    cf_bank_wrow  = {ROW_W*PUSH{1'b0}};
-    cf_bank_wdata = {ENT_W*PUSH{1'b0}};
+    cf_bank_wrow  = {ROW_W * PUSH{1'b0}};
+    cf_bank_wdata = {ENT_W * PUSH{1'b0}};
     cf_row_en     = {ROWS{1'b0}};
     for (b = 0; b < PUSH; b = b + 1) begin
-      cf_offset = b[BANK_W-1:0] - cf_wr_bank;
-      cf_bank_we[b] = ({1'b0, cf_offset} < cf_push_n);
+      cf_offset                    = b[BANK_W-1:0] - cf_wr_bank;
+      cf_bank_we[b]                = ({1'b0, cf_offset} < cf_push_n);
       cf_bank_wrow[b*ROW_W+:ROW_W] = (b[BANK_W-1:0] >= cf_wr_bank) ? cf_wr_row : cf_wr_row_next;
       for (k = 0; k < PUSH; k = k + 1) begin
         if (cf_offset == k[BANK_W-1:0]) begin
-          cf_bank_wdata[b*ENT_W+:ENT_W] = {
-            cf_push_tag, cf_push_idx[k*IDX_W+:IDX_W], cf_push_word[k*DATA_W+:DATA_W]
-          };
+          cf_bank_wdata[b*ENT_W+:ENT_W] = {cf_push_tag, cf_push_idx[k*IDX_W+:IDX_W], cf_push_word[k*DATA_W+:DATA_W]};
         end
       end
       for (j = 0; j < ROWS; j = j + 1) begin
@@ -164,16 +162,16 @@ module avp_chg_fifo (
   always @(*) begin
     cf_pop_v    = {POP{1'b0}};
     cf_pop_n    = {QN_W{1'b0}};
-    cf_pop_word = {POP*DATA_W{1'b0}};
-    cf_pop_idx  = {POP*IDX_W{1'b0}};
+    cf_pop_word = {POP * DATA_W{1'b0}};
+    cf_pop_idx  = {POP * IDX_W{1'b0}};
     cf_run      = cf_pop_en;
     for (j = 0; j < POP; j = j + 1) begin
-      cf_head_bank = cf_rd_bank + j[BANK_W-1:0];
-      cf_head = cf_bank_rdata[cf_head_bank*ENT_W+:ENT_W];
-      cf_run = cf_run && (cf_count > j[CNT_W-1:0]) && (cf_head[ENT_W-1-:TAG_W] == cf_pop_tag);
-      cf_pop_v[j] = cf_run;
+      cf_head_bank                  = cf_rd_bank + j[BANK_W-1:0];
+      cf_head                       = cf_bank_rdata[cf_head_bank*ENT_W+:ENT_W];
+      cf_run                        = cf_run && (cf_count > j[CNT_W-1:0]) && (cf_head[ENT_W-1-:TAG_W] == cf_pop_tag);
+      cf_pop_v[j]                   = cf_run;
       cf_pop_word[j*DATA_W+:DATA_W] = cf_head[DATA_W-1:0];
-      cf_pop_idx[j*IDX_W+:IDX_W] = cf_head[DATA_W+:IDX_W];
+      cf_pop_idx[j*IDX_W+:IDX_W]    = cf_head[DATA_W+:IDX_W];
       if (cf_run) begin
         cf_pop_n = j[QN_W-1:0] + 1'b1;
       end
@@ -213,7 +211,7 @@ module avp_chg_fifo (
       if (cf_rd_sum[BANK_W]) begin
         cf_rd_row <= cf_rd_row_next;
       end
-      cf_count   <= cf_count_next;
+      cf_count <= cf_count_next;
     end
   end
 

@@ -28,24 +28,24 @@ module avp_classify (
   `include "avp_rec.vh"
   `include "avp_sched.vh"
 
-  parameter integer NCH    = AVP_NCH;
-  parameter integer WORDS  = AVP_COLS;
-  parameter integer BINS   = AVP_BINS;
-  parameter integer ZONES  = AVP_ZONES;
-  parameter integer TAGS   = AVP_TAGS;
-  parameter integer TAG_W  = AVP_TAG_W;
-  parameter integer IDX_W  = AVP_IDX_W;
+  parameter integer NCH = AVP_NCH;
+  parameter integer WORDS = AVP_COLS;
+  parameter integer BINS = AVP_BINS;
+  parameter integer ZONES = AVP_ZONES;
+  parameter integer TAGS = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
-  parameter integer REC_W  = AVP_REC_W;
-  parameter integer RST_W  = AVP_RST_W;
+  parameter integer REC_W = AVP_REC_W;
+  parameter integer RST_W = AVP_RST_W;
 
-  localparam integer CH_BEATS  = NCH / WORDS;
-  localparam integer BEAT_W    = (CH_BEATS > 1) ? $clog2(CH_BEATS) : 1;
+  localparam integer CH_BEATS = NCH / WORDS;
+  localparam integer BEAT_W = (CH_BEATS > 1) ? $clog2(CH_BEATS) : 1;
   localparam integer BIN_IDX_W = $clog2(BINS);
-  localparam integer ZONE_W    = (ZONES > 1) ? $clog2(ZONES) : 1;
-  localparam integer BOUNDS    = ZONES - 1;
-  localparam integer VZ_W      = AVP_Z0_W + 1;
-  localparam integer DZ_W      = AVP_Z0_W + 2;
+  localparam integer ZONE_W = (ZONES > 1) ? $clog2(ZONES) : 1;
+  localparam integer BOUNDS = ZONES - 1;
+  localparam integer VZ_W = AVP_Z0_W + 1;
+  localparam integer DZ_W = AVP_Z0_W + 2;
   localparam integer BIN_SHIFT = AVP_Z0_W - BIN_IDX_W;
 
   // Vertex z0 is the centre of its bin, 4 * bin - 510 for 256 bins
@@ -53,30 +53,30 @@ module avp_classify (
   localparam [BEAT_W-1:0] LAST_BEAT = CH_BEATS[BEAT_W-1:0] - 1'b1;
   localparam [IDX_W-1:0] BEAT_STEP = WORDS[IDX_W-1:0];
 
-  input  wire                    clk;
-  input  wire                    rst_n;
-  input  wire                    sq_cls_v;
-  input  wire [TAG_W-1:0]        sq_cls_tag;
-  input  wire [TAGS*RST_W-1:0]   sq_stat_flat;
-  input  wire [TAGS*REC_W-1:0]   cfg_rec_flat;
-  input  wire                    vx_valid;
-  input  wire [TAG_W-1:0]        vx_tag;
-  input  wire [BIN_IDX_W-1:0]    vx_bin;
-  output wire                    cs_rd_en;
-  output wire                    cs_rd_bank;
-  output wire [BEAT_W-1:0]       cs_rd_beat;
-  input  wire [WORDS*DATA_W-1:0] cs_rd_data;
-  output reg                     cl_valid;
-  output reg  [TAG_W-1:0]        cl_tag;
-  output reg  [BEAT_W-1:0]       cl_beat;
-  output reg  [WORDS*DATA_W-1:0] cl_word;
-  output reg  [WORDS-1:0]        cl_kept;
-  output reg  [WORDS-1:0]        cl_pv;
-  output reg  [WORDS-1:0]        cl_pu;
-  output reg  [WORDS-1:0]        cl_pass;
+  input wire clk;
+  input wire rst_n;
+  input wire sq_cls_v;
+  input wire [TAG_W-1:0] sq_cls_tag;
+  input wire [TAGS*RST_W-1:0] sq_stat_flat;
+  input wire [TAGS*REC_W-1:0] cfg_rec_flat;
+  input wire vx_valid;
+  input wire [TAG_W-1:0] vx_tag;
+  input wire [BIN_IDX_W-1:0] vx_bin;
+  output wire cs_rd_en;
+  output wire cs_rd_bank;
+  output wire [BEAT_W-1:0] cs_rd_beat;
+  input wire [WORDS*DATA_W-1:0] cs_rd_data;
+  output reg cl_valid;
+  output reg [TAG_W-1:0] cl_tag;
+  output reg [BEAT_W-1:0] cl_beat;
+  output reg [WORDS*DATA_W-1:0] cl_word;
+  output reg [WORDS-1:0] cl_kept;
+  output reg [WORDS-1:0] cl_pv;
+  output reg [WORDS-1:0] cl_pu;
+  output reg [WORDS-1:0] cl_pass;
 
   // VERTEX LATCH PER TAG
-  reg [VZ_W-1:0] cl_vz_table [0:TAGS-1];
+  reg [VZ_W-1:0] cl_vz_table[0:TAGS-1];
 
   always @(posedge clk) begin
     if (vx_valid) begin
@@ -86,10 +86,10 @@ module avp_classify (
 
   // REGION FIELDS
   reg                            cl_bypass_q;
-  reg [BOUNDS*AVP_REC_ZB_W-1:0]  cl_bound_q;
+  reg [ BOUNDS*AVP_REC_ZB_W-1:0] cl_bound_q;
   reg [ZONES*AVP_REC_ZWIN_W-1:0] cl_window_q;
-  reg [AVP_RST_NCH_W-1:0]        cl_nch_q;
-  reg [VZ_W-1:0]                 cl_vz_q;
+  reg [       AVP_RST_NCH_W-1:0] cl_nch_q;
+  reg [                VZ_W-1:0] cl_vz_q;
 
   always @(posedge clk) begin
     if (sq_cls_v) begin
@@ -102,13 +102,13 @@ module avp_classify (
   end
 
   // READ SEQUENCE
-  reg              cl_rd_busy;
-  reg [BEAT_W-1:0] cl_rd_count;
-  reg [IDX_W-1:0]  cl_rd_base_q;
-  reg [TAG_W-1:0]  cl_rd_tag_q;
+  reg               cl_rd_busy;
+  reg  [BEAT_W-1:0] cl_rd_count;
+  reg  [ IDX_W-1:0] cl_rd_base_q;
+  reg  [ TAG_W-1:0] cl_rd_tag_q;
 
-  wire [IDX_W-1:0] cl_rd_base = sq_cls_v ? {IDX_W{1'b0}} : cl_rd_base_q;
-  wire [TAG_W-1:0] cl_rd_tag  = sq_cls_v ? sq_cls_tag : cl_rd_tag_q;
+  wire [ IDX_W-1:0] cl_rd_base = sq_cls_v ? {IDX_W{1'b0}} : cl_rd_base_q;
+  wire [ TAG_W-1:0] cl_rd_tag = sq_cls_v ? sq_cls_tag : cl_rd_tag_q;
 
   assign cs_rd_en   = sq_cls_v | cl_rd_busy;
   assign cs_rd_beat = sq_cls_v ? {BEAT_W{1'b0}} : cl_rd_count;
@@ -131,8 +131,8 @@ module avp_classify (
   // STAGE 1, STORE DATA ARRIVES
   reg              cl_v_s1;
   reg [BEAT_W-1:0] cl_beat_s1;
-  reg [IDX_W-1:0]  cl_base_s1;
-  reg [TAG_W-1:0]  cl_tag_s1;
+  reg [ IDX_W-1:0] cl_base_s1;
+  reg [ TAG_W-1:0] cl_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,7 +151,7 @@ module avp_classify (
   // STAGE 2 CONTROL
   reg              cl_v_s2;
   reg [BEAT_W-1:0] cl_beat_s2;
-  reg [TAG_W-1:0]  cl_tag_s2;
+  reg [ TAG_W-1:0] cl_tag_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,8 +168,8 @@ module avp_classify (
 
   // PER WORD DATAPATH
   wire [WORDS*DATA_W-1:0] cl_word_s2;
-  wire [WORDS-1:0]        cl_kept_next;
-  wire [WORDS-1:0]        cl_pv_next;
+  wire [       WORDS-1:0] cl_kept_next;
+  wire [       WORDS-1:0] cl_pv_next;
 
   genvar slot;
 
@@ -177,14 +177,14 @@ module avp_classify (
     for (slot = 0; slot < WORDS; slot = slot + 1) begin : g_word
       localparam [IDX_W-1:0] OFFSET = slot;
 
-      wire        [DATA_W-1:0]    word_in = cs_rd_data[slot*DATA_W+:DATA_W];
-      wire signed [AVP_ETA_W-1:0] eta     = word_in[AVP_ETA_LSB+:AVP_ETA_W];
-      wire        [AVP_Z0_W-1:0]  z0      = word_in[AVP_Z0_LSB+:AVP_Z0_W];
-      wire signed [DZ_W-1:0]      dz      = {{2{z0[AVP_Z0_W-1]}}, z0} - {cl_vz_q[VZ_W-1], cl_vz_q};
+      wire        [   DATA_W-1:0] word_in = cs_rd_data[slot*DATA_W+:DATA_W];
+      wire signed [AVP_ETA_W-1:0] eta = word_in[AVP_ETA_LSB+:AVP_ETA_W];
+      wire        [ AVP_Z0_W-1:0] z0 = word_in[AVP_Z0_LSB+:AVP_Z0_W];
+      wire signed [     DZ_W-1:0] dz = {{2{z0[AVP_Z0_W-1]}}, z0} - {cl_vz_q[VZ_W-1], cl_vz_q};
       wire        [AVP_ETA_W-1:0] eta_mag = eta[AVP_ETA_W-1] ? -eta : eta;
-      wire        [DZ_W-1:0]      dz_mag  = dz[DZ_W-1] ? -dz : dz;
-      wire        [IDX_W-1:0]     index   = cl_base_s1 + OFFSET;
-      reg         [BOUNDS-1:0]    above;
+      wire        [     DZ_W-1:0] dz_mag = dz[DZ_W-1] ? -dz : dz;
+      wire        [    IDX_W-1:0] index = cl_base_s1 + OFFSET;
+      reg         [   BOUNDS-1:0] above;
       integer                     bound;
 
       // Stage 2, eta magnitude and z0 distance
@@ -196,7 +196,7 @@ module avp_classify (
 
       reg [DATA_W-1:0] word_s2;
       reg [BOUNDS-1:0] above_s2;
-      reg [DZ_W-1:0]   dz_mag_s2;
+      reg [  DZ_W-1:0] dz_mag_s2;
       reg              charged_s2;
       reg              kept_s2;
 
@@ -209,7 +209,7 @@ module avp_classify (
       end
 
       // Stage 3, zone and window
-      reg [ZONE_W-1:0]         zone;
+      reg [        ZONE_W-1:0] zone;
       reg [AVP_REC_ZWIN_W-1:0] window;
 
       always @(*) begin

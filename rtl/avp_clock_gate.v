@@ -7,10 +7,10 @@ module avp_clock_gate (
   gclk
 );
 
-  input  wire clk;
-  input  wire rst_n;
-  input  wire en;
-  input  wire test_en;
+  input wire clk;
+  input wire rst_n;
+  input wire en;
+  input wire test_en;
   output wire gclk;
 
   reg en_latch;

@@ -85,181 +85,182 @@ module avp_config (
   localparam [2:0] APB_TBL_WAIT = 3'd3;
   localparam [2:0] APB_TBL_READ = 3'd4;
 
-  input  wire                    clk;
-  input  wire                    rst_n;
-  input  wire                    apb_psel;
-  input  wire                    apb_penable;
-  input  wire                    apb_pwrite;
-  input  wire [ADDR_W-1:0]       apb_paddr;
-  input  wire [DATA_W-1:0]       apb_pwdata;
-  input  wire [DATA_W/8-1:0]     apb_pstrb;
-  input  wire [2:0]              apb_pprot;
-  output reg  [DATA_W-1:0]       apb_prdata;
-  output wire                    apb_pready;
-  output wire                    apb_pslverr;
-  input  wire                    rx_open;
-  input  wire [TAG_W-1:0]        rx_open_tag;
-  input  wire                    rx_region_open;
-  input  wire                    rx_t0;
-  input  wire [TAG_W-1:0]        rx_t0_tag;
-  input  wire                    sq_drain_v;
-  input  wire [TAG_W-1:0]        sq_drain_tag;
-  input  wire [OUT_LANES-1:0]    pk_ev_lost;
-  input  wire [OUT_LANES-1:0]    pk_bp_flag;
-  input  wire [DATA_W-1:0]       mon_last_occ;
-  input  wire [DATA_W-1:0]       mon_cnt_rdata;
-  input  wire [ZONES*PU_W-1:0]   pe_rd_mean;
-  input  wire [ZONES*PU_W-1:0]   pe_rd_ivar;
-  output wire [CNT_IDX_W-1:0]    cfg_cnt_idx;
-  output wire                    cfg_cnt_clr;
-  output reg  [CNT_IDX_W-1:0]    cfg_cnt_clr_idx;
-  output reg  [TAGS*REC_W-1:0]   cfg_rec_flat;
-  output reg  [LANES-1:0]        cfg_lane_mask;
-  output reg  [LIMIT_W-1:0]      cfg_wd_limit;
-  output reg  [LIMIT_W-1:0]      cfg_bp_limit;
-  output reg                     cfg_cdf_we;
-  output reg                     cfg_cdf_re;
-  output reg                     cfg_cdf_bank;
-  output reg  [CDF_ADDR_W-1:0]   cfg_cdf_addr;
-  output reg  [CDF_W-1:0]        cfg_cdf_wdata;
-  input  wire [CDF_W-1:0]        wt_cdf_rdata;
-  input  wire                    wt_cdf_rvalid;
+  input wire clk;
+  input wire rst_n;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [ADDR_W-1:0] apb_paddr;
+  input wire [DATA_W-1:0] apb_pwdata;
+  input wire [DATA_W/8-1:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
+  output reg [DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  input wire rx_open;
+  input wire [TAG_W-1:0] rx_open_tag;
+  input wire rx_region_open;
+  input wire rx_t0;
+  input wire [TAG_W-1:0] rx_t0_tag;
+  input wire sq_drain_v;
+  input wire [TAG_W-1:0] sq_drain_tag;
+  input wire [OUT_LANES-1:0] pk_ev_lost;
+  input wire [OUT_LANES-1:0] pk_bp_flag;
+  input wire [DATA_W-1:0] mon_last_occ;
+  input wire [DATA_W-1:0] mon_cnt_rdata;
+  input wire [ZONES*PU_W-1:0] pe_rd_mean;
+  input wire [ZONES*PU_W-1:0] pe_rd_ivar;
+  output wire [CNT_IDX_W-1:0] cfg_cnt_idx;
+  output wire cfg_cnt_clr;
+  output reg [CNT_IDX_W-1:0] cfg_cnt_clr_idx;
+  output reg [TAGS*REC_W-1:0] cfg_rec_flat;
+  output reg [LANES-1:0] cfg_lane_mask;
+  output reg [LIMIT_W-1:0] cfg_wd_limit;
+  output reg [LIMIT_W-1:0] cfg_bp_limit;
+  output reg cfg_cdf_we;
+  output reg cfg_cdf_re;
+  output reg cfg_cdf_bank;
+  output reg [CDF_ADDR_W-1:0] cfg_cdf_addr;
+  output reg [CDF_W-1:0] cfg_cdf_wdata;
+  input wire [CDF_W-1:0] wt_cdf_rdata;
+  input wire wt_cdf_rvalid;
 
   // SHADOW REGISTERS
-  reg                            cfg_sh_bypass;
-  reg                            cfg_sh_amode;
-  reg                            cfg_sh_pumode;
-  reg  [K_W-1:0]                 cfg_sh_k;  // raw, clamped when packed
-  reg  [LANES-1:0]               cfg_sh_lane_mask;
-  reg  [LIMIT_W-1:0]             cfg_sh_watchdog;
-  reg  [CONE2_W-1:0]             cfg_sh_cone2;
-  reg  [FLOOR2_W-1:0]            cfg_sh_floor2;
-  reg  [BOUNDS*ZB_W-1:0]         cfg_sh_zb;
-  reg  [ZONES*ZWIN_W-1:0]        cfg_sh_zwin;
-  reg  [ZONES*PU_W-1:0]          cfg_sh_mean;
-  reg  [ZONES*PU_W-1:0]          cfg_sh_ivar;
-  reg  [ZONES*PU_W-1:0]          cfg_sh_thr;
-  reg  [ESHIFT_W-1:0]            cfg_sh_eshift;
-  reg  [LIMIT_W-1:0]             cfg_sh_bp_limit;
+  reg                        cfg_sh_bypass;
+  reg                        cfg_sh_amode;
+  reg                        cfg_sh_pumode;
+  reg     [         K_W-1:0] cfg_sh_k;  // raw, clamped when packed
+  reg     [       LANES-1:0] cfg_sh_lane_mask;
+  reg     [     LIMIT_W-1:0] cfg_sh_watchdog;
+  reg     [     CONE2_W-1:0] cfg_sh_cone2;
+  reg     [    FLOOR2_W-1:0] cfg_sh_floor2;
+  reg     [ BOUNDS*ZB_W-1:0] cfg_sh_zb;
+  reg     [ZONES*ZWIN_W-1:0] cfg_sh_zwin;
+  reg     [  ZONES*PU_W-1:0] cfg_sh_mean;
+  reg     [  ZONES*PU_W-1:0] cfg_sh_ivar;
+  reg     [  ZONES*PU_W-1:0] cfg_sh_thr;
+  reg     [    ESHIFT_W-1:0] cfg_sh_eshift;
+  reg     [     LIMIT_W-1:0] cfg_sh_bp_limit;
 
   // CONFIGURATION IN FORCE AND STATUS
-  reg  [REC_W-1:0]               cfg_live_rec;  // CDFBANK bit is the active bank
-  reg                            cfg_pending;
-  reg                            cfg_tbl_written;
-  reg  [OUT_LANES-1:0]           cfg_lost;
-  reg  [TAGS-1:0]                cfg_inflight;
+  reg     [       REC_W-1:0] cfg_live_rec;  // CDFBANK bit is the active bank
+  reg                        cfg_pending;
+  reg                        cfg_tbl_written;
+  reg     [   OUT_LANES-1:0] cfg_lost;
+  reg     [        TAGS-1:0] cfg_inflight;
 
   // APB SLAVE STATE
-  reg  [2:0]                     cfg_apb_state;
-  reg                            cfg_tbl_write;
-  reg                            cfg_ready_q;
-  reg                            cfg_error_q;
-  reg  [WORD_A-1:0]              cfg_word_q;      // address of the transfer, taken in setup
-  reg                            cfg_rd_unmapped_q;
-  reg                            cfg_clr_q;
-  reg                            cfg_tbl_we_q;    // table write held until the transfer completes
+  reg     [             2:0] cfg_apb_state;
+  reg                        cfg_tbl_write;
+  reg                        cfg_ready_q;
+  reg                        cfg_error_q;
+  reg     [      WORD_A-1:0] cfg_word_q;  // address of the transfer, taken in setup
+  reg                        cfg_rd_unmapped_q;
+  reg                        cfg_clr_q;
+  reg                        cfg_tbl_we_q;  // table write held until the transfer completes
 
-  wire                           cfg_active_bank;
-  wire [REC_W-1:0]               cfg_shadow_rec;
-  wire [REC_W-1:0]               cfg_reset_rec;
-  wire                           cfg_commit_window;
-  wire                           cfg_commit_fire;
-  wire                           cfg_commit_write;
-  wire                           cfg_bank_busy;
-  wire [TAGS-1:0]                cfg_region_bank;
-  wire                           cfg_apb_start;
-  wire                           cfg_apb_done;
-  wire                           cfg_reg_write;
-  wire                           cfg_is_table;
-  wire [WORD_A-1:0]              cfg_word;
-  wire [GROUP_A-1:0]             cfg_group;
-  wire [1:0]                     cfg_zone;
-  wire                           cfg_is_counter;
-  wire [GROUP_A-1:0]             cfg_group_q;
-  wire [1:0]                     cfg_zone_q;
-  wire                           cfg_is_counter_q;
-  reg  [DATA_W-1:0]              cfg_reg_rdata;
-  reg                            cfg_reg_ro;
-  reg                            cfg_reg_shadow;
-  reg                            cfg_reg_mapped;
-  wire                           cfg_reg_error;
-  wire [DATA_W-1:0]              cfg_status;
-  wire [CDF_W-1:0]               cfg_tbl_value;
-  wire [ZONES*ZB_W-1:0]          cfg_zb_padded;
+  wire                       cfg_active_bank;
+  wire    [       REC_W-1:0] cfg_shadow_rec;
+  wire    [       REC_W-1:0] cfg_reset_rec;
+  wire                       cfg_commit_window;
+  wire                       cfg_commit_fire;
+  wire                       cfg_commit_write;
+  wire                       cfg_bank_busy;
+  wire    [        TAGS-1:0] cfg_region_bank;
+  wire                       cfg_apb_start;
+  wire                       cfg_apb_done;
+  wire                       cfg_reg_write;
+  wire                       cfg_is_table;
+  wire    [      WORD_A-1:0] cfg_word;
+  wire    [     GROUP_A-1:0] cfg_group;
+  wire    [             1:0] cfg_zone;
+  wire                       cfg_is_counter;
+  wire    [     GROUP_A-1:0] cfg_group_q;
+  wire    [             1:0] cfg_zone_q;
+  wire                       cfg_is_counter_q;
+  reg     [      DATA_W-1:0] cfg_reg_rdata;
+  reg                        cfg_reg_ro;
+  reg                        cfg_reg_shadow;
+  reg                        cfg_reg_mapped;
+  wire                       cfg_reg_error;
+  wire    [      DATA_W-1:0] cfg_status;
+  wire    [       CDF_W-1:0] cfg_tbl_value;
+  wire    [  ZONES*ZB_W-1:0] cfg_zb_padded;
 
-  integer                        tag;
+  integer                    tag;
 
   // RECORD PACKING
   function [REC_W-1:0] pack_record;
-    input                        bypass;
-    input                        amode;
-    input                        pumode;
-    input                        bank;
-    input [K_W-1:0]              k;
-    input [CONE2_W-1:0]          cone2;
-    input [FLOOR2_W-1:0]         floor2;
-    input [BOUNDS*ZB_W-1:0]      zb;
-    input [ZONES*ZWIN_W-1:0]     zwin;
-    input [ZONES*PU_W-1:0]       mean;
-    input [ZONES*PU_W-1:0]       ivar;
-    input [ZONES*PU_W-1:0]       thr;
-    input [ESHIFT_W-1:0]         eshift;
+    input bypass;
+    input amode;
+    input pumode;
+    input bank;
+    input [K_W-1:0] k;
+    input [CONE2_W-1:0] cone2;
+    input [FLOOR2_W-1:0] floor2;
+    input [BOUNDS*ZB_W-1:0] zb;
+    input [ZONES*ZWIN_W-1:0] zwin;
+    input [ZONES*PU_W-1:0] mean;
+    input [ZONES*PU_W-1:0] ivar;
+    input [ZONES*PU_W-1:0] thr;
+    input [ESHIFT_W-1:0] eshift;
     begin
-      pack_record = {REC_W{1'b0}};
-      pack_record[AVP_REC_BYPASS] = bypass;
-      pack_record[AVP_REC_AMODE] = amode;
-      pack_record[AVP_REC_PUMODE] = pumode;
-      pack_record[AVP_REC_CDFBANK] = bank;
-      pack_record[AVP_REC_K+:K_W] = (k > K_MAX) ? K_MAX : k;
-      pack_record[AVP_REC_CONE2+:CONE2_W] = cone2;
-      pack_record[AVP_REC_FLOOR2+:FLOOR2_W] = floor2;
-      pack_record[AVP_REC_ZB+:BOUNDS*ZB_W] = zb;
+      pack_record                             = {REC_W{1'b0}};
+      pack_record[AVP_REC_BYPASS]             = bypass;
+      pack_record[AVP_REC_AMODE]              = amode;
+      pack_record[AVP_REC_PUMODE]             = pumode;
+      pack_record[AVP_REC_CDFBANK]            = bank;
+      pack_record[AVP_REC_K+:K_W]             = (k > K_MAX) ? K_MAX : k;
+      pack_record[AVP_REC_CONE2+:CONE2_W]     = cone2;
+      pack_record[AVP_REC_FLOOR2+:FLOOR2_W]   = floor2;
+      pack_record[AVP_REC_ZB+:BOUNDS*ZB_W]    = zb;
       pack_record[AVP_REC_ZWIN+:ZONES*ZWIN_W] = zwin;
-      pack_record[AVP_REC_MEAN+:ZONES*PU_W] = mean;
-      pack_record[AVP_REC_IVAR+:ZONES*PU_W] = ivar;
-      pack_record[AVP_REC_THR+:ZONES*PU_W] = thr;
-      pack_record[AVP_REC_ESHIFT+:ESHIFT_W] = eshift;
+      pack_record[AVP_REC_MEAN+:ZONES*PU_W]   = mean;
+      pack_record[AVP_REC_IVAR+:ZONES*PU_W]   = ivar;
+      pack_record[AVP_REC_THR+:ZONES*PU_W]    = thr;
+      pack_record[AVP_REC_ESHIFT+:ESHIFT_W]   = eshift;
     end
   endfunction
 
   assign cfg_reset_rec = pack_record(
-      AVP_RST_CTRL[AVP_CTRL_BYPASS],
-      AVP_RST_CTRL[AVP_CTRL_AMODE],
-      AVP_RST_CTRL[AVP_CTRL_PUMODE],
-      1'b0,
-      AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W],
-      AVP_RST_CONE2[CONE2_W-1:0],
-      AVP_RST_FLOOR2[FLOOR2_W-1:0],
-      {AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]},
-      {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}},
-      {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}},
-      {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}},
-      {ZONES{AVP_RST_THRESH[PU_W-1:0]}},
-      AVP_RST_EST_SHIFT[ESHIFT_W-1:0]
+    AVP_RST_CTRL[AVP_CTRL_BYPASS],
+    AVP_RST_CTRL[AVP_CTRL_AMODE],
+    AVP_RST_CTRL[AVP_CTRL_PUMODE],
+    1'b0,
+    AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W],
+    AVP_RST_CONE2[CONE2_W-1:0],
+    AVP_RST_FLOOR2[FLOOR2_W-1:0],
+    {
+      AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]
+    },
+    {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}},
+    {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}},
+    {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}},
+    {ZONES{AVP_RST_THRESH[PU_W-1:0]}},
+    AVP_RST_EST_SHIFT[ESHIFT_W-1:0]
   );
 
   // The bank bit of the packed shadow is the bank that a commit now would make active.
   assign cfg_active_bank = cfg_live_rec[AVP_REC_CDFBANK];
   assign cfg_shadow_rec = pack_record(
-      cfg_sh_bypass,
-      cfg_sh_amode,
-      cfg_sh_pumode,
-      cfg_active_bank ^ cfg_tbl_written,
-      cfg_sh_k,
-      cfg_sh_cone2,
-      cfg_sh_floor2,
-      cfg_sh_zb,
-      cfg_sh_zwin,
-      cfg_sh_mean,
-      cfg_sh_ivar,
-      cfg_sh_thr,
-      cfg_sh_eshift
+    cfg_sh_bypass,
+    cfg_sh_amode,
+    cfg_sh_pumode,
+    cfg_active_bank ^ cfg_tbl_written,
+    cfg_sh_k,
+    cfg_sh_cone2,
+    cfg_sh_floor2,
+    cfg_sh_zb,
+    cfg_sh_zwin,
+    cfg_sh_mean,
+    cfg_sh_ivar,
+    cfg_sh_thr,
+    cfg_sh_eshift
   );
 
   // COMMIT RULE
   // A first word of another region in the T0 cycle would still open a region, so it blocks the commit.
-  assign cfg_commit_window = (!rx_region_open || rx_t0) &&
-      !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
+  assign cfg_commit_window = (!rx_region_open || rx_t0) && !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
   assign cfg_commit_write = cfg_reg_write && (cfg_word == AVP_REG_COMMIT[ADDR_W-1:2]) && apb_pwdata[0];
   assign cfg_commit_fire = (cfg_pending || cfg_commit_write) && cfg_commit_window;
 
@@ -271,19 +272,17 @@ module avp_config (
     end
   endgenerate
 
-  assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^ {TAGS{cfg_active_bank}}));
+  assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^{TAGS{cfg_active_bank}}));
 
   // ADDRESS DECODE
   assign cfg_word = apb_paddr[ADDR_W-1:2];
   assign cfg_group = apb_paddr[ADDR_W-1:4];
   assign cfg_zone = apb_paddr[3:2];
   assign cfg_is_table = apb_paddr[ADDR_W-1];
-  assign cfg_is_counter = (apb_paddr[ADDR_W-1:7] == AVP_REG_CNT0[ADDR_W-1:7]) &&
-      (apb_paddr[6:2] < CNT_END);
+  assign cfg_is_counter = (apb_paddr[ADDR_W-1:7] == AVP_REG_CNT0[ADDR_W-1:7]) && (apb_paddr[6:2] < CNT_END);
   assign cfg_group_q = cfg_word_q[WORD_A-1:2];
   assign cfg_zone_q = cfg_word_q[1:0];
-  assign cfg_is_counter_q = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) &&
-      (cfg_word_q[4:0] < CNT_END);
+  assign cfg_is_counter_q = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) && (cfg_word_q[4:0] < CNT_END);
   assign cfg_cnt_idx = cfg_word_q[4:0];
   assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
 
@@ -298,25 +297,25 @@ module avp_config (
   };
 
   always @(*) begin
-    cfg_reg_ro = 1'b0;
+    cfg_reg_ro     = 1'b0;
     cfg_reg_shadow = 1'b0;
     cfg_reg_mapped = 1'b1;
     case (cfg_word)
-      AVP_REG_ID[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
-      AVP_REG_VERSION[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
-      AVP_REG_CTRL[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_ID[ADDR_W-1:2]:        cfg_reg_ro = 1'b1;
+      AVP_REG_VERSION[ADDR_W-1:2]:   cfg_reg_ro = 1'b1;
+      AVP_REG_CTRL[ADDR_W-1:2]:      cfg_reg_shadow = 1'b1;
       AVP_REG_COMMIT[ADDR_W-1:2]: begin
       end
       AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_CONE2[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_reg_shadow = 1'b1;
+      AVP_REG_CONE2[ADDR_W-1:2]:     cfg_reg_shadow = 1'b1;
+      AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_reg_shadow = 1'b1;
       AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
+      AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_reg_shadow = 1'b1;
       AVP_REG_STATUS[ADDR_W-1:2]: begin
       end
-      AVP_REG_LAST_OCC[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
-      default: cfg_reg_mapped = 1'b0;
+      AVP_REG_LAST_OCC[ADDR_W-1:2]:  cfg_reg_ro = 1'b1;
+      default:                       cfg_reg_mapped = 1'b0;
     endcase
 
     // per-zone groups
@@ -342,7 +341,7 @@ module avp_config (
     end
 
     if (cfg_group == AVP_REG_PU_RMEAN0[ADDR_W-1:4] || cfg_group == AVP_REG_PU_RIVAR0[ADDR_W-1:4]) begin
-      cfg_reg_ro = 1'b1;
+      cfg_reg_ro     = 1'b1;
       cfg_reg_mapped = 1'b1;
     end
     if (cfg_is_counter) begin
@@ -354,23 +353,23 @@ module avp_config (
   always @(*) begin
     cfg_reg_rdata = {DATA_W{1'b0}};
     case (cfg_word_q)
-      AVP_REG_ID[ADDR_W-1:2]: cfg_reg_rdata = AVP_RST_ID;
-      AVP_REG_VERSION[ADDR_W-1:2]: cfg_reg_rdata = AVP_RST_VERSION;
+      AVP_REG_ID[ADDR_W-1:2]:        cfg_reg_rdata = AVP_RST_ID;
+      AVP_REG_VERSION[ADDR_W-1:2]:   cfg_reg_rdata = AVP_RST_VERSION;
       AVP_REG_CTRL[ADDR_W-1:2]: begin
-        cfg_reg_rdata[AVP_CTRL_BYPASS] = cfg_sh_bypass;
-        cfg_reg_rdata[AVP_CTRL_AMODE] = cfg_sh_amode;
-        cfg_reg_rdata[AVP_CTRL_PUMODE] = cfg_sh_pumode;
+        cfg_reg_rdata[AVP_CTRL_BYPASS]     = cfg_sh_bypass;
+        cfg_reg_rdata[AVP_CTRL_AMODE]      = cfg_sh_amode;
+        cfg_reg_rdata[AVP_CTRL_PUMODE]     = cfg_sh_pumode;
         cfg_reg_rdata[AVP_CTRL_K_LSB+:K_W] = cfg_sh_k;
       end
-      AVP_REG_COMMIT[ADDR_W-1:2]: cfg_reg_rdata[0] = cfg_pending;
+      AVP_REG_COMMIT[ADDR_W-1:2]:    cfg_reg_rdata[0] = cfg_pending;
       AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
-      AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
-      AVP_REG_CONE2[ADDR_W-1:2]: cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
-      AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
+      AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
+      AVP_REG_CONE2[ADDR_W-1:2]:     cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
+      AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
       AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
-      AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
-      AVP_REG_STATUS[ADDR_W-1:2]: cfg_reg_rdata = cfg_status;
-      AVP_REG_LAST_OCC[ADDR_W-1:2]: cfg_reg_rdata = mon_last_occ;
+      AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
+      AVP_REG_STATUS[ADDR_W-1:2]:    cfg_reg_rdata = cfg_status;
+      AVP_REG_LAST_OCC[ADDR_W-1:2]:  cfg_reg_rdata = mon_last_occ;
       default: begin
       end
     endcase
@@ -403,38 +402,36 @@ module avp_config (
     end
   end
 
-  assign cfg_reg_error = !cfg_reg_mapped ||
-      (apb_pwrite && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
+  assign cfg_reg_error = !cfg_reg_mapped || (apb_pwrite && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
 
   // APB TRANSFER
   // PREADY is gated with PSEL and PENABLE so that a master that drops PSEL in a
   // wait state never sees a completion, and every effect of a transfer waits for it.
-  assign apb_pready = cfg_ready_q && apb_psel && apb_penable;
-  assign apb_pslverr = cfg_error_q && apb_pready;
-  assign cfg_cnt_clr = cfg_clr_q && apb_pready;
+  assign apb_pready    = cfg_ready_q && apb_psel && apb_penable;
+  assign apb_pslverr   = cfg_error_q && apb_pready;
+  assign cfg_cnt_clr   = cfg_clr_q && apb_pready;
   assign cfg_apb_start = apb_psel && (cfg_apb_state == APB_IDLE);
-  assign cfg_apb_done = apb_pready;
+  assign cfg_apb_done  = apb_pready;
   assign cfg_reg_write = cfg_apb_done && apb_pwrite && !apb_pslverr && !cfg_is_table;
-  assign cfg_tbl_value = (apb_pwdata[CDF_W-1:0] > CDF_MAX) ?
-      CDF_MAX : apb_pwdata[CDF_W-1:0];
+  assign cfg_tbl_value = (apb_pwdata[CDF_W-1:0] > CDF_MAX) ? CDF_MAX : apb_pwdata[CDF_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_apb_state <= APB_IDLE;
-      cfg_tbl_write <= 1'b0;
-      cfg_ready_q <= 1'b0;
-      cfg_error_q <= 1'b0;
-      cfg_word_q <= {WORD_A{1'b0}};
+      cfg_apb_state     <= APB_IDLE;
+      cfg_tbl_write     <= 1'b0;
+      cfg_ready_q       <= 1'b0;
+      cfg_error_q       <= 1'b0;
+      cfg_word_q        <= {WORD_A{1'b0}};
       cfg_rd_unmapped_q <= 1'b0;
-      cfg_clr_q <= 1'b0;
-      cfg_tbl_we_q <= 1'b0;
-      apb_prdata <= {DATA_W{1'b0}};
-      cfg_cdf_we <= 1'b0;
-      cfg_cdf_re <= 1'b0;
-      cfg_cdf_bank <= 1'b0;
-      cfg_cdf_addr <= {CDF_ADDR_W{1'b0}};
-      cfg_cdf_wdata <= {CDF_W{1'b0}};
-      cfg_cnt_clr_idx <= {CNT_IDX_W{1'b0}};
+      cfg_clr_q         <= 1'b0;
+      cfg_tbl_we_q      <= 1'b0;
+      apb_prdata        <= {DATA_W{1'b0}};
+      cfg_cdf_we        <= 1'b0;
+      cfg_cdf_re        <= 1'b0;
+      cfg_cdf_bank      <= 1'b0;
+      cfg_cdf_addr      <= {CDF_ADDR_W{1'b0}};
+      cfg_cdf_wdata     <= {CDF_W{1'b0}};
+      cfg_cnt_clr_idx   <= {CNT_IDX_W{1'b0}};
     end else begin
       cfg_cdf_we <= 1'b0;
       cfg_cdf_re <= 1'b0;
@@ -442,17 +439,17 @@ module avp_config (
       case (cfg_apb_state)
         APB_IDLE: begin
           if (cfg_apb_start) begin
-            cfg_word_q <= cfg_word;
-            cfg_tbl_write <= apb_pwrite;
+            cfg_word_q        <= cfg_word;
+            cfg_tbl_write     <= apb_pwrite;
             cfg_rd_unmapped_q <= !cfg_reg_mapped;
             if (cfg_is_table && !(apb_pwrite && cfg_pending)) begin
               cfg_apb_state <= APB_TBL_WAIT;
             end else if (apb_pwrite) begin
-              cfg_apb_state <= APB_RESP;
-              cfg_ready_q <= 1'b1;
-              cfg_error_q <= cfg_is_table || cfg_reg_error;
-              apb_prdata <= {DATA_W{1'b0}};
-              cfg_clr_q <= cfg_is_counter;
+              cfg_apb_state   <= APB_RESP;
+              cfg_ready_q     <= 1'b1;
+              cfg_error_q     <= cfg_is_table || cfg_reg_error;
+              apb_prdata      <= {DATA_W{1'b0}};
+              cfg_clr_q       <= cfg_is_counter;
               cfg_cnt_clr_idx <= apb_paddr[6:2];
             end else begin
               cfg_apb_state <= APB_READ;
@@ -466,9 +463,9 @@ module avp_config (
             cfg_apb_state <= APB_IDLE;
           end else begin
             cfg_apb_state <= APB_RESP;
-            cfg_ready_q <= 1'b1;
-            cfg_error_q <= cfg_rd_unmapped_q;
-            apb_prdata <= cfg_rd_unmapped_q ? {DATA_W{1'b0}} : cfg_reg_rdata;
+            cfg_ready_q   <= 1'b1;
+            cfg_error_q   <= cfg_rd_unmapped_q;
+            apb_prdata    <= cfg_rd_unmapped_q ? {DATA_W{1'b0}} : cfg_reg_rdata;
           end
         end
 
@@ -476,17 +473,17 @@ module avp_config (
           if (!apb_psel) begin
             cfg_apb_state <= APB_IDLE;
           end else if (!cfg_bank_busy) begin
-            cfg_cdf_bank <= !cfg_active_bank;
-            cfg_cdf_addr <= cfg_word_q[CDF_ADDR_W-1:0];
+            cfg_cdf_bank  <= !cfg_active_bank;
+            cfg_cdf_addr  <= cfg_word_q[CDF_ADDR_W-1:0];
             cfg_cdf_wdata <= cfg_tbl_value;
             if (cfg_tbl_write) begin
-              cfg_tbl_we_q <= 1'b1;
+              cfg_tbl_we_q  <= 1'b1;
               cfg_apb_state <= APB_RESP;
-              cfg_ready_q <= 1'b1;
-              cfg_error_q <= 1'b0;
-              apb_prdata <= {DATA_W{1'b0}};
+              cfg_ready_q   <= 1'b1;
+              cfg_error_q   <= 1'b0;
+              apb_prdata    <= {DATA_W{1'b0}};
             end else begin
-              cfg_cdf_re <= 1'b1;
+              cfg_cdf_re    <= 1'b1;
               cfg_apb_state <= APB_TBL_READ;
             end
           end
@@ -497,9 +494,9 @@ module avp_config (
             cfg_apb_state <= APB_IDLE;
           end else if (wt_cdf_rvalid) begin
             cfg_apb_state <= APB_RESP;
-            cfg_ready_q <= 1'b1;
-            cfg_error_q <= 1'b0;
-            apb_prdata <= {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
+            cfg_ready_q   <= 1'b1;
+            cfg_error_q   <= 1'b0;
+            apb_prdata    <= {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
           end
         end
 
@@ -507,11 +504,11 @@ module avp_config (
         default: begin
           if (!apb_psel || apb_penable) begin
             cfg_apb_state <= APB_IDLE;
-            cfg_ready_q <= 1'b0;
-            cfg_error_q <= 1'b0;
-            cfg_clr_q <= 1'b0;
-            cfg_tbl_we_q <= 1'b0;
-            cfg_cdf_we <= cfg_tbl_we_q && apb_psel;
+            cfg_ready_q   <= 1'b0;
+            cfg_error_q   <= 1'b0;
+            cfg_clr_q     <= 1'b0;
+            cfg_tbl_we_q  <= 1'b0;
+            cfg_cdf_we    <= cfg_tbl_we_q && apb_psel;
           end
         end
       endcase
@@ -521,38 +518,37 @@ module avp_config (
   // SHADOW REGISTER WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_sh_bypass <= AVP_RST_CTRL[AVP_CTRL_BYPASS];
-      cfg_sh_amode <= AVP_RST_CTRL[AVP_CTRL_AMODE];
-      cfg_sh_pumode <= AVP_RST_CTRL[AVP_CTRL_PUMODE];
-      cfg_sh_k <= AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W];
+      cfg_sh_bypass    <= AVP_RST_CTRL[AVP_CTRL_BYPASS];
+      cfg_sh_amode     <= AVP_RST_CTRL[AVP_CTRL_AMODE];
+      cfg_sh_pumode    <= AVP_RST_CTRL[AVP_CTRL_PUMODE];
+      cfg_sh_k         <= AVP_RST_CTRL[AVP_CTRL_K_LSB+:K_W];
       cfg_sh_lane_mask <= AVP_RST_LANE_MASK[LANES-1:0];
-      cfg_sh_watchdog <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
-      cfg_sh_cone2 <= AVP_RST_CONE2[CONE2_W-1:0];
-      cfg_sh_floor2 <= AVP_RST_FLOOR2[FLOOR2_W-1:0];
-      cfg_sh_zb <= {AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]};
-      cfg_sh_zwin <= {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}};
-      cfg_sh_mean <= {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}};
-      cfg_sh_ivar <= {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}};
-      cfg_sh_thr <= {ZONES{AVP_RST_THRESH[PU_W-1:0]}};
-      cfg_sh_eshift <= AVP_RST_EST_SHIFT[ESHIFT_W-1:0];
-      cfg_sh_bp_limit <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
+      cfg_sh_watchdog  <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
+      cfg_sh_cone2     <= AVP_RST_CONE2[CONE2_W-1:0];
+      cfg_sh_floor2    <= AVP_RST_FLOOR2[FLOOR2_W-1:0];
+      cfg_sh_zb        <= {AVP_RST_ZONE_B2[ZB_W-1:0], AVP_RST_ZONE_B1[ZB_W-1:0], AVP_RST_ZONE_B0[ZB_W-1:0]};
+      cfg_sh_zwin      <= {ZONES{AVP_RST_Z0_WIN[ZWIN_W-1:0]}};
+      cfg_sh_mean      <= {ZONES{AVP_RST_PU_MEAN[PU_W-1:0]}};
+      cfg_sh_ivar      <= {ZONES{AVP_RST_PU_IVAR[PU_W-1:0]}};
+      cfg_sh_thr       <= {ZONES{AVP_RST_THRESH[PU_W-1:0]}};
+      cfg_sh_eshift    <= AVP_RST_EST_SHIFT[ESHIFT_W-1:0];
+      cfg_sh_bp_limit  <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
     end else if (cfg_reg_write && cfg_reg_shadow) begin
       case (cfg_word)
         AVP_REG_CTRL[ADDR_W-1:2]: begin
           cfg_sh_bypass <= apb_pwdata[AVP_CTRL_BYPASS];
-          cfg_sh_amode <= apb_pwdata[AVP_CTRL_AMODE];
+          cfg_sh_amode  <= apb_pwdata[AVP_CTRL_AMODE];
           cfg_sh_pumode <= apb_pwdata[AVP_CTRL_PUMODE];
-          cfg_sh_k <= apb_pwdata[AVP_CTRL_K_LSB+:K_W];
+          cfg_sh_k      <= apb_pwdata[AVP_CTRL_K_LSB+:K_W];
         end
         AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_sh_lane_mask <= apb_pwdata[LANES-1:0];
-        AVP_REG_WATCHDOG[ADDR_W-1:2]: cfg_sh_watchdog <= apb_pwdata[LIMIT_W-1:0];
+        AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_sh_watchdog <= apb_pwdata[LIMIT_W-1:0];
         AVP_REG_CONE2[ADDR_W-1:2]: begin
-          cfg_sh_cone2 <= (apb_pwdata[CONE2_W-1:0] > CONE2_MAX) ?
-              CONE2_MAX : apb_pwdata[CONE2_W-1:0];
+          cfg_sh_cone2 <= (apb_pwdata[CONE2_W-1:0] > CONE2_MAX) ? CONE2_MAX : apb_pwdata[CONE2_W-1:0];
         end
-        AVP_REG_FLOOR2[ADDR_W-1:2]: cfg_sh_floor2 <= apb_pwdata[FLOOR2_W-1:0];
+        AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_sh_floor2 <= apb_pwdata[FLOOR2_W-1:0];
         AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_sh_eshift <= apb_pwdata[ESHIFT_W-1:0];
-        AVP_REG_BP_LIMIT[ADDR_W-1:2]: cfg_sh_bp_limit <= apb_pwdata[LIMIT_W-1:0];
+        AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_sh_bp_limit <= apb_pwdata[LIMIT_W-1:0];
         default: begin
         end
       endcase
@@ -578,21 +574,21 @@ module avp_config (
   // COMMIT AND STATUS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_pending <= 1'b0;
+      cfg_pending     <= 1'b0;
       cfg_tbl_written <= 1'b0;
-      cfg_live_rec <= cfg_reset_rec;
-      cfg_lane_mask <= AVP_RST_LANE_MASK[LANES-1:0];
-      cfg_wd_limit <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
-      cfg_bp_limit <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
-      cfg_lost <= {OUT_LANES{1'b0}};
+      cfg_live_rec    <= cfg_reset_rec;
+      cfg_lane_mask   <= AVP_RST_LANE_MASK[LANES-1:0];
+      cfg_wd_limit    <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
+      cfg_bp_limit    <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
+      cfg_lost        <= {OUT_LANES{1'b0}};
     end else begin
       if (cfg_commit_fire) begin
-        cfg_pending <= 1'b0;
+        cfg_pending     <= 1'b0;
         cfg_tbl_written <= 1'b0;
-        cfg_live_rec <= cfg_shadow_rec;
-        cfg_lane_mask <= cfg_sh_lane_mask;
-        cfg_wd_limit <= cfg_sh_watchdog;
-        cfg_bp_limit <= cfg_sh_bp_limit;
+        cfg_live_rec    <= cfg_shadow_rec;
+        cfg_lane_mask   <= cfg_sh_lane_mask;
+        cfg_wd_limit    <= cfg_sh_watchdog;
+        cfg_bp_limit    <= cfg_sh_bp_limit;
       end else begin
         if (cfg_commit_write) begin
           cfg_pending <= 1'b1;
@@ -621,7 +617,7 @@ module avp_config (
     end else begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
-          cfg_inflight[tag] <= 1'b1;
+          cfg_inflight[tag]              <= 1'b1;
           cfg_rec_flat[tag*REC_W+:REC_W] <= cfg_live_rec;
         end else if (sq_drain_v && sq_drain_tag == tag[TAG_W-1:0]) begin
           cfg_inflight[tag] <= 1'b0;

@@ -26,14 +26,14 @@ module avp_crc32_64 (
   function [CRC_W-1:0] crc_advance;
     input [CRC_W-1:0] start;
     input [WORD_W-1:0] data;
-    reg [CRC_W-1:0] next;
-    reg feedback;
-    integer i;
+    reg     [CRC_W-1:0] next;
+    reg                 feedback;
+    integer             i;
     begin
       next = start;
       for (i = 0; i < WORD_W; i = i + 1) begin
         feedback = next[0] ^ data[i];
-        next = (next >> 1) ^ (AVP_CRC_POLY_REFL & {CRC_W{feedback}});
+        next     = (next >> 1) ^ (AVP_CRC_POLY_REFL & {CRC_W{feedback}});
       end
       crc_advance = next;
     end
@@ -44,11 +44,11 @@ module avp_crc32_64 (
   // synthesis builds one shallow tree per bit instead of a deep shared chain.
   function [WORD_W*CRC_W-1:0] data_masks;
     input integer unused;
-    reg [CRC_W-1:0] column;
-    integer i;
-    integer b;
+    reg     [CRC_W-1:0] column;
+    integer             i;
+    integer             b;
     begin
-      data_masks = {WORD_W*CRC_W{1'b0}};
+      data_masks = {WORD_W * CRC_W{1'b0}};
       for (i = 0; i < WORD_W; i = i + 1) begin
         column = crc_advance({CRC_W{1'b0}}, {{(WORD_W - 1) {1'b0}}, 1'b1} << i);
         for (b = 0; b < CRC_W; b = b + 1) data_masks[b*WORD_W+i] = column[b];
@@ -58,11 +58,11 @@ module avp_crc32_64 (
 
   function [CRC_W*CRC_W-1:0] state_masks;
     input integer unused;
-    reg [CRC_W-1:0] column;
-    integer i;
-    integer b;
+    reg     [CRC_W-1:0] column;
+    integer             i;
+    integer             b;
     begin
-      state_masks = {CRC_W*CRC_W{1'b0}};
+      state_masks = {CRC_W * CRC_W{1'b0}};
       for (i = 0; i < CRC_W; i = i + 1) begin
         column = crc_advance({{(CRC_W - 1) {1'b0}}, 1'b1} << i, {WORD_W{1'b0}});
         for (b = 0; b < CRC_W; b = b + 1) state_masks[b*CRC_W+i] = column[b];
@@ -109,13 +109,13 @@ module avp_crc32_64 (
   genvar b;
   generate
     for (b = 0; b < CRC_W; b = b + 1) begin : g_term
-      assign data_term[b] = ^(data_word_s1 & DATA_MASK[b*WORD_W+:WORD_W]);
+      assign data_term[b]     = ^(data_word_s1 & DATA_MASK[b*WORD_W+:WORD_W]);
       assign state_advance[b] = ^(crc_state_q & STATE_MASK[b*CRC_W+:CRC_W]);
     end
   endgenerate
 
   // STATE LOOP
-  assign state_term = data_first_s1 ? INIT_TERM : state_advance;
+  assign state_term  = data_first_s1 ? INIT_TERM : state_advance;
   assign crc_current = data_valid_s1 ? (state_term ^ data_term) : crc_state_q;
 
   always @(posedge clk or negedge rst_n) begin

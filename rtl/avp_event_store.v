@@ -19,44 +19,44 @@ module avp_event_store (
   `include "avp_params.vh"
   `include "avp_word.vh"
 
-  parameter integer LANES  = AVP_LANES;
-  parameter integer NCH    = AVP_NCH;
-  parameter integer NNE    = AVP_NNE;
-  parameter integer WORDS  = AVP_COLS;
-  parameter integer IDX_W  = AVP_IDX_W;
+  parameter integer LANES = AVP_LANES;
+  parameter integer NCH = AVP_NCH;
+  parameter integer NNE = AVP_NNE;
+  parameter integer WORDS = AVP_COLS;
+  parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
 
-  localparam integer BANKS     = 2;
-  localparam integer NCAND     = NCH + NNE;
-  localparam integer CH_BEATS  = NCH / WORDS;
-  localparam integer NE_BEATS  = NNE / WORDS;
+  localparam integer BANKS = 2;
+  localparam integer NCAND = NCH + NNE;
+  localparam integer CH_BEATS = NCH / WORDS;
+  localparam integer NE_BEATS = NNE / WORDS;
   localparam integer CS_BEAT_W = (CH_BEATS > 1) ? $clog2(CH_BEATS) : 1;
   localparam integer NS_BEAT_W = (NE_BEATS > 1) ? $clog2(NE_BEATS) : 1;
 
-  input  wire                    clk;
-  input  wire                    rst_n;
-  input  wire [LANES-1:0]        rx_st_we;
-  input  wire [LANES*IDX_W-1:0]  rx_st_addr;
-  input  wire [LANES*DATA_W-1:0] rx_st_data;
-  input  wire                    rx_st_bank;
-  input  wire                    cs_rd_en;
-  input  wire                    cs_rd_bank;
-  input  wire [CS_BEAT_W-1:0]    cs_rd_beat;
-  output reg  [WORDS*DATA_W-1:0] cs_rd_data;
-  input  wire                    ns_rd_en;
-  input  wire                    ns_rd_bank;
-  input  wire [NS_BEAT_W-1:0]    ns_rd_beat;
-  output reg  [WORDS*DATA_W-1:0] ns_rd_data;
+  input wire clk;
+  input wire rst_n;
+  input wire [LANES-1:0] rx_st_we;
+  input wire [LANES*IDX_W-1:0] rx_st_addr;
+  input wire [LANES*DATA_W-1:0] rx_st_data;
+  input wire rx_st_bank;
+  input wire cs_rd_en;
+  input wire cs_rd_bank;
+  input wire [CS_BEAT_W-1:0] cs_rd_beat;
+  output reg [WORDS*DATA_W-1:0] cs_rd_data;
+  input wire ns_rd_en;
+  input wire ns_rd_bank;
+  input wire [NS_BEAT_W-1:0] ns_rd_beat;
+  output reg [WORDS*DATA_W-1:0] ns_rd_data;
 
-  integer lane;
-  integer beat;
-  integer word;
+  integer                    lane;
+  integer                    beat;
+  integer                    word;
 
   // WRITE INPUT REGISTER
-  reg [LANES-1:0]        st_we_s1;
-  reg [LANES*IDX_W-1:0]  st_addr_s1;
-  reg [LANES*DATA_W-1:0] st_data_s1;
-  reg                    st_bank_s1;
+  reg     [       LANES-1:0] st_we_s1;
+  reg     [ LANES*IDX_W-1:0] st_addr_s1;
+  reg     [LANES*DATA_W-1:0] st_data_s1;
+  reg                        st_bank_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,8 +77,7 @@ module avp_event_store (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      st_onehot[lane*NCAND+:NCAND] =
-        {{(NCAND - 1) {1'b0}}, st_we_s1[lane]} << st_addr_s1[lane*IDX_W+:IDX_W];
+      st_onehot[lane*NCAND+:NCAND] = {{(NCAND - 1) {1'b0}}, st_we_s1[lane]} << st_addr_s1[lane*IDX_W+:IDX_W];
     end
   end
 
@@ -102,10 +101,10 @@ module avp_event_store (
       );
 
       for (entry = 0; entry < NCAND; entry = entry + 1) begin : g_entry
-        reg [DATA_W-1:0] word_q;
-        reg [DATA_W-1:0] word_in;
-        reg              hit;
-        integer          port;
+        reg     [DATA_W-1:0] word_q;
+        reg     [DATA_W-1:0] word_in;
+        reg                  hit;
+        integer              port;
 
         // Addresses of one cycle are distinct, so at most one lane hits
         always @(*) begin
@@ -113,8 +112,7 @@ module avp_event_store (
           word_in = {DATA_W{1'b0}};
           for (port = 0; port < LANES; port = port + 1) begin
             hit     = hit | st_onehot[port*NCAND+entry];
-            word_in = word_in
-              | (st_data_s1[port*DATA_W+:DATA_W] & {DATA_W{st_onehot[port*NCAND+entry]}});
+            word_in = word_in | (st_data_s1[port*DATA_W+:DATA_W] & {DATA_W{st_onehot[port*NCAND+entry]}});
           end
         end
 
@@ -130,7 +128,7 @@ module avp_event_store (
   endgenerate
 
   // CHARGED READ PORT
-  wire [CH_BEATS-1:0] cs_beat_onehot = {{(CH_BEATS - 1) {1'b0}}, 1'b1} << cs_rd_beat;
+  wire [    CH_BEATS-1:0] cs_beat_onehot = {{(CH_BEATS - 1) {1'b0}}, 1'b1} << cs_rd_beat;
   reg  [WORDS*DATA_W-1:0] cs_rd_word;
 
   always @(*) begin
@@ -153,7 +151,7 @@ module avp_event_store (
   end
 
   // NEUTRAL READ PORT
-  wire [NE_BEATS-1:0] ns_beat_onehot = {{(NE_BEATS - 1) {1'b0}}, 1'b1} << ns_rd_beat;
+  wire [    NE_BEATS-1:0] ns_beat_onehot = {{(NE_BEATS - 1) {1'b0}}, 1'b1} << ns_rd_beat;
   reg  [WORDS*DATA_W-1:0] ns_rd_word;
 
   always @(*) begin

@@ -17,39 +17,39 @@ module avp_hist_bank (
 
   `include "avp_params.vh"
 
-  parameter integer BINS   = AVP_BINS;
-  parameter integer BIN_W  = AVP_BIN_W;
+  parameter integer BINS = AVP_BINS;
+  parameter integer BIN_W = AVP_BIN_W;
   parameter integer RDBINS = AVP_RDBINS;
 
-  localparam integer SETS      = 2;
+  localparam integer SETS = 2;
   localparam integer BIN_IDX_W = $clog2(BINS);
-  localparam integer BEATS     = BINS / RDBINS;
-  localparam integer BEAT_W    = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam integer BEATS = BINS / RDBINS;
+  localparam integer BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam [BIN_W-1:0] BIN_MAX = {BIN_W{1'b1}};
 
-  input  wire                        clk;
-  input  wire                        rst_n;
-  input  wire                        vx_wr_en;
-  input  wire [BIN_IDX_W-1:0]        vx_wr_bin;
-  input  wire [BIN_W-1:0]            vx_wr_inc;
-  input  wire                        vx_wr_set;
-  input  wire                        vx_rd_set;
-  input  wire [BEAT_W-1:0]           vx_rd_beat;
-  output reg  [(RDBINS+1)*BIN_W-1:0] vx_rd_bins;  // beat bins and the first of the next beat
-  input  wire                        vx_clr_en;
-  input  wire                        vx_clr_set;
-  input  wire [BEAT_W-1:0]           vx_clr_beat;
-  input  wire                        vx_clr_all;
+  input wire clk;
+  input wire rst_n;
+  input wire vx_wr_en;
+  input wire [BIN_IDX_W-1:0] vx_wr_bin;
+  input wire [BIN_W-1:0] vx_wr_inc;
+  input wire vx_wr_set;
+  input wire vx_rd_set;
+  input wire [BEAT_W-1:0] vx_rd_beat;
+  output reg [(RDBINS+1)*BIN_W-1:0] vx_rd_bins;  // beat bins and the first of the next beat
+  input wire vx_clr_en;
+  input wire vx_clr_set;
+  input wire [BEAT_W-1:0] vx_clr_beat;
+  input wire vx_clr_all;
 
-  integer beat;
-  integer slot;
-  integer bin;
+  integer                 beat;
+  integer                 slot;
+  integer                 bin;
 
   // UPDATE INPUT REGISTER
-  reg                 wr_en_s1;
-  reg [BIN_IDX_W-1:0] wr_bin_s1;
-  reg [BIN_W-1:0]     wr_inc_s1;
-  reg                 wr_set_s1;
+  reg                     wr_en_s1;
+  reg     [BIN_IDX_W-1:0] wr_bin_s1;
+  reg     [    BIN_W-1:0] wr_inc_s1;
+  reg                     wr_set_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,14 +66,14 @@ module avp_hist_bank (
   end
 
   // DECODE
-  wire [BINS-1:0]  wr_onehot = {{(BINS - 1) {1'b0}}, 1'b1} << wr_bin_s1;
-  wire [BEATS-1:0] rd_beat_onehot = {{(BEATS - 1) {1'b0}}, 1'b1} << vx_rd_beat;
-  wire [BEATS-1:0] clr_beat_onehot = {{(BEATS - 1) {1'b0}}, 1'b1} << vx_clr_beat;
+  wire [           BINS-1:0] wr_onehot = {{(BINS - 1) {1'b0}}, 1'b1} << wr_bin_s1;
+  wire [          BEATS-1:0] rd_beat_onehot = {{(BEATS - 1) {1'b0}}, 1'b1} << vx_rd_beat;
+  wire [          BEATS-1:0] clr_beat_onehot = {{(BEATS - 1) {1'b0}}, 1'b1} << vx_clr_beat;
 
   wire [SETS*BINS*BIN_W-1:0] bins_flat;
 
   // READ MODIFY WRITE
-  reg [BIN_W-1:0] wr_old;
+  reg  [          BIN_W-1:0] wr_old;
 
   always @(*) begin
     wr_old = {BIN_W{1'b0}};
@@ -84,7 +84,7 @@ module avp_hist_bank (
     end
   end
 
-  wire [BIN_W:0]   wr_sum = {1'b0, wr_old} + {1'b0, wr_inc_s1};
+  wire [  BIN_W:0] wr_sum = {1'b0, wr_old} + {1'b0, wr_inc_s1};
   wire [BIN_W-1:0] wr_new = wr_sum[BIN_W] ? BIN_MAX : wr_sum[BIN_W-1:0];
 
   // READOUT
@@ -116,7 +116,7 @@ module avp_hist_bank (
 
   generate
     for (set = 0; set < SETS; set = set + 1) begin : g_set
-      wire set_wr  = wr_en_s1 && (wr_set_s1 == set);
+      wire set_wr = wr_en_s1 && (wr_set_s1 == set);
       wire set_clr = vx_clr_en && (vx_clr_set == set);
       wire set_clk;
 
@@ -141,7 +141,7 @@ module avp_hist_bank (
           end
         end
 
-        assign bins_flat[(set*BINS+index)*BIN_W +: BIN_W] = count_q;
+        assign bins_flat[(set*BINS+index)*BIN_W+:BIN_W] = count_q;
       end
     end
   endgenerate

@@ -100,14 +100,14 @@ module avp_lane_rx (
   wire                trailer;
   wire                discard_last;
 
-  assign num_ahead = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] - ln_ref_num;
-  assign behind = ln_ref_valid && ((num_ahead == {REGNUM_W{1'b0}}) || num_ahead[REGNUM_W-1]);
+  assign num_ahead    = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] - ln_ref_num;
+  assign behind       = ln_ref_valid && ((num_ahead == {REGNUM_W{1'b0}}) || num_ahead[REGNUM_W-1]);
 
-  assign header = accept && (state == ST_IDLE) && !ln_tlast && !behind;
+  assign header       = accept && (state == ST_IDLE) && !ln_tlast && !behind;
   assign stale_header = accept && (state == ST_IDLE) && !ln_tlast && behind;
-  assign single_word = accept && (state == ST_IDLE) && ln_tlast;
-  assign candidate = accept && (state == ST_BODY) && !ln_tlast;
-  assign trailer = accept && (state == ST_BODY) && ln_tlast;
+  assign single_word  = accept && (state == ST_IDLE) && ln_tlast;
+  assign candidate    = accept && (state == ST_BODY) && !ln_tlast;
+  assign trailer      = accept && (state == ST_BODY) && ln_tlast;
   assign discard_last = accept && (state == ST_DISCARD) && ln_tlast;
 
   // CRC
@@ -131,11 +131,11 @@ module avp_lane_rx (
   // FRAME RESULT
   wire deliver;
 
-  assign ln_take = header || single_word || candidate || trailer;
-  assign deliver = single_word || trailer;
-  assign ln_done = (state == ST_DONE) || deliver;
-  assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
-  assign ln_crc_err = (state == ST_DONE) ? crc_err_q : (single_word || (trailer && !crc_match));
+  assign ln_take     = header || single_word || candidate || trailer;
+  assign deliver     = single_word || trailer;
+  assign ln_done     = (state == ST_DONE) || deliver;
+  assign ln_clean    = (state == ST_DONE) ? clean_q : (trailer && crc_match);
+  assign ln_crc_err  = (state == ST_DONE) ? crc_err_q : (single_word || (trailer && !crc_match));
   assign ln_hdr_take = header;
 
   // STATE UPDATE
@@ -150,34 +150,33 @@ module avp_lane_rx (
         else if (header) state_next = ST_BODY;
         else if (stale_header) state_next = ST_DISCARD;
       end
-      ST_BODY: if (trailer) state_next = ST_DONE;
-      default: state_next = state;
+      ST_BODY:    if (trailer) state_next = ST_DONE;
+      default:    state_next = state;
     endcase
 
     // A delivered lane is released at T0. The others lose their frame when
     // the watchdog closes the region.
     if (ln_region_end) begin
       if (state_next == ST_DONE) state_next = ST_IDLE;
-      else if (ln_timeout && (state_next == ST_IDLE || state_next == ST_BODY))
-        state_next = ST_DISCARD;
+      else if (ln_timeout && (state_next == ST_IDLE || state_next == ST_BODY)) state_next = ST_DISCARD;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
-      state_q <= ST_DISCARD;
-      clean_q <= 1'b0;
-      crc_err_q <= 1'b0;
+      running_q   <= 1'b0;
+      state_q     <= ST_DISCARD;
+      clean_q     <= 1'b0;
+      crc_err_q   <= 1'b0;
       ln_hdr_seen <= 1'b0;
-      ln_hdr_num <= {REGNUM_W{1'b0}};
+      ln_hdr_num  <= {REGNUM_W{1'b0}};
     end else begin
       running_q <= 1'b1;
       state_q   <= state_next;
 
       if (ln_region_end) begin
-        clean_q <= 1'b0;
-        crc_err_q <= 1'b0;
+        clean_q     <= 1'b0;
+        crc_err_q   <= 1'b0;
         ln_hdr_seen <= 1'b0;
       end else begin
         if (deliver) begin
@@ -215,10 +214,10 @@ module avp_lane_rx (
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ln_ev_crc <= 1'b0;
+      ln_ev_crc     <= 1'b0;
       ln_ev_discard <= 1'b0;
     end else begin
-      ln_ev_crc <= deliver && ln_crc_err;
+      ln_ev_crc     <= deliver && ln_crc_err;
       ln_ev_discard <= discard_last;
     end
   end

@@ -170,32 +170,32 @@ module avp_link_rx (
   wire            wd_expired;
   wire [WD_W-1:0] wd_limit_in;
 
-  assign opening = !region_open_q && |take;
-  assign live = region_open_q || opening;
-  assign complete = live && &(done | ~cfg_lane_mask);
+  assign opening        = !region_open_q && |take;
+  assign live           = region_open_q || opening;
+  assign complete       = live && &(done | ~cfg_lane_mask);
 
   // A limit of 0 acts as 1
-  assign wd_limit_in = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
-  assign wd_expired = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
+  assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
+  assign wd_expired     = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
 
-  assign timeout = live && !complete && wd_expired && interval_ok_q;
-  assign region_end = complete || timeout;
+  assign timeout        = live && !complete && wd_expired && interval_ok_q;
+  assign region_end     = complete || timeout;
 
-  assign rx_open = opening;
-  assign rx_open_tag = next_tag_q;
+  assign rx_open        = opening;
+  assign rx_open_tag    = next_tag_q;
   assign rx_region_open = live;
-  assign rx_t0 = region_end;
-  assign rx_t0_tag = region_open_q ? region_tag_q : next_tag_q;
+  assign rx_t0          = region_end;
+  assign rx_t0_tag      = region_open_q ? region_tag_q : next_tag_q;
 
   // REGION AND WATCHDOG REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_open_q <= 1'b0;
-      region_tag_q <= {TAG_W{1'b0}};
-      next_tag_q <= {TAG_W{1'b0}};
-      wd_limit_q <= {WD_W{1'b0}};
-      wd_count_q <= {WD_W{1'b0}};
-      wd_hit_q <= 1'b0;
+      region_tag_q  <= {TAG_W{1'b0}};
+      next_tag_q    <= {TAG_W{1'b0}};
+      wd_limit_q    <= {WD_W{1'b0}};
+      wd_count_q    <= {WD_W{1'b0}};
+      wd_hit_q      <= 1'b0;
     end else begin
       region_open_q <= live && !region_end;
 
@@ -208,9 +208,9 @@ module avp_link_rx (
       // header number check of every lane in front of these registers.
       if (!region_open_q) begin
         region_tag_q <= next_tag_q;
-        wd_limit_q <= wd_limit_in;
-        wd_count_q <= {{(WD_W - 1) {1'b0}}, 1'b1};
-        wd_hit_q <= ({1'b0, wd_limit_in} <= WD_AHEAD);
+        wd_limit_q   <= wd_limit_in;
+        wd_count_q   <= {{(WD_W - 1) {1'b0}}, 1'b1};
+        wd_hit_q     <= ({1'b0, wd_limit_in} <= WD_AHEAD);
       end else begin
         // The region will have been open wd_count_q + 2 cycles next cycle
         if (wd_count_q != {WD_W{1'b1}}) wd_count_q <= wd_count_q + 1'b1;
@@ -222,13 +222,13 @@ module avp_link_rx (
   // INTERVAL RULE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q <= {GAP_W{1'b0}};
+      gap_q         <= {GAP_W{1'b0}};
       interval_ok_q <= 1'b1;
     end else if (region_end) begin
-      gap_q <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+      gap_q         <= {{(GAP_W - 1) {1'b0}}, 1'b1};
       interval_ok_q <= (INTERVAL <= 1);
     end else if (!interval_ok_q) begin
-      gap_q <= gap_q + 1'b1;
+      gap_q         <= gap_q + 1'b1;
       interval_ok_q <= ({1'b0, gap_q} + {{GAP_W{1'b0}}, 1'b1} >= GAP_END);
     end
   end
@@ -257,7 +257,7 @@ module avp_link_rx (
       end
     end
 
-    pick = top & ~(top - ONE_LANE);
+    pick        = top & ~(top - ONE_LANE);
     first_clean = clean & ~(clean - ONE_LANE);
     if (top == {LANES{1'b0}}) pick = first_clean;
 
@@ -280,27 +280,27 @@ module avp_link_rx (
   // REGION FLAGS
   // Only the reference is needed in the cycle after T0. The flags that
   // depend on it are formed one cycle later to keep the T0 cycle short.
-  reg  [   LANES-1:0] end_clean_q;
-  reg  [   LANES-1:0] end_crc_q;
-  reg                 end_timeout_q;
-  reg  [   LANES-1:0] end_header_q;  // enabled lanes with a header, T0 cycle included
-  reg  [   TAG_W-1:0] stat_tag_q;
-  reg                 end_s1;
-  wire [   LANES-1:0] mismatch;
+  reg  [LANES-1:0] end_clean_q;
+  reg  [LANES-1:0] end_crc_q;
+  reg              end_timeout_q;
+  reg  [LANES-1:0] end_header_q;  // enabled lanes with a header, T0 cycle included
+  reg  [TAG_W-1:0] stat_tag_q;
+  reg              end_s1;
+  wire [LANES-1:0] mismatch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_clean_q <= {LANES{1'b0}};
-      end_crc_q <= {LANES{1'b0}};
+      end_clean_q   <= {LANES{1'b0}};
+      end_crc_q     <= {LANES{1'b0}};
       end_timeout_q <= 1'b0;
-      end_header_q <= {LANES{1'b0}};
-      stat_tag_q <= {TAG_W{1'b0}};
+      end_header_q  <= {LANES{1'b0}};
+      stat_tag_q    <= {TAG_W{1'b0}};
     end else if (region_end) begin
-      end_clean_q <= clean & cfg_lane_mask;
-      end_crc_q <= crc_err & cfg_lane_mask;
+      end_clean_q   <= clean & cfg_lane_mask;
+      end_crc_q     <= crc_err & cfg_lane_mask;
       end_timeout_q <= timeout;
-      end_header_q <= (hdr_take | hdr_seen) & cfg_lane_mask;
-      stat_tag_q <= rx_t0_tag;
+      end_header_q  <= (hdr_take | hdr_seen) & cfg_lane_mask;
+      stat_tag_q    <= rx_t0_tag;
     end
   end
 
@@ -330,18 +330,18 @@ module avp_link_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_crc_q <= 1'b0;
-      flag_regnum_q <= 1'b0;
+      flag_crc_q     <= 1'b0;
+      flag_regnum_q  <= 1'b0;
       flag_timeout_q <= 1'b0;
-      stat_num_q <= {REGNUM_W{1'b0}};
-      rx_ev_regnum <= {LANES{1'b0}};
+      stat_num_q     <= {REGNUM_W{1'b0}};
+      rx_ev_regnum   <= {LANES{1'b0}};
       rx_ev_watchdog <= 1'b0;
     end else begin
       if (end_s1) begin
-        flag_crc_q <= |end_crc_q;
-        flag_regnum_q <= |mismatch;
+        flag_crc_q     <= |end_crc_q;
+        flag_regnum_q  <= |mismatch;
         flag_timeout_q <= end_timeout_q;
-        stat_num_q <= (ref_valid_q || end_header_q == {LANES{1'b0}}) ? ref_num_q : seen_num;
+        stat_num_q     <= (ref_valid_q || end_header_q == {LANES{1'b0}}) ? ref_num_q : seen_num;
       end
       rx_ev_regnum   <= end_s1 ? mismatch : {LANES{1'b0}};
       rx_ev_watchdog <= timeout;
@@ -377,15 +377,15 @@ module avp_link_rx (
     ch_drop = {LANE_CNT_W{1'b0}};
     ne_drop = {LANE_CNT_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      is_ne[k] = cand_valid_s1[k] && cand_data_s1[k*DATA_W+AVP_ID_LSB+AVP_ID_NEUTRAL_BIT];
-      is_ch[k] = cand_valid_s1[k] && !is_ne[k];
-      keep_ch[k] = is_ch[k] && (ch_seen < NCH_MAX);
-      keep_ne[k] = is_ne[k] && (ne_seen < NNE_MAX);
+      is_ne[k]              = cand_valid_s1[k] && cand_data_s1[k*DATA_W+AVP_ID_LSB+AVP_ID_NEUTRAL_BIT];
+      is_ch[k]              = cand_valid_s1[k] && !is_ne[k];
+      keep_ch[k]            = is_ch[k] && (ch_seen < NCH_MAX);
+      keep_ne[k]            = is_ne[k] && (ne_seen < NNE_MAX);
       index[k*IDX_W+:IDX_W] = is_ne[k] ? NE_BASE + ne_seen : ch_seen;
-      ch_drop = ch_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ch[k] && !keep_ch[k]};
-      ne_drop = ne_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ne[k] && !keep_ne[k]};
-      ch_seen = ch_seen + {{(CNT_W - 1) {1'b0}}, is_ch[k]};
-      ne_seen = ne_seen + {{(CNT_W - 1) {1'b0}}, is_ne[k]};
+      ch_drop               = ch_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ch[k] && !keep_ch[k]};
+      ne_drop               = ne_drop + {{(LANE_CNT_W - 1) {1'b0}}, is_ne[k] && !keep_ne[k]};
+      ch_seen               = ch_seen + {{(CNT_W - 1) {1'b0}}, is_ch[k]};
+      ne_seen               = ne_seen + {{(CNT_W - 1) {1'b0}}, is_ne[k]};
     end
     ch_sum  = ch_seen;
     ne_sum  = ne_seen;
@@ -400,26 +400,26 @@ module avp_link_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_s1 <= 1'b0;
-      bank_s1 <= 1'b0;
-      ch_count_q <= {CNT_W{1'b0}};
-      ne_count_q <= {CNT_W{1'b0}};
-      ch_trunc_q <= 1'b0;
-      ne_trunc_q <= 1'b0;
-      stat_nch_q <= {AVP_RST_NCH_W{1'b0}};
-      stat_nne_q <= {AVP_RST_NNE_W{1'b0}};
+      end_s1          <= 1'b0;
+      bank_s1         <= 1'b0;
+      ch_count_q      <= {CNT_W{1'b0}};
+      ne_count_q      <= {CNT_W{1'b0}};
+      ch_trunc_q      <= 1'b0;
+      ne_trunc_q      <= 1'b0;
+      stat_nch_q      <= {AVP_RST_NCH_W{1'b0}};
+      stat_nne_q      <= {AVP_RST_NNE_W{1'b0}};
       stat_ch_trunc_q <= 1'b0;
       stat_ne_trunc_q <= 1'b0;
     end else begin
       end_s1  <= region_end;
       bank_s1 <= rx_t0_tag[0];
       if (end_s1) begin
-        ch_count_q <= {CNT_W{1'b0}};
-        ne_count_q <= {CNT_W{1'b0}};
-        ch_trunc_q <= 1'b0;
-        ne_trunc_q <= 1'b0;
-        stat_nch_q <= ch_kept[AVP_RST_NCH_W-1:0];
-        stat_nne_q <= ne_kept[AVP_RST_NNE_W-1:0];
+        ch_count_q      <= {CNT_W{1'b0}};
+        ne_count_q      <= {CNT_W{1'b0}};
+        ch_trunc_q      <= 1'b0;
+        ne_trunc_q      <= 1'b0;
+        stat_nch_q      <= ch_kept[AVP_RST_NCH_W-1:0];
+        stat_nne_q      <= ne_kept[AVP_RST_NNE_W-1:0];
         stat_ch_trunc_q <= ch_trunc_q || (ch_sum > NCH_MAX);
         stat_ne_trunc_q <= ne_trunc_q || (ne_sum > NNE_MAX);
       end else begin
@@ -439,26 +439,26 @@ module avp_link_rx (
 
   always @(*) begin
     for (m = 0; m < LANES; m = m + 1) begin
-      z0_coarse = cand_data_s1[m*DATA_W+AVP_Z0_LSB+AVP_Z0_W-1-:BIN_IDX_W];
-      pt = cand_data_s1[m*DATA_W+AVP_PT_LSB+:AVP_PT_W];
+      z0_coarse                        = cand_data_s1[m*DATA_W+AVP_Z0_LSB+AVP_Z0_W-1-:BIN_IDX_W];
+      pt                               = cand_data_s1[m*DATA_W+AVP_PT_LSB+:AVP_PT_W];
       hist_bin[m*BIN_IDX_W+:BIN_IDX_W] = z0_coarse + BIN_BIAS;
-      hist_inc[m*BIN_W+:BIN_W] = (pt > PT_SAT) ? PT_SAT[BIN_W-1:0] : pt[BIN_W-1:0];
+      hist_inc[m*BIN_W+:BIN_W]         = (pt > PT_SAT) ? PT_SAT[BIN_W-1:0] : pt[BIN_W-1:0];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_st_we <= {LANES{1'b0}};
-      rx_hist_we <= {LANES{1'b0}};
-      rx_st_bank <= 1'b0;
-      rx_hist_set <= 1'b0;
+      rx_st_we      <= {LANES{1'b0}};
+      rx_hist_we    <= {LANES{1'b0}};
+      rx_st_bank    <= 1'b0;
+      rx_hist_set   <= 1'b0;
       rx_ev_ch_drop <= {LANE_CNT_W{1'b0}};
       rx_ev_ne_drop <= {LANE_CNT_W{1'b0}};
     end else begin
-      rx_st_we <= keep_ch | keep_ne;
-      rx_hist_we <= keep_ch;
-      rx_st_bank <= bank_s1;
-      rx_hist_set <= bank_s1;
+      rx_st_we      <= keep_ch | keep_ne;
+      rx_hist_we    <= keep_ch;
+      rx_st_bank    <= bank_s1;
+      rx_hist_set   <= bank_s1;
       rx_ev_ch_drop <= ch_drop;
       rx_ev_ne_drop <= ne_drop;
     end
@@ -476,29 +476,29 @@ module avp_link_rx (
   reg               end_s3;
   wire [STAT_W-1:0] stat_word;
 
-  assign stat_word[AVP_RST_REGNUM+:REGNUM_W] = stat_num_q;
+  assign stat_word[AVP_RST_REGNUM+:REGNUM_W]   = stat_num_q;
   assign stat_word[AVP_RST_NCH+:AVP_RST_NCH_W] = stat_nch_q;
   assign stat_word[AVP_RST_NNE+:AVP_RST_NNE_W] = stat_nne_q;
-  assign stat_word[AVP_RST_CH_TRUNC] = stat_ch_trunc_q;
-  assign stat_word[AVP_RST_NE_TRUNC] = stat_ne_trunc_q;
-  assign stat_word[AVP_RST_CRC] = flag_crc_q;
-  assign stat_word[AVP_RST_REGNUM_ERR] = flag_regnum_q;
-  assign stat_word[AVP_RST_TIMEOUT] = flag_timeout_q;
+  assign stat_word[AVP_RST_CH_TRUNC]           = stat_ch_trunc_q;
+  assign stat_word[AVP_RST_NE_TRUNC]           = stat_ne_trunc_q;
+  assign stat_word[AVP_RST_CRC]                = flag_crc_q;
+  assign stat_word[AVP_RST_REGNUM_ERR]         = flag_regnum_q;
+  assign stat_word[AVP_RST_TIMEOUT]            = flag_timeout_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_s2 <= 1'b0;
-      end_s3 <= 1'b0;
+      end_s2        <= 1'b0;
+      end_s3        <= 1'b0;
       rx_stat_valid <= 1'b0;
-      rx_stat_tag <= {TAG_W{1'b0}};
-      rx_stat <= {STAT_W{1'b0}};
+      rx_stat_tag   <= {TAG_W{1'b0}};
+      rx_stat       <= {STAT_W{1'b0}};
     end else begin
-      end_s2 <= end_s1;
-      end_s3 <= end_s2;
+      end_s2        <= end_s1;
+      end_s3        <= end_s2;
       rx_stat_valid <= end_s3;
       if (end_s3) begin
         rx_stat_tag <= stat_tag_q;
-        rx_stat <= stat_word;
+        rx_stat     <= stat_word;
       end
     end
   end

@@ -10,14 +10,14 @@ module fakeram7_256x32 (
   rd_out
 );
 
-  input  wire        clk;
-  input  wire        ce_in;
-  input  wire        we_in;
-  input  wire [7:0]  addr_in;
-  input  wire [31:0] wd_in;
-  output reg  [31:0] rd_out;
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [7:0] addr_in;
+  input wire [31:0] wd_in;
+  output reg [31:0] rd_out;
 
-  reg [31:0] mem [0:255];
+  reg [31:0] mem[0:255];
 
   // The read data is left unknown after a write or an idle cycle, so that a
   // user which relies on the output holding is caught in simulation.

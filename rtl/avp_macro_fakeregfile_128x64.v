@@ -13,17 +13,17 @@ module fakeregfile_128x64 (
   wmask_in
 );
 
-  input  wire        rclk;
-  input  wire        ren_in;
-  input  wire [6:0]  raddr_in;
-  output reg  [63:0] rdata_out;
-  input  wire        wclk;
-  input  wire        wen_in;
-  input  wire [6:0]  waddr_in;
-  input  wire [63:0] wdata_in;
-  input  wire [63:0] wmask_in;
+  input wire rclk;
+  input wire ren_in;
+  input wire [6:0] raddr_in;
+  output reg [63:0] rdata_out;
+  input wire wclk;
+  input wire wen_in;
+  input wire [6:0] waddr_in;
+  input wire [63:0] wdata_in;
+  input wire [63:0] wmask_in;
 
-  reg [63:0] mem [0:127];
+  reg [63:0] mem[0:127];
 
   // WRITE PORT
   always @(posedge wclk) begin

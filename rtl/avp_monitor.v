@@ -57,47 +57,47 @@ module avp_monitor (
   localparam integer OCC_PV = 16;
   localparam integer OCC_NBR = 24;
 
-  input  wire                    clk;
-  input  wire                    rst_n;
-  input  wire                    rx_stat_valid;
-  input  wire [TAG_W-1:0]        rx_stat_tag;
-  input  wire [AVP_RST_W-1:0]    rx_stat;
-  input  wire [DROP_W-1:0]       rx_ev_ch_drop;
-  input  wire [DROP_W-1:0]       rx_ev_ne_drop;
-  input  wire                    rx_ev_watchdog;
-  input  wire [LANES-1:0]        rx_ev_discard;
-  input  wire [LANES-1:0]        rx_ev_crc;
-  input  wire [LANES-1:0]        rx_ev_regnum;
-  input  wire                    bc_info_v;
-  input  wire [TAG_W-1:0]        bc_info_tag;
-  input  wire [NBR_W-1:0]        bc_nbr_n;
-  input  wire [NBR_W-1:0]        bc_pv_n;
-  input  wire                    bc_capped;
-  input  wire [OUT_LANES-1:0]    pk_ev_drop;
-  input  wire [OUT_LANES-1:0]    pk_ev_lost;
-  input  wire [OUT_LANES-1:0]    pk_ev_bp;
-  input  wire [INC_W-1:0]        pw_eng_inc;
-  input  wire                    pw_arr_inc;
-  input  wire [CNT_IDX_W-1:0]    cfg_cnt_idx;
-  input  wire                    cfg_cnt_clr;
-  input  wire [CNT_IDX_W-1:0]    cfg_cnt_clr_idx;
-  output wire [CNT_W-1:0]        mon_cnt_rdata;
-  output reg  [CNT_W-1:0]        mon_last_occ;
+  input wire clk;
+  input wire rst_n;
+  input wire rx_stat_valid;
+  input wire [TAG_W-1:0] rx_stat_tag;
+  input wire [AVP_RST_W-1:0] rx_stat;
+  input wire [DROP_W-1:0] rx_ev_ch_drop;
+  input wire [DROP_W-1:0] rx_ev_ne_drop;
+  input wire rx_ev_watchdog;
+  input wire [LANES-1:0] rx_ev_discard;
+  input wire [LANES-1:0] rx_ev_crc;
+  input wire [LANES-1:0] rx_ev_regnum;
+  input wire bc_info_v;
+  input wire [TAG_W-1:0] bc_info_tag;
+  input wire [NBR_W-1:0] bc_nbr_n;
+  input wire [NBR_W-1:0] bc_pv_n;
+  input wire bc_capped;
+  input wire [OUT_LANES-1:0] pk_ev_drop;
+  input wire [OUT_LANES-1:0] pk_ev_lost;
+  input wire [OUT_LANES-1:0] pk_ev_bp;
+  input wire [INC_W-1:0] pw_eng_inc;
+  input wire pw_arr_inc;
+  input wire [CNT_IDX_W-1:0] cfg_cnt_idx;
+  input wire cfg_cnt_clr;
+  input wire [CNT_IDX_W-1:0] cfg_cnt_clr_idx;
+  output wire [CNT_W-1:0] mon_cnt_rdata;
+  output reg [CNT_W-1:0] mon_last_occ;
 
-  reg  [CNT_NUM*INC_W-1:0]       mon_inc;
-  reg  [CNT_NUM*INC_W-1:0]       mon_inc_s1;
-  reg  [CNT_NUM-1:0]             mon_clr_s1;
-  reg  [CNT_NUM*CNT_W-1:0]       mon_count_flat;
-  reg  [CNT_NUM*CNT_W-1:0]       mon_next_flat;
-  wire [CNT_SLOTS*CNT_W-1:0]     mon_count_padded;
-  reg  [TAGS*OCC_W-1:0]          mon_occ_rx;  // kept counts per tag from H
-  reg  [INC_W-1:0]               mon_discard_n;
-  reg  [CNT_W:0]                 mon_sum;
-  wire                           mon_bad;
-  wire [OCC_W-1:0]               mon_occ_sel;
+  reg     [  CNT_NUM*INC_W-1:0] mon_inc;
+  reg     [  CNT_NUM*INC_W-1:0] mon_inc_s1;
+  reg     [        CNT_NUM-1:0] mon_clr_s1;
+  reg     [  CNT_NUM*CNT_W-1:0] mon_count_flat;
+  reg     [  CNT_NUM*CNT_W-1:0] mon_next_flat;
+  wire    [CNT_SLOTS*CNT_W-1:0] mon_count_padded;
+  reg     [     TAGS*OCC_W-1:0] mon_occ_rx;  // kept counts per tag from H
+  reg     [          INC_W-1:0] mon_discard_n;
+  reg     [            CNT_W:0] mon_sum;
+  wire                          mon_bad;
+  wire    [          OCC_W-1:0] mon_occ_sel;
 
-  integer                        lane;
-  integer                        index;
+  integer                       lane;
+  integer                       index;
 
   // INCREMENTS OF THIS CYCLE
   assign mon_bad = rx_stat[AVP_RST_CRC] || rx_stat[AVP_RST_REGNUM_ERR] || rx_stat[AVP_RST_TIMEOUT];
@@ -108,9 +108,9 @@ module avp_monitor (
       mon_discard_n = mon_discard_n + {{(INC_W - 1) {1'b0}}, rx_ev_discard[lane]};
     end
 
-    mon_inc = {CNT_NUM * INC_W{1'b0}};
+    mon_inc                               = {CNT_NUM * INC_W{1'b0}};
     mon_inc[AVP_CNT_REGIONS*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_stat_valid};
-    mon_inc[AVP_CNT_BAD*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_stat_valid && mon_bad};
+    mon_inc[AVP_CNT_BAD*INC_W+:INC_W]     = {{(INC_W - 1) {1'b0}}, rx_stat_valid && mon_bad};
     if (rx_stat_valid) begin
       mon_inc[AVP_CNT_CH_KEPT*INC_W+:INC_W] = {{(INC_W - NCH_W) {1'b0}}, rx_stat[AVP_RST_NCH+:NCH_W]};
       mon_inc[AVP_CNT_NE_KEPT*INC_W+:INC_W] = {{(INC_W - NNE_W) {1'b0}}, rx_stat[AVP_RST_NNE+:NNE_W]};
@@ -120,20 +120,20 @@ module avp_monitor (
     if (bc_info_v) begin
       mon_inc[AVP_CNT_PV*INC_W+:INC_W] = {{(INC_W - NBR_W) {1'b0}}, bc_pv_n};
     end
-    mon_inc[AVP_CNT_CAPPED*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, bc_info_v && bc_capped};
+    mon_inc[AVP_CNT_CAPPED*INC_W+:INC_W]   = {{(INC_W - 1) {1'b0}}, bc_info_v && bc_capped};
     mon_inc[AVP_CNT_WATCHDOG*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_ev_watchdog};
-    mon_inc[AVP_CNT_DISCARD*INC_W+:INC_W] = mon_discard_n;
+    mon_inc[AVP_CNT_DISCARD*INC_W+:INC_W]  = mon_discard_n;
     for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
       mon_inc[(AVP_CNT_DROP0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, pk_ev_drop[lane]};
       mon_inc[(AVP_CNT_LOST0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, pk_ev_lost[lane]};
-      mon_inc[(AVP_CNT_BP0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, pk_ev_bp[lane]};
+      mon_inc[(AVP_CNT_BP0+lane)*INC_W+:INC_W]   = {{(INC_W - 1) {1'b0}}, pk_ev_bp[lane]};
     end
     mon_inc[AVP_CNT_ENGINE*INC_W+:INC_W] = pw_eng_inc;
     if (pw_arr_inc) begin
       mon_inc[AVP_CNT_ARRAY*INC_W+:INC_W] = ARRAY_INC;
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mon_inc[(AVP_CNT_CRC0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_ev_crc[lane]};
+      mon_inc[(AVP_CNT_CRC0+lane)*INC_W+:INC_W]    = {{(INC_W - 1) {1'b0}}, rx_ev_crc[lane]};
       mon_inc[(AVP_CNT_REGNUM0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_ev_regnum[lane]};
     end
   end
@@ -177,24 +177,24 @@ module avp_monitor (
 
   // Unused read slots return zero
   assign mon_count_padded = {{(CNT_SLOTS - CNT_NUM) * CNT_W{1'b0}}, mon_count_flat};
-  assign mon_cnt_rdata = mon_count_padded[cfg_cnt_idx*CNT_W+:CNT_W];
+  assign mon_cnt_rdata    = mon_count_padded[cfg_cnt_idx*CNT_W+:CNT_W];
 
   // LAST REGION OCCUPANCY
-  assign mon_occ_sel = mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
+  assign mon_occ_sel      = mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_occ_rx <= {TAGS * OCC_W{1'b0}};
+      mon_occ_rx   <= {TAGS * OCC_W{1'b0}};
       mon_last_occ <= {CNT_W{1'b0}};
     end else begin
       if (rx_stat_valid) begin
         mon_occ_rx[rx_stat_tag*OCC_W+:OCC_W] <= {rx_stat[AVP_RST_NNE+:NNE_W], rx_stat[AVP_RST_NCH+:NCH_W]};
       end
       if (bc_info_v) begin
-        mon_last_occ <= {CNT_W{1'b0}};
+        mon_last_occ                 <= {CNT_W{1'b0}};
         mon_last_occ[OCC_NCH+:NCH_W] <= mon_occ_sel[NCH_W-1:0];
         mon_last_occ[OCC_NNE+:NNE_W] <= mon_occ_sel[OCC_W-1:NCH_W];
-        mon_last_occ[OCC_PV+:NBR_W] <= bc_pv_n;
+        mon_last_occ[OCC_PV+:NBR_W]  <= bc_pv_n;
         mon_last_occ[OCC_NBR+:NBR_W] <= bc_nbr_n;
       end
     end

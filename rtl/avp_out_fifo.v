@@ -14,27 +14,27 @@ module avp_out_fifo (
 
   `include "avp_params.vh"
 
-  parameter integer DEPTH  = AVP_OFIFO_DEPTH;  // a power of two
-  parameter integer WIDTH  = AVP_WORD_W;
+  parameter integer DEPTH = AVP_OFIFO_DEPTH;  // a power of two
+  parameter integer WIDTH = AVP_WORD_W;
 
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
 
-  input  wire             clk;
-  input  wire             rst_n;
-  input  wire             of_wr_en;
-  input  wire [WIDTH-1:0] of_wr_data;
-  input  wire             of_wr_last;
-  output reg  [CNT_W-1:0] of_count;
+  input wire clk;
+  input wire rst_n;
+  input wire of_wr_en;
+  input wire [WIDTH-1:0] of_wr_data;
+  input wire of_wr_last;
+  output reg [CNT_W-1:0] of_count;
   output wire [WIDTH-1:0] of_tdata;
-  output wire             of_tvalid;
-  input  wire             of_tready;
-  output wire             of_tlast;
+  output wire of_tvalid;
+  input wire of_tready;
+  output wire of_tlast;
 
-  reg  [WIDTH:0]          of_mem [0:DEPTH-1];
-  reg  [PTR_W-1:0]        of_wr_ptr;
-  reg  [PTR_W-1:0]        of_rd_ptr;
-  wire                    of_rd_en;
+  reg  [  WIDTH:0] of_mem    [0:DEPTH-1];
+  reg  [PTR_W-1:0] of_wr_ptr;
+  reg  [PTR_W-1:0] of_rd_ptr;
+  wire             of_rd_en;
 
   assign of_tvalid = (of_count != {CNT_W{1'b0}});
   assign of_rd_en  = of_tvalid & of_tready;
@@ -61,7 +61,9 @@ module avp_out_fifo (
       if (of_rd_en) begin
         of_rd_ptr <= of_rd_ptr + 1'b1;
       end
-      case ({of_wr_en, of_rd_en})
+      case ({
+        of_wr_en, of_rd_en
+      })
         2'b10:   of_count <= of_count + 1'b1;
         2'b01:   of_count <= of_count - 1'b1;
         default: of_count <= of_count;

@@ -34,29 +34,29 @@ module avp_pack (
   `include "avp_frame.vh"
   `include "avp_rec.vh"
 
-  parameter integer LANES   = AVP_OUT_LANES;  // two, even and odd ranks
-  parameter integer TAGS    = AVP_TAGS;
-  parameter integer TAG_W   = AVP_TAG_W;
-  parameter integer KMAX    = AVP_KMAX;
-  parameter integer WORD_W  = AVP_WORD_W;
-  parameter integer DATA_W  = AVP_DATA_W;
-  parameter integer OBUF    = AVP_OBUF_DEPTH;
-  parameter integer OFIFO   = AVP_OFIFO_DEPTH;
-  parameter integer STAT_W  = AVP_RST_W;
-  parameter integer REC_W   = AVP_REC_W;
-  parameter integer PASS_W  = 8;
-  parameter integer BP_W    = 16;
+  parameter integer LANES = AVP_OUT_LANES;  // two, even and odd ranks
+  parameter integer TAGS = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer KMAX = AVP_KMAX;
+  parameter integer WORD_W = AVP_WORD_W;
+  parameter integer DATA_W = AVP_DATA_W;
+  parameter integer OBUF = AVP_OBUF_DEPTH;
+  parameter integer OFIFO = AVP_OFIFO_DEPTH;
+  parameter integer STAT_W = AVP_RST_W;
+  parameter integer REC_W = AVP_REC_W;
+  parameter integer PASS_W = 8;
+  parameter integer BP_W = 16;
 
-  localparam integer PAIRS   = KMAX / 2;
-  localparam integer PAIR_W  = $clog2(PAIRS);
-  localparam integer ADDR_W  = $clog2(OBUF);
-  localparam integer SLOT_W  = ADDR_W - PAIR_W;
+  localparam integer PAIRS = KMAX / 2;
+  localparam integer PAIR_W = $clog2(PAIRS);
+  localparam integer ADDR_W = $clog2(OBUF);
+  localparam integer SLOT_W = ADDR_W - PAIR_W;
   localparam integer COUNT_W = $clog2(KMAX + 1);
-  localparam integer STEP_W  = COUNT_W;
-  localparam integer OCNT_W  = $clog2(OFIFO) + 1;
-  localparam integer CNT_W   = AVP_OTR_CNT_W;
-  localparam integer RUN_W   = BP_W + 1;
-  localparam integer K_W     = AVP_REC_K_W;
+  localparam integer STEP_W = COUNT_W;
+  localparam integer OCNT_W = $clog2(OFIFO) + 1;
+  localparam integer CNT_W = AVP_OTR_CNT_W;
+  localparam integer RUN_W = BP_W + 1;
+  localparam integer K_W = AVP_REC_K_W;
 
   localparam integer PAIRS_AT = PAIRS;
   localparam [STEP_W-1:0] STEP_LAST = PAIRS_AT[STEP_W-1:0];
@@ -65,67 +65,67 @@ module avp_pack (
   localparam integer ROOM_TRL_AT = OFIFO - 1;
   localparam [OCNT_W-1:0] ROOM_TRL = ROOM_TRL_AT[OCNT_W-1:0];
 
-  input  wire                      clk;
-  input  wire                      rst_n;
-  input  wire                      so_dr_v;
-  input  wire [TAG_W-1:0]          so_dr_tag;
-  input  wire [PAIR_W-1:0]         so_dr_pair;
-  input  wire                      so_dr_v0;
-  input  wire                      so_dr_v1;
-  input  wire [DATA_W-1:0]         so_dr_word0;
-  input  wire [DATA_W-1:0]         so_dr_word1;
-  input  wire [COUNT_W-1:0]        so_dr_count;
-  input  wire [PASS_W-1:0]         so_dr_pass;
-  input  wire [TAGS*STAT_W-1:0]    sq_stat_flat;
-  input  wire [TAGS*REC_W-1:0]     cfg_rec_flat;
-  input  wire [BP_W-1:0]           cfg_bp_limit;
-  input  wire                      bc_info_v;
-  input  wire [TAG_W-1:0]          bc_info_tag;
-  input  wire                      bc_capped;
-  input  wire                      sq_outrd_v;
-  input  wire [TAG_W-1:0]          sq_outrd_tag;
-  output wire [LANES*WORD_W-1:0]   m_tdata;
-  output wire [LANES-1:0]          m_tvalid;
-  input  wire [LANES-1:0]          m_tready;
-  output wire [LANES-1:0]          m_tlast;
-  output reg  [LANES-1:0]          pk_ev_drop;
-  output reg  [LANES-1:0]          pk_ev_lost;
-  output reg  [LANES-1:0]          pk_ev_bp;
-  output reg  [LANES-1:0]          pk_bp_flag;
+  input wire clk;
+  input wire rst_n;
+  input wire so_dr_v;
+  input wire [TAG_W-1:0] so_dr_tag;
+  input wire [PAIR_W-1:0] so_dr_pair;
+  input wire so_dr_v0;
+  input wire so_dr_v1;
+  input wire [DATA_W-1:0] so_dr_word0;
+  input wire [DATA_W-1:0] so_dr_word1;
+  input wire [COUNT_W-1:0] so_dr_count;
+  input wire [PASS_W-1:0] so_dr_pass;
+  input wire [TAGS*STAT_W-1:0] sq_stat_flat;
+  input wire [TAGS*REC_W-1:0] cfg_rec_flat;
+  input wire [BP_W-1:0] cfg_bp_limit;
+  input wire bc_info_v;
+  input wire [TAG_W-1:0] bc_info_tag;
+  input wire bc_capped;
+  input wire sq_outrd_v;
+  input wire [TAG_W-1:0] sq_outrd_tag;
+  output wire [LANES*WORD_W-1:0] m_tdata;
+  output wire [LANES-1:0] m_tvalid;
+  input wire [LANES-1:0] m_tready;
+  output wire [LANES-1:0] m_tlast;
+  output reg [LANES-1:0] pk_ev_drop;
+  output reg [LANES-1:0] pk_ev_lost;
+  output reg [LANES-1:0] pk_ev_bp;
+  output reg [LANES-1:0] pk_bp_flag;
 
   // REGION STATUS BY TAG
-  reg  [TAGS*COUNT_W-1:0]  pk_tab_count;
-  reg  [TAGS*PASS_W-1:0]   pk_tab_pass;
-  reg  [TAGS-1:0]          pk_tab_capped;
+  reg  [   TAGS*COUNT_W-1:0] pk_tab_count;
+  reg  [    TAGS*PASS_W-1:0] pk_tab_pass;
+  reg  [           TAGS-1:0] pk_tab_capped;
 
   // FRAME START
-  wire [STAT_W-1:0]        pk_stat;
-  wire [K_W-1:0]           pk_k;
-  wire                     pk_bypass;
-  wire [COUNT_W-1:0]       pk_held;
-  wire                     pk_bad;
-  wire [COUNT_W-1:0]       pk_n;
-  reg                      pk_go_s1;
-  reg  [SLOT_W-1:0]        pk_slot_s1;
-  reg  [COUNT_W-1:0]       pk_n_s1;
-  reg  [AVP_REGNUM_W-1:0]  pk_regnum_s1;
-  reg  [PASS_W-1:0]        pk_pass_s1;
+  wire [         STAT_W-1:0] pk_stat;
+  wire [            K_W-1:0] pk_k;
+  wire                       pk_bypass;
+  wire [        COUNT_W-1:0] pk_held;
+  wire                       pk_bad;
+  wire [        COUNT_W-1:0] pk_n;
+  reg                        pk_go_s1;
+  reg  [         SLOT_W-1:0] pk_slot_s1;
+  reg  [        COUNT_W-1:0] pk_n_s1;
+  reg  [   AVP_REGNUM_W-1:0] pk_regnum_s1;
+  reg  [         PASS_W-1:0] pk_pass_s1;
   reg  [AVP_FLG_DROPPED-1:0] pk_flags_s1;
 
   // READ AND WRITE STEPS
-  reg                      pk_rd_run;
-  reg  [STEP_W-1:0]        pk_rd_step;
-  reg                      pk_wr_run;
-  reg  [STEP_W-1:0]        pk_wr_step;
-  wire [ADDR_W-1:0]        pk_raddr;
+  reg                        pk_rd_run;
+  reg  [         STEP_W-1:0] pk_rd_step;
+  reg                        pk_wr_run;
+  reg  [         STEP_W-1:0] pk_wr_step;
+  wire [         ADDR_W-1:0] pk_raddr;
 
-  wire pk_unused = &{1'b0, cfg_rec_flat, sq_stat_flat};
+  wire                       pk_unused = &{1'b0, cfg_rec_flat, sq_stat_flat};
 
   // STATUS TABLE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_tab_count  <= {TAGS*COUNT_W{1'b0}};
-      pk_tab_pass   <= {TAGS*PASS_W{1'b0}};
+      pk_tab_count  <= {TAGS * COUNT_W{1'b0}};
+      pk_tab_pass   <= {TAGS * PASS_W{1'b0}};
       pk_tab_capped <= {TAGS{1'b0}};
     end else begin
       if (so_dr_v && so_dr_pair == {PAIR_W{1'b0}}) begin
@@ -156,11 +156,11 @@ module avp_pack (
 
   always @(posedge clk) begin
     if (sq_outrd_v) begin
-      pk_slot_s1   <= sq_outrd_tag[SLOT_W-1:0];
-      pk_n_s1      <= pk_n;
+      pk_slot_s1 <= sq_outrd_tag[SLOT_W-1:0];
+      pk_n_s1 <= pk_n;
       pk_regnum_s1 <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
-      pk_pass_s1   <= pk_tab_pass[sq_outrd_tag*PASS_W+:PASS_W];
-      pk_flags_s1  <= {
+      pk_pass_s1 <= pk_tab_pass[sq_outrd_tag*PASS_W+:PASS_W];
+      pk_flags_s1 <= {
         pk_bypass,
         pk_stat[AVP_RST_TIMEOUT],
         pk_stat[AVP_RST_REGNUM_ERR],
@@ -204,23 +204,23 @@ module avp_pack (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [COUNT_W-1:0] pk_lane_n;
       wire               pk_rd_en;
-      wire [WORD_W-1:0]  pk_rdata;
-      wire [DATA_W-1:0]  pk_dr_word;
+      wire [ WORD_W-1:0] pk_rdata;
+      wire [ DATA_W-1:0] pk_dr_word;
       wire               pk_dr_we;
-      wire [OCNT_W-1:0]  pk_count;
+      wire [ OCNT_W-1:0] pk_count;
       wire               pk_is_cand;
       wire               pk_is_trl;
       wire               pk_cand_ok;
       wire               pk_trl_ok;
       wire               pk_wr_en;
       wire               pk_stall;
-      wire [RUN_W-1:0]   pk_run_next;
+      wire [  RUN_W-1:0] pk_run_next;
       wire               pk_flag_next;
-      reg  [WORD_W-1:0]  pk_trailer;
-      reg  [CNT_W-1:0]   pk_lcnt;
+      reg  [ WORD_W-1:0] pk_trailer;
+      reg  [  CNT_W-1:0] pk_lcnt;
       reg                pk_dropped;
       reg                pk_lost_pend;
-      reg  [RUN_W-1:0]   pk_run;
+      reg  [  RUN_W-1:0] pk_run;
 
       // Lane 0 takes ranks 0, 2, 4 and lane 1 ranks 1, 3, 5.
       assign pk_lane_n  = (lane == 0) ? ((pk_n_s1 + 1'b1) >> 1) : (pk_n_s1 >> 1);
@@ -253,15 +253,15 @@ module avp_pack (
       assign pk_wr_en   = (pk_is_cand & pk_cand_ok) | (pk_is_trl & pk_trl_ok);
 
       always @(*) begin
-        pk_trailer = {WORD_W{1'b0}};
-        pk_trailer[AVP_OTR_REGNUM_LSB+:AVP_REGNUM_W] = pk_regnum_s1;
-        pk_trailer[AVP_OTR_LCNT_LSB+:CNT_W] = pk_lcnt;
-        pk_trailer[AVP_OTR_RCNT_LSB+:CNT_W] = {{(CNT_W - COUNT_W) {1'b0}}, pk_n_s1};
-        pk_trailer[AVP_OTR_PASS_LSB+:CNT_W] = pk_pass_s1;
+        pk_trailer                                    = {WORD_W{1'b0}};
+        pk_trailer[AVP_OTR_REGNUM_LSB+:AVP_REGNUM_W]  = pk_regnum_s1;
+        pk_trailer[AVP_OTR_LCNT_LSB+:CNT_W]           = pk_lcnt;
+        pk_trailer[AVP_OTR_RCNT_LSB+:CNT_W]           = {{(CNT_W - COUNT_W) {1'b0}}, pk_n_s1};
+        pk_trailer[AVP_OTR_PASS_LSB+:CNT_W]           = pk_pass_s1;
         pk_trailer[AVP_OTR_FLAG_LSB+:AVP_FLG_DROPPED] = pk_flags_s1;
-        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED] = pk_dropped;
-        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_LOST] = pk_lost_pend;
-        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_BP] = pk_bp_flag[lane];
+        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED]  = pk_dropped;
+        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_LOST]     = pk_lost_pend;
+        pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_BP]       = pk_bp_flag[lane];
       end
 
       // FRAME STATE

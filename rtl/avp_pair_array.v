@@ -99,11 +99,11 @@ module avp_pair_array (
   output wire [ROWS-1:0] ar_row_incone;
 
   // The beat number is not needed here, the row sums carry first and last only
-  wire unused_beat = |bc_beat;
+  wire                      unused_beat = |bc_beat;
 
   // BEAT DESCRIPTION DELAY
-  reg [LATENCY*META_W-1:0] meta_pipe;
-  wire [META_W-1:0] meta_in = {bc_beat_v, bc_tag, bc_group, bc_first, bc_last};
+  reg  [LATENCY*META_W-1:0] meta_pipe;
+  wire [        META_W-1:0] meta_in = {bc_beat_v, bc_tag, bc_group, bc_first, bc_last};
   wire [LATENCY*META_W-1:0] meta_next = {meta_pipe[(LATENCY-1)*META_W-1:0], meta_in};
 
   always @(posedge clk or negedge rst_n) begin
@@ -116,15 +116,15 @@ module avp_pair_array (
 
   wire [META_W-1:0] meta_out = meta_pipe[(LATENCY-1)*META_W+:META_W];
 
-  assign ar_v = meta_out[META_W-1];
-  assign ar_tag = meta_out[2+GROUP_W+:TAG_W];
+  assign ar_v     = meta_out[META_W-1];
+  assign ar_tag   = meta_out[2+GROUP_W+:TAG_W];
   assign ar_group = meta_out[2+:GROUP_W];
   assign ar_first = meta_out[1];
-  assign ar_last = meta_out[0];
+  assign ar_last  = meta_out[0];
 
   // ARRAY ENABLE ALONG THE PIPELINE
-  wire array_en = bc_beat_v && pw_array_en;
-  reg [OPERAND_LAT-1:1] array_en_pipe;
+  wire                   array_en = bc_beat_v && pw_array_en;
+  reg  [OPERAND_LAT-1:1] array_en_pipe;
   wire [OPERAND_LAT-1:0] array_en_at = {array_en_pipe, array_en};
 
   always @(posedge clk or negedge rst_n) begin
@@ -143,11 +143,11 @@ module avp_pair_array (
   wire clk_operand;
 
   avp_clock_gate u_gate_operand (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(|array_en_at),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|array_en_at),
     .test_en(test_en),
-    .gclk(clk_operand)
+    .gclk   (clk_operand)
   );
 
   reg [OPERAND_LAT*OPERAND_W-1:0] operand_pipe;
@@ -156,16 +156,16 @@ module avp_pair_array (
     operand_pipe <= {operand_pipe[(OPERAND_LAT-1)*OPERAND_W-1:0], bc_col_pt2, bc_cone2, bc_floor2};
   end
 
-  wire [OPERAND_W-1:0] operand_s5 = operand_pipe[(OPERAND_LAT-1)*OPERAND_W+:OPERAND_W];
-  wire [COLS*PT2_W-1:0] pt2_s5 = operand_s5[2*CONE2_W+:COLS*PT2_W];
-  wire [CONE2_W-1:0] cone2_s5 = operand_s5[CONE2_W+:CONE2_W];
-  wire [CONE2_W-1:0] floor2_s5 = operand_s5[0+:CONE2_W];
+  wire [     OPERAND_W-1:0] operand_s5 = operand_pipe[(OPERAND_LAT-1)*OPERAND_W+:OPERAND_W];
+  wire [    COLS*PT2_W-1:0] pt2_s5 = operand_s5[2*CONE2_W+:COLS*PT2_W];
+  wire [       CONE2_W-1:0] cone2_s5 = operand_s5[CONE2_W+:CONE2_W];
+  wire [       CONE2_W-1:0] floor2_s5 = operand_s5[0+:CONE2_W];
 
   // ROWS
-  wire [ROWS-1:0] row_en_out;
+  wire [          ROWS-1:0] row_en_out;
   wire [ROWS*(LOW_W+1)-1:0] row_sum_low;
-  wire [ROWS*2*HIGH_W-1:0] row_sum_high;
-  wire [ROWS-1:0] row_incone_out;
+  wire [ ROWS*2*HIGH_W-1:0] row_sum_high;
+  wire [          ROWS-1:0] row_incone_out;
 
   genvar row;
   generate
@@ -181,28 +181,28 @@ module avp_pair_array (
         .PT2_W  (PT2_W),
         .SUM_W  (SUM_W)
       ) u_row (
-        .clk(clk),
-        .rst_n(rst_n),
-        .test_en(test_en),
-        .pr_en(array_en && pw_row_en[row]),
-        .pr_row_v(bc_row_v[row]),
-        .pr_row_eta(bc_row_eta[row*ETA_W+:ETA_W]),
-        .pr_row_phi(bc_row_phi[row*PHI_W+:PHI_W]),
-        .pr_row_ebin(bc_row_ebin[row*EBIN_W+:EBIN_W]),
-        .pr_row_pbin(bc_row_pbin[row*PBIN_W+:PBIN_W]),
-        .pr_row_idx(bc_row_idx[row*IDX_W+:IDX_W]),
-        .pr_col_v(bc_col_v),
-        .pr_col_eta(bc_col_eta),
-        .pr_col_phi(bc_col_phi),
-        .pr_col_ebin(bc_col_ebin),
-        .pr_col_pbin(bc_col_pbin),
-        .pr_col_idx(bc_col_idx),
-        .pr_cone2_s5(cone2_s5),
-        .pr_floor2_s5(floor2_s5),
-        .pr_pt2_s5(pt2_s5),
-        .pr_en_out(row_en_out[row]),
-        .pr_sum_low(row_sum_low[row*(LOW_W+1)+:LOW_W+1]),
-        .pr_sum_high(row_sum_high[row*2*HIGH_W+:2*HIGH_W]),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .test_en      (test_en),
+        .pr_en        (array_en && pw_row_en[row]),
+        .pr_row_v     (bc_row_v[row]),
+        .pr_row_eta   (bc_row_eta[row*ETA_W+:ETA_W]),
+        .pr_row_phi   (bc_row_phi[row*PHI_W+:PHI_W]),
+        .pr_row_ebin  (bc_row_ebin[row*EBIN_W+:EBIN_W]),
+        .pr_row_pbin  (bc_row_pbin[row*PBIN_W+:PBIN_W]),
+        .pr_row_idx   (bc_row_idx[row*IDX_W+:IDX_W]),
+        .pr_col_v     (bc_col_v),
+        .pr_col_eta   (bc_col_eta),
+        .pr_col_phi   (bc_col_phi),
+        .pr_col_ebin  (bc_col_ebin),
+        .pr_col_pbin  (bc_col_pbin),
+        .pr_col_idx   (bc_col_idx),
+        .pr_cone2_s5  (cone2_s5),
+        .pr_floor2_s5 (floor2_s5),
+        .pr_pt2_s5    (pt2_s5),
+        .pr_en_out    (row_en_out[row]),
+        .pr_sum_low   (row_sum_low[row*(LOW_W+1)+:LOW_W+1]),
+        .pr_sum_high  (row_sum_high[row*2*HIGH_W+:2*HIGH_W]),
         .pr_incone_out(row_incone_out[row])
       );
     end
@@ -211,16 +211,16 @@ module avp_pair_array (
   // OUTPUT HIGH HALF, SATURATE, QUALIFY AND PAD
   // A gated row still holds an older sum in its tree, so the output stage forces it to zero.
   wire [ROWS*SUM_W-1:0] row_sum_qual;
-  wire [ROWS-1:0] row_incone_qual = row_incone_out & row_en_out;
+  wire [      ROWS-1:0] row_incone_qual = row_incone_out & row_en_out;
 
   genvar lane;
   generate
     for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_qual
-      wire [LOW_W:0] low = row_sum_low[lane*(LOW_W+1)+:LOW_W+1];
+      wire [     LOW_W:0] low = row_sum_low[lane*(LOW_W+1)+:LOW_W+1];
       wire [2*HIGH_W-1:0] high = row_sum_high[lane*2*HIGH_W+:2*HIGH_W];
-      wire [HIGH_W-1:0] high_sum = high[HIGH_W-1:0] + high[2*HIGH_W-1:HIGH_W] + {{(HIGH_W - 1) {1'b0}}, low[LOW_W]};
-      wire [NODE_W-1:0] root = {high_sum, low[LOW_W-1:0]};
-      wire [SUM_W-1:0] saturated = (|root[NODE_W-1:SUM_W]) ? {SUM_W{1'b1}} : root[SUM_W-1:0];
+      wire [  HIGH_W-1:0] high_sum = high[HIGH_W-1:0] + high[2*HIGH_W-1:HIGH_W] + {{(HIGH_W - 1) {1'b0}}, low[LOW_W]};
+      wire [  NODE_W-1:0] root = {high_sum, low[LOW_W-1:0]};
+      wire [   SUM_W-1:0] saturated = (|root[NODE_W-1:SUM_W]) ? {SUM_W{1'b1}} : root[SUM_W-1:0];
       assign row_sum_qual[lane*SUM_W+:SUM_W] = saturated & {SUM_W{row_en_out[lane]}};
     end
   endgenerate
@@ -237,11 +237,11 @@ module avp_pair_array (
   wire clk_out;
 
   avp_clock_gate u_gate_out (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(|valid_at[LATENCY-1:ROW_LAT]),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|valid_at[LATENCY-1:ROW_LAT]),
     .test_en(test_en),
-    .gclk(clk_out)
+    .gclk   (clk_out)
   );
 
   localparam integer OUT_W = ROWS * (SUM_W + 1);
@@ -261,7 +261,7 @@ module avp_pair_array (
     out_pipe <= out_next;
   end
 
-  assign ar_row_sum = out_pipe[(OUT_LAT-1)*OUT_W+ROWS+:ROWS*SUM_W];
+  assign ar_row_sum    = out_pipe[(OUT_LAT-1)*OUT_W+ROWS+:ROWS*SUM_W];
   assign ar_row_incone = out_pipe[(OUT_LAT-1)*OUT_W+:ROWS];
 
 endmodule

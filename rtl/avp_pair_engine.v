@@ -119,7 +119,7 @@ module avp_pair_engine (
   end
 
   // STAGE 2 DIFFERENCES
-  reg active_s2;
+  reg                     active_s2;
   reg signed [DIFF_W-1:0] deta_s2;
   reg signed [DIFF_W-1:0] dphi_s2;
 
@@ -160,7 +160,7 @@ module avp_pair_engine (
   end
 
   // STAGE 4 SQUARES
-  reg active_s4;
+  reg            active_s4;
   reg [SQ_W-1:0] deta_sq_s4;
   reg [SQ_W-1:0] dphi_sq_s4;
 
@@ -178,7 +178,7 @@ module avp_pair_engine (
   end
 
   // STAGE 5 DISTANCE
-  reg active_s5;
+  reg             active_s5;
   reg [DR2_W-1:0] dr2_s5;
 
   always @(posedge clk_front or negedge rst_n) begin
@@ -213,16 +213,16 @@ module avp_pair_engine (
   // The ten bits below the leading one, zero-filled when q is under 10. A shift instead of an
   // indexed select keeps the result known for every position.
   localparam integer EXT_W = DR2_W + FRAC_W;
-  wire [EXT_W-1:0] dr2f_ext = {dr2f_s5, {FRAC_W{1'b0}}};
-  wire [EXT_W-1:0] dr2f_shift = dr2f_ext >> dr2f_msb;
-  wire [FRAC_W-1:0] dr2f_frac = dr2f_shift[FRAC_W-1:0];
-  wire unused_shift = &{1'b0, dr2f_shift[EXT_W-1:FRAC_W]};
+  wire [  EXT_W-1:0] dr2f_ext = {dr2f_s5, {FRAC_W{1'b0}}};
+  wire [  EXT_W-1:0] dr2f_shift = dr2f_ext >> dr2f_msb;
+  wire [ FRAC_W-1:0] dr2f_frac = dr2f_shift[FRAC_W-1:0];
+  wire               unused_shift = &{1'b0, dr2f_shift[EXT_W-1:FRAC_W]};
 
-  reg incone_s6;
-  reg [MSB_W-1:0] msb_s6;
-  reg [FRAC_W-1:0] frac_s6;
-  reg [MANT_W-1:0] mant_s6;
-  reg [SHIFT_W-1:0] shift_s6;
+  reg                incone_s6;
+  reg  [  MSB_W-1:0] msb_s6;
+  reg  [ FRAC_W-1:0] frac_s6;
+  reg  [ MANT_W-1:0] mant_s6;
+  reg  [SHIFT_W-1:0] shift_s6;
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,10 +249,10 @@ module avp_pair_engine (
     .rr_value(recip_s6)
   );
 
-  reg incone_s7;
-  reg [RECIP_W-1:0] recip_s7;
-  reg [MANT_W-1:0] mant_s7;
-  reg signed [K_W-1:0] k_s7;
+  reg                      incone_s7;
+  reg        [RECIP_W-1:0] recip_s7;
+  reg        [ MANT_W-1:0] mant_s7;
+  reg signed [    K_W-1:0] k_s7;
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,10 +269,10 @@ module avp_pair_engine (
   end
 
   // STAGE 8 PARTIAL PRODUCTS
-  reg incone_s8;
-  reg [PP_W-1:0] pp_low_s8;
-  reg [PP_W-1:0] pp_high_s8;
-  reg signed [K_W-1:0] k_s8;
+  reg                   incone_s8;
+  reg        [PP_W-1:0] pp_low_s8;
+  reg        [PP_W-1:0] pp_high_s8;
+  reg signed [ K_W-1:0] k_s8;
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,9 +289,9 @@ module avp_pair_engine (
   end
 
   // STAGE 9 PRODUCT
-  reg incone_s9;
-  reg [PROD_W-1:0] prod_s9;
-  reg signed [K_W-1:0] k_s9;
+  reg                     incone_s9;
+  reg        [PROD_W-1:0] prod_s9;
+  reg signed [   K_W-1:0] k_s9;
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,10 +307,10 @@ module avp_pair_engine (
   end
 
   // STAGE 10 SHIFT AND SATURATE
-  wire [K_W-1:0] k_neg_s9 = -k_s9;
+  wire [   K_W-1:0] k_neg_s9 = -k_s9;
   wire [WIDE_W-1:0] prod_wide = {{(WIDE_W - PROD_W) {1'b0}}, prod_s9};
   wire [WIDE_W-1:0] term_wide = k_s9[K_W-1] ? (prod_wide >> k_neg_s9) : (prod_wide << k_s9[K_W-2:0]);
-  wire term_over = |term_wide[WIDE_W-1:SUM_W];
+  wire              term_over = |term_wide[WIDE_W-1:SUM_W];
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin

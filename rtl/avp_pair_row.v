@@ -93,32 +93,32 @@ module avp_pair_row (
   wire clk_tree;
 
   avp_clock_gate u_gate_front (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(|en_at[FRONT_LAT-1:0]),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|en_at[FRONT_LAT-1:0]),
     .test_en(test_en),
-    .gclk(clk_front)
+    .gclk   (clk_front)
   );
 
   avp_clock_gate u_gate_back (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(|en_at[ENGINE_LAT-1:FRONT_LAT]),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|en_at[ENGINE_LAT-1:FRONT_LAT]),
     .test_en(test_en),
-    .gclk(clk_back)
+    .gclk   (clk_back)
   );
 
   avp_clock_gate u_gate_tree (
-    .clk(clk),
-    .rst_n(rst_n),
-    .en(|en_at[ROW_LAT-1:ENGINE_LAT]),
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|en_at[ROW_LAT-1:ENGINE_LAT]),
     .test_en(test_en),
-    .gclk(clk_tree)
+    .gclk   (clk_tree)
   );
 
   // ENGINES
   wire [LEAVES*SUM_W-1:0] leaf_term;
-  wire [LEAVES-1:0] leaf_incone;
+  wire [      LEAVES-1:0] leaf_incone;
 
   genvar col;
   generate
@@ -134,30 +134,30 @@ module avp_pair_row (
           .PT2_W  (PT2_W),
           .SUM_W  (SUM_W)
         ) u_engine (
-          .clk_front(clk_front),
-          .clk_back(clk_back),
-          .rst_n(rst_n),
-          .pe_row_v(pr_row_v),
-          .pe_row_eta(pr_row_eta),
-          .pe_row_phi(pr_row_phi),
-          .pe_row_ebin(pr_row_ebin),
-          .pe_row_pbin(pr_row_pbin),
-          .pe_row_idx(pr_row_idx),
-          .pe_col_v(pr_col_v[col]),
-          .pe_col_eta(pr_col_eta[col*ETA_W+:ETA_W]),
-          .pe_col_phi(pr_col_phi[col*PHI_W+:PHI_W]),
-          .pe_col_ebin(pr_col_ebin[col*EBIN_W+:EBIN_W]),
-          .pe_col_pbin(pr_col_pbin[col*PBIN_W+:PBIN_W]),
-          .pe_col_idx(pr_col_idx[col*IDX_W+:IDX_W]),
-          .pe_cone2_s5(pr_cone2_s5),
-          .pe_floor2_s5(pr_floor2_s5),
-          .pe_pt2_s5(pr_pt2_s5[col*PT2_W+:PT2_W]),
-          .pe_term_s10(leaf_term[col*SUM_W+:SUM_W]),
+          .clk_front    (clk_front),
+          .clk_back     (clk_back),
+          .rst_n        (rst_n),
+          .pe_row_v     (pr_row_v),
+          .pe_row_eta   (pr_row_eta),
+          .pe_row_phi   (pr_row_phi),
+          .pe_row_ebin  (pr_row_ebin),
+          .pe_row_pbin  (pr_row_pbin),
+          .pe_row_idx   (pr_row_idx),
+          .pe_col_v     (pr_col_v[col]),
+          .pe_col_eta   (pr_col_eta[col*ETA_W+:ETA_W]),
+          .pe_col_phi   (pr_col_phi[col*PHI_W+:PHI_W]),
+          .pe_col_ebin  (pr_col_ebin[col*EBIN_W+:EBIN_W]),
+          .pe_col_pbin  (pr_col_pbin[col*PBIN_W+:PBIN_W]),
+          .pe_col_idx   (pr_col_idx[col*IDX_W+:IDX_W]),
+          .pe_cone2_s5  (pr_cone2_s5),
+          .pe_floor2_s5 (pr_floor2_s5),
+          .pe_pt2_s5    (pr_pt2_s5[col*PT2_W+:PT2_W]),
+          .pe_term_s10  (leaf_term[col*SUM_W+:SUM_W]),
           .pe_incone_s10(leaf_incone[col])
         );
       end else begin : g_pad
         assign leaf_term[col*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-        assign leaf_incone[col] = 1'b0;
+        assign leaf_incone[col]            = 1'b0;
       end
     end
   endgenerate
@@ -188,15 +188,15 @@ module avp_pair_row (
     reg [NODE_W-1:0] sum1;
     reg [NODE_W-1:0] carry1;
     begin
-      sum1 = a ^ b ^ c;
-      carry1 = carry3(a[NODE_W-2:0], b[NODE_W-2:0], c[NODE_W-2:0]);
+      sum1      = a ^ b ^ c;
+      carry1    = carry3(a[NODE_W-2:0], b[NODE_W-2:0], c[NODE_W-2:0]);
       compress4 = {carry3(sum1[NODE_W-2:0], carry1[NODE_W-2:0], d[NODE_W-2:0]), sum1 ^ carry1 ^ d};
     end
   endfunction
 
-  wire [LEAVES*NODE_W-1:0] leaf_wide;
+  wire [      LEAVES*NODE_W-1:0] leaf_wide;
   wire [2*QUADS*PAIR_W-1:PAIR_W] pair_q;
-  wire [2*QUADS-1:1] pair_incone;
+  wire [            2*QUADS-1:1] pair_incone;
 
   genvar quad;
   genvar pair;
@@ -207,7 +207,7 @@ module avp_pair_row (
 
     for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
       reg [PAIR_W-1:0] pair_s1;
-      reg incone_s1;
+      reg              incone_s1;
 
       always @(posedge clk_tree) begin
         pair_s1 <= compress4(
@@ -228,12 +228,12 @@ module avp_pair_row (
 
       assign pair_q[(QUADS+quad)*PAIR_W+:PAIR_W] = pair_s1;
 
-      assign pair_incone[QUADS+quad] = incone_s1;
+      assign pair_incone[QUADS+quad]             = incone_s1;
     end
 
     for (pair = 1; pair < QUADS; pair = pair + 1) begin : g_pair
       reg [PAIR_W-1:0] pair_r;
-      reg incone_r;
+      reg              incone_r;
 
       always @(posedge clk_tree) begin
         pair_r <= compress4(
@@ -254,16 +254,16 @@ module avp_pair_row (
 
       assign pair_q[pair*PAIR_W+:PAIR_W] = pair_r;
 
-      assign pair_incone[pair] = incone_r;
+      assign pair_incone[pair]           = incone_r;
     end
   endgenerate
 
   // LOW HALF ADD
   // The last stage adds only the low half and passes its carry, and the array output stage adds
   // the high half. A full-width add here missed the clock in synthesis of the whole array.
-  reg [LOW_W:0] low_q;
+  reg [     LOW_W:0] low_q;
   reg [2*HIGH_W-1:0] high_q;
-  reg incone_q;
+  reg                incone_q;
 
   always @(posedge clk_tree) begin
     low_q  <= {1'b0, pair_q[PAIR_W+:LOW_W]} + {1'b0, pair_q[PAIR_W+NODE_W+:LOW_W]};
@@ -278,8 +278,8 @@ module avp_pair_row (
     end
   end
 
-  assign pr_sum_low = low_q;
-  assign pr_sum_high = high_q;
+  assign pr_sum_low    = low_q;
+  assign pr_sum_high   = high_q;
   assign pr_incone_out = incone_q;
 
 endmodule

@@ -17,18 +17,18 @@ module avp_power (
   localparam integer INC_W = 8;  // holds ROWS * COLS
   localparam integer ROW_N_W = 5;  // holds ROWS
 
-  input  wire             bc_beat_v;
-  input  wire [ROWS-1:0]  bc_row_v;
-  input  wire [COLS-1:0]  bc_col_v;
-  output wire [ROWS-1:0]  pw_row_en;
-  output wire             pw_array_en;
+  input wire bc_beat_v;
+  input wire [ROWS-1:0] bc_row_v;
+  input wire [COLS-1:0] bc_col_v;
+  output wire [ROWS-1:0] pw_row_en;
+  output wire pw_array_en;
   output wire [INC_W-1:0] pw_eng_inc;
-  output wire             pw_arr_inc;
+  output wire pw_arr_inc;
 
-  reg  [ROW_N_W-1:0]      pw_rows_on;
-  integer                 row;
+  reg     [ROW_N_W-1:0] pw_rows_on;
+  integer               row;
 
-  assign pw_row_en = (bc_beat_v && (|bc_col_v)) ? bc_row_v : {ROWS{1'b0}};
+  assign pw_row_en   = (bc_beat_v && (|bc_col_v)) ? bc_row_v : {ROWS{1'b0}};
   assign pw_array_en = |pw_row_en;
 
   // ENGINE-CYCLE COUNTS

@@ -6,54 +6,54 @@ module avp_ptab_rom (
 
   `include "avp_num.vh"
 
-  parameter integer IN_W  = AVP_LOG_MSB_W;
+  parameter integer IN_W = AVP_LOG_MSB_W;
   parameter integer OUT_W = AVP_ALPHA_W;
 
-  input  wire [IN_W-1:0]  al_msb;
-  output reg  [OUT_W-1:0] al_plog;
+  input wire [IN_W-1:0] al_msb;
+  output reg [OUT_W-1:0] al_plog;
 
   always @(*) begin
     case (al_msb)
-      6'd0: al_plog = 16'hE8EF;
-      6'd1: al_plog = 16'hEBB5;
-      6'd2: al_plog = 16'hEE7B;
-      6'd3: al_plog = 16'hF140;
-      6'd4: al_plog = 16'hF406;
-      6'd5: al_plog = 16'hF6CC;
-      6'd6: al_plog = 16'hF992;
-      6'd7: al_plog = 16'hFC58;
-      6'd8: al_plog = 16'hFF1D;
-      6'd9: al_plog = 16'h01E3;
-      6'd10: al_plog = 16'h04A9;
-      6'd11: al_plog = 16'h076F;
-      6'd12: al_plog = 16'h0A35;
-      6'd13: al_plog = 16'h0CFA;
-      6'd14: al_plog = 16'h0FC0;
-      6'd15: al_plog = 16'h1286;
-      6'd16: al_plog = 16'h154C;
-      6'd17: al_plog = 16'h1811;
-      6'd18: al_plog = 16'h1AD7;
-      6'd19: al_plog = 16'h1D9D;
-      6'd20: al_plog = 16'h2063;
-      6'd21: al_plog = 16'h2329;
-      6'd22: al_plog = 16'h25EE;
-      6'd23: al_plog = 16'h28B4;
-      6'd24: al_plog = 16'h2B7A;
-      6'd25: al_plog = 16'h2E40;
-      6'd26: al_plog = 16'h3105;
-      6'd27: al_plog = 16'h33CB;
-      6'd28: al_plog = 16'h3691;
-      6'd29: al_plog = 16'h3957;
-      6'd30: al_plog = 16'h3C1D;
-      6'd31: al_plog = 16'h3EE2;
-      6'd32: al_plog = 16'h41A8;
-      6'd33: al_plog = 16'h446E;
-      6'd34: al_plog = 16'h4734;
-      6'd35: al_plog = 16'h49FA;
-      6'd36: al_plog = 16'h4CBF;
-      6'd37: al_plog = 16'h4F85;
-      6'd38: al_plog = 16'h524B;
-      6'd39: al_plog = 16'h5511;
+      6'd0:    al_plog = 16'hE8EF;
+      6'd1:    al_plog = 16'hEBB5;
+      6'd2:    al_plog = 16'hEE7B;
+      6'd3:    al_plog = 16'hF140;
+      6'd4:    al_plog = 16'hF406;
+      6'd5:    al_plog = 16'hF6CC;
+      6'd6:    al_plog = 16'hF992;
+      6'd7:    al_plog = 16'hFC58;
+      6'd8:    al_plog = 16'hFF1D;
+      6'd9:    al_plog = 16'h01E3;
+      6'd10:   al_plog = 16'h04A9;
+      6'd11:   al_plog = 16'h076F;
+      6'd12:   al_plog = 16'h0A35;
+      6'd13:   al_plog = 16'h0CFA;
+      6'd14:   al_plog = 16'h0FC0;
+      6'd15:   al_plog = 16'h1286;
+      6'd16:   al_plog = 16'h154C;
+      6'd17:   al_plog = 16'h1811;
+      6'd18:   al_plog = 16'h1AD7;
+      6'd19:   al_plog = 16'h1D9D;
+      6'd20:   al_plog = 16'h2063;
+      6'd21:   al_plog = 16'h2329;
+      6'd22:   al_plog = 16'h25EE;
+      6'd23:   al_plog = 16'h28B4;
+      6'd24:   al_plog = 16'h2B7A;
+      6'd25:   al_plog = 16'h2E40;
+      6'd26:   al_plog = 16'h3105;
+      6'd27:   al_plog = 16'h33CB;
+      6'd28:   al_plog = 16'h3691;
+      6'd29:   al_plog = 16'h3957;
+      6'd30:   al_plog = 16'h3C1D;
+      6'd31:   al_plog = 16'h3EE2;
+      6'd32:   al_plog = 16'h41A8;
+      6'd33:   al_plog = 16'h446E;
+      6'd34:   al_plog = 16'h4734;
+      6'd35:   al_plog = 16'h49FA;
+      6'd36:   al_plog = 16'h4CBF;
+      6'd37:   al_plog = 16'h4F85;
+      6'd38:   al_plog = 16'h524B;
+      6'd39:   al_plog = 16'h5511;
       default: al_plog = 16'h0000;
     endcase
   end

@@ -25,64 +25,64 @@ module avp_pu_estimator (
   `include "avp_rec.vh"
   `include "avp_sched.vh"
 
-  parameter integer LANES   = AVP_OUT_LANES;
-  parameter integer ZONES   = AVP_ZONES;
-  parameter integer ZONE_W  = AVP_ZONE_W;
-  parameter integer TAGS    = AVP_TAGS;
-  parameter integer TAG_W   = AVP_TAG_W;
-  parameter integer REC_W   = AVP_REC_W;
-  parameter integer RST_W   = AVP_RST_W;
+  parameter integer LANES = AVP_OUT_LANES;
+  parameter integer ZONES = AVP_ZONES;
+  parameter integer ZONE_W = AVP_ZONE_W;
+  parameter integer TAGS = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer REC_W = AVP_REC_W;
+  parameter integer RST_W = AVP_RST_W;
   parameter integer ALPHA_W = AVP_ALPHA_W;
-  parameter integer IVAR_W  = AVP_IVAR_W;
+  parameter integer IVAR_W = AVP_IVAR_W;
 
-  localparam integer N_W       = AVP_PE_N_W;
-  localparam integer S_W       = AVP_PE_S_W;
-  localparam integer T_W       = AVP_PE_T_W;
-  localparam integer M_W       = AVP_PE_M_W;
-  localparam integer Q_W       = AVP_PE_Q_W;
-  localparam integer SHIFT_W   = AVP_PE_SHIFT_W;
-  localparam integer SETS      = 2;
-  localparam integer SQ_W      = 2 * ALPHA_W;
-  localparam integer MAG_HALF  = ALPHA_W / 2;
-  localparam integer DN_W      = 2;                    // samples of one zone in one cycle
-  localparam integer STEP_W    = 5;
-  localparam integer T_LO      = T_W / 2;              // carry-select split of the square sum
-  localparam integer T_HI      = T_W - T_LO;
+  localparam integer N_W = AVP_PE_N_W;
+  localparam integer S_W = AVP_PE_S_W;
+  localparam integer T_W = AVP_PE_T_W;
+  localparam integer M_W = AVP_PE_M_W;
+  localparam integer Q_W = AVP_PE_Q_W;
+  localparam integer SHIFT_W = AVP_PE_SHIFT_W;
+  localparam integer SETS = 2;
+  localparam integer SQ_W = 2 * ALPHA_W;
+  localparam integer MAG_HALF = ALPHA_W / 2;
+  localparam integer DN_W = 2;  // samples of one zone in one cycle
+  localparam integer STEP_W = 5;
+  localparam integer T_LO = T_W / 2;  // carry-select split of the square sum
+  localparam integer T_HI = T_W - T_LO;
   localparam integer FOLD_LAST = AVP_SCH_FOLD_END - AVP_SCH_FOLD;
 
   localparam [STEP_W-1:0] COMMIT_STEP = FOLD_LAST[STEP_W-1:0];
-  localparam [STEP_W-1:0] ISSUE_LAST  = ZONES[STEP_W-1:0];
+  localparam [STEP_W-1:0] ISSUE_LAST = ZONES[STEP_W-1:0];
 
-  input  wire                      clk;
-  input  wire                      rst_n;
-  input  wire                      sq_alpha_v;
-  input  wire [TAG_W-1:0]          sq_alpha_tag;
-  input  wire                      sq_drain_v;
-  input  wire [TAG_W-1:0]          sq_drain_tag;
-  input  wire [TAGS*REC_W-1:0]     cfg_rec_flat;
-  input  wire [TAGS*RST_W-1:0]     sq_stat_flat;
-  input  wire                      wt_pe_v;
-  input  wire [TAG_W-1:0]          wt_pe_tag;
-  input  wire [LANES-1:0]          wt_pe_take;
-  input  wire [LANES*ALPHA_W-1:0]  wt_pe_alpha;
-  input  wire [LANES*ZONE_W-1:0]   wt_pe_zone;
-  output reg                       pe_run;
-  output wire [ZONES*ALPHA_W-1:0]  pe_mean;
-  output wire [ZONES*IVAR_W-1:0]   pe_ivar;
-  output wire [ZONES*ALPHA_W-1:0]  pe_rd_mean;
-  output wire [ZONES*IVAR_W-1:0]   pe_rd_ivar;
+  input wire clk;
+  input wire rst_n;
+  input wire sq_alpha_v;
+  input wire [TAG_W-1:0] sq_alpha_tag;
+  input wire sq_drain_v;
+  input wire [TAG_W-1:0] sq_drain_tag;
+  input wire [TAGS*REC_W-1:0] cfg_rec_flat;
+  input wire [TAGS*RST_W-1:0] sq_stat_flat;
+  input wire wt_pe_v;
+  input wire [TAG_W-1:0] wt_pe_tag;
+  input wire [LANES-1:0] wt_pe_take;
+  input wire [LANES*ALPHA_W-1:0] wt_pe_alpha;
+  input wire [LANES*ZONE_W-1:0] wt_pe_zone;
+  output reg pe_run;
+  output wire [ZONES*ALPHA_W-1:0] pe_mean;
+  output wire [ZONES*IVAR_W-1:0] pe_ivar;
+  output wire [ZONES*ALPHA_W-1:0] pe_rd_mean;
+  output wire [ZONES*IVAR_W-1:0] pe_rd_ivar;
 
   // Only tag bit 0 is needed, to pick the sum set
-  wire pe_unused = &{1'b0, wt_pe_tag[TAG_W-1:1]};
+  wire             pe_unused = &{1'b0, wt_pe_tag[TAG_W-1:1]};
 
   // SAMPLE PIPELINE CONTROL
 
   // Bit k of each pipe is sample stage k
-  reg [5:1]       pe_smp_v_pipe;
-  reg [5:1]       pe_smp_set_pipe;
-  reg [LANES-1:0] pe_smp_take_p1;
-  reg [LANES-1:0] pe_smp_take_p2;
-  reg [LANES-1:0] pe_smp_take_p3;
+  reg  [      5:1] pe_smp_v_pipe;
+  reg  [      5:1] pe_smp_set_pipe;
+  reg  [LANES-1:0] pe_smp_take_p1;
+  reg  [LANES-1:0] pe_smp_take_p2;
+  reg  [LANES-1:0] pe_smp_take_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,34 +112,34 @@ module avp_pu_estimator (
 
   // SAMPLE LANES
 
-  wire [LANES*ALPHA_W-1:0]    pe_smp_alpha_p4;
-  wire [LANES*ZONES-1:0]      pe_smp_hit_p4;
+  wire [   LANES*ALPHA_W-1:0] pe_smp_alpha_p4;
+  wire [     LANES*ZONES-1:0] pe_smp_hit_p4;
   wire [LANES*ZONES*SQ_W-1:0] pe_smp_sq_p4;
 
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      reg  [ALPHA_W-1:0] alpha_p1;
-      reg  [ZONE_W-1:0]  zone_p1;
-      reg  [ALPHA_W-1:0] mag_p2;
-      reg  [ALPHA_W-1:0] alpha_p2;
-      reg  [ZONE_W-1:0]  zone_p2;
-      reg  [ALPHA_W-1:0] sq_hh_p3;
-      reg  [ALPHA_W-1:0] sq_hl_p3;
-      reg  [ALPHA_W-1:0] sq_ll_p3;
-      reg  [ALPHA_W-1:0] alpha_p3;
-      reg  [ZONE_W-1:0]  zone_p3;
-      reg  [ALPHA_W-1:0] alpha_p4;
-      reg  [ZONES-1:0]   hit_p4;       // sample taken in zone z
-      reg  [ZONES*SQ_W-1:0] sq_p4;     // square in the slot of its zone, zero elsewhere
-      integer               zone_slot;
+      reg [ALPHA_W-1:0] alpha_p1;
+      reg [ZONE_W-1:0] zone_p1;
+      reg [ALPHA_W-1:0] mag_p2;
+      reg [ALPHA_W-1:0] alpha_p2;
+      reg [ZONE_W-1:0] zone_p2;
+      reg [ALPHA_W-1:0] sq_hh_p3;
+      reg [ALPHA_W-1:0] sq_hl_p3;
+      reg [ALPHA_W-1:0] sq_ll_p3;
+      reg [ALPHA_W-1:0] alpha_p3;
+      reg [ZONE_W-1:0] zone_p3;
+      reg [ALPHA_W-1:0] alpha_p4;
+      reg [ZONES-1:0] hit_p4;  // sample taken in zone z
+      reg [ZONES*SQ_W-1:0] sq_p4;  // square in the slot of its zone, zero elsewhere
+      integer zone_slot;
 
       wire [MAG_HALF-1:0] mag_hi = mag_p2[ALPHA_W-1:MAG_HALF];
       wire [MAG_HALF-1:0] mag_lo = mag_p2[MAG_HALF-1:0];
       wire [SQ_W-1:0]     square = {sq_hh_p3, {ALPHA_W{1'b0}}}
                                  + {{(MAG_HALF - 1) {1'b0}}, sq_hl_p3, {(MAG_HALF + 1) {1'b0}}}
                                  + {{ALPHA_W{1'b0}}, sq_ll_p3};
-      wire [ZONES-1:0]    hit    = {ZONES{pe_smp_take_p3[l]}} & ({{(ZONES - 1) {1'b0}}, 1'b1} << zone_p3);
+      wire [ZONES-1:0] hit = {ZONES{pe_smp_take_p3[l]}} & ({{(ZONES - 1) {1'b0}}, 1'b1} << zone_p3);
 
       always @(posedge pe_smp_gclk) begin
         alpha_p1 <= wt_pe_alpha[l*ALPHA_W+:ALPHA_W];
@@ -174,21 +174,21 @@ module avp_pu_estimator (
   endgenerate
 
   // ZONE INCREMENTS
-  wire [ZONES*DN_W-1:0]        pe_dn_p5;
+  wire [       ZONES*DN_W-1:0] pe_dn_p5;
   wire [ZONES*(ALPHA_W+1)-1:0] pe_ds_p5;
-  wire [ZONES*SQ_W-1:0]        pe_dt_p5;
+  wire [       ZONES*SQ_W-1:0] pe_dt_p5;
 
   genvar z;
   generate
     for (z = 0; z < ZONES; z = z + 1) begin : g_zone_inc
-      reg [DN_W-1:0]    dn;
-      reg [ALPHA_W:0]   ds;
-      reg [SQ_W-1:0]    dt;
-      reg [DN_W-1:0]    dn_p5;
-      reg [ALPHA_W:0]   ds_p5;
-      reg [SQ_W-1:0]    dt_p5;
-      reg [ALPHA_W-1:0] lane_alpha;
-      integer           lane;
+      reg     [   DN_W-1:0] dn;
+      reg     [  ALPHA_W:0] ds;
+      reg     [   SQ_W-1:0] dt;
+      reg     [   DN_W-1:0] dn_p5;
+      reg     [  ALPHA_W:0] ds_p5;
+      reg     [   SQ_W-1:0] dt_p5;
+      reg     [ALPHA_W-1:0] lane_alpha;
+      integer               lane;
 
       always @(*) begin
         dn = {DN_W{1'b0}};
@@ -210,9 +210,9 @@ module avp_pu_estimator (
         dt_p5 <= dt;
       end
 
-      assign pe_dn_p5[z*DN_W+:DN_W]               = dn_p5;
-      assign pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1]   = ds_p5;
-      assign pe_dt_p5[z*SQ_W+:SQ_W]               = dt_p5;
+      assign pe_dn_p5[z*DN_W+:DN_W]             = dn_p5;
+      assign pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1] = ds_p5;
+      assign pe_dt_p5[z*SQ_W+:SQ_W]             = dt_p5;
     end
   endgenerate
 
@@ -228,7 +228,7 @@ module avp_pu_estimator (
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
-      wire add   = pe_smp_v_pipe[5] && (pe_smp_set_pipe[5] == s);
+      wire add = pe_smp_v_pipe[5] && (pe_smp_set_pipe[5] == s);
       wire set_gclk;
 
       avp_clock_gate u_gate (
@@ -240,17 +240,17 @@ module avp_pu_estimator (
       );
 
       for (z = 0; z < ZONES; z = z + 1) begin : g_zone
-        reg [N_W-1:0]    cnt_q;
-        reg [S_W-1:0]    ssum_q;
-        reg [T_W-1:0]    tsum_q;
+        reg  [  N_W-1:0] cnt_q;
+        reg  [  S_W-1:0] ssum_q;
+        reg  [  T_W-1:0] tsum_q;
         wire [ALPHA_W:0] ds = pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1];
-        wire [T_W-1:0]   dt = {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};
+        wire [  T_W-1:0] dt = {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};
 
         // Both upper sums are formed and the lower carry picks one, because
         // synthesis built the whole sum as one ripple adder that missed the clock.
-        wire [T_LO:0]   tsum_lo     = {1'b0, tsum_q[T_LO-1:0]} + {1'b0, dt[T_LO-1:0]};
-        wire [T_HI-1:0] tsum_hi     = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO];
-        wire [T_HI-1:0] tsum_hi_inc = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO] + 1'b1;
+        wire [   T_LO:0] tsum_lo = {1'b0, tsum_q[T_LO-1:0]} + {1'b0, dt[T_LO-1:0]};
+        wire [ T_HI-1:0] tsum_hi = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO];
+        wire [ T_HI-1:0] tsum_hi_inc = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO] + 1'b1;
 
         always @(posedge set_gclk) begin
           if (clear) begin
@@ -272,19 +272,18 @@ module avp_pu_estimator (
   endgenerate
 
   // FOLD SLOT CONTROL
-  wire [REC_W-1:0] pe_drain_rec  = cfg_rec_flat[sq_drain_tag*REC_W+:REC_W];
+  wire [REC_W-1:0] pe_drain_rec = cfg_rec_flat[sq_drain_tag*REC_W+:REC_W];
   wire [RST_W-1:0] pe_drain_stat = sq_stat_flat[sq_drain_tag*RST_W+:RST_W];
   wire pe_drain_run = pe_drain_rec[AVP_REC_PUMODE] && !pe_drain_rec[AVP_REC_BYPASS];
-  wire pe_drain_bad = pe_drain_stat[AVP_RST_CRC] || pe_drain_stat[AVP_RST_REGNUM_ERR]
-                   || pe_drain_stat[AVP_RST_TIMEOUT];
+  wire pe_drain_bad = pe_drain_stat[AVP_RST_CRC] || pe_drain_stat[AVP_RST_REGNUM_ERR] || pe_drain_stat[AVP_RST_TIMEOUT];
 
-  reg              pe_fold_busy;
-  reg [STEP_W-1:0] pe_fold_step;     // cycles since the drain strobe
-  reg              pe_prev_run;      // previous region was running, at its drain strobe
-  reg [TAG_W-1:0]  pe_ctx_tag;
-  reg              pe_ctx_run;
-  reg              pe_ctx_first;
-  reg              pe_ctx_bad;
+  reg pe_fold_busy;
+  reg [STEP_W-1:0] pe_fold_step;  // cycles since the drain strobe
+  reg pe_prev_run;  // previous region was running, at its drain strobe
+  reg [TAG_W-1:0] pe_ctx_tag;
+  reg pe_ctx_run;
+  reg pe_ctx_first;
+  reg pe_ctx_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,26 +308,26 @@ module avp_pu_estimator (
     end
   end
 
-  wire pe_commit = pe_fold_busy && (pe_fold_step == COMMIT_STEP);
+  wire                     pe_commit = pe_fold_busy && (pe_fold_step == COMMIT_STEP);
 
   // FOLD CONTEXT AND STAGING
-  wire                      pf_v;
-  wire [ZONE_W-1:0]         pf_zone;
-  wire                      pf_apply;
-  wire                      pf_first;
-  wire [M_W-1:0]            pf_m;
-  wire [Q_W-1:0]            pf_q;
-  wire [ALPHA_W-1:0]        pf_mean;
-  wire [IVAR_W-1:0]         pf_ivar;
-  wire                      pe_fold_gclk;
-  reg  [SHIFT_W-1:0]        pe_ctx_shift;
-  reg  [ZONES*ALPHA_W-1:0]  pe_ctx_pu_mean;
-  reg  [ZONES*IVAR_W-1:0]   pe_ctx_pu_ivar;
-  reg  [ZONES*M_W-1:0]      pe_stg_m;
-  reg  [ZONES*Q_W-1:0]      pe_stg_q;
-  reg  [ZONES*ALPHA_W-1:0]  pe_stg_mean;
-  reg  [ZONES*IVAR_W-1:0]   pe_stg_ivar;
-  reg  [ZONES-1:0]          pe_stg_wr;     // zone takes its staged values at the commit
+  wire                     pf_v;
+  wire [       ZONE_W-1:0] pf_zone;
+  wire                     pf_apply;
+  wire                     pf_first;
+  wire [          M_W-1:0] pf_m;
+  wire [          Q_W-1:0] pf_q;
+  wire [      ALPHA_W-1:0] pf_mean;
+  wire [       IVAR_W-1:0] pf_ivar;
+  wire                     pe_fold_gclk;
+  reg  [      SHIFT_W-1:0] pe_ctx_shift;
+  reg  [ZONES*ALPHA_W-1:0] pe_ctx_pu_mean;
+  reg  [ ZONES*IVAR_W-1:0] pe_ctx_pu_ivar;
+  reg  [    ZONES*M_W-1:0] pe_stg_m;
+  reg  [    ZONES*Q_W-1:0] pe_stg_q;
+  reg  [ZONES*ALPHA_W-1:0] pe_stg_mean;
+  reg  [ ZONES*IVAR_W-1:0] pe_stg_ivar;
+  reg  [        ZONES-1:0] pe_stg_wr;  // zone takes its staged values at the commit
 
   avp_clock_gate u_gate_fold (
     .clk    (clk),
@@ -345,10 +344,10 @@ module avp_pu_estimator (
       pe_ctx_pu_ivar <= pe_drain_rec[AVP_REC_IVAR+:ZONES*IVAR_W];
     end
     if (pf_v) begin
-      pe_stg_m[pf_zone*M_W+:M_W]             <= pf_m;
-      pe_stg_q[pf_zone*Q_W+:Q_W]             <= pf_q;
-      pe_stg_mean[pf_zone*ALPHA_W+:ALPHA_W]  <= pf_apply ? pf_mean : pe_ctx_pu_mean[pf_zone*ALPHA_W+:ALPHA_W];
-      pe_stg_ivar[pf_zone*IVAR_W+:IVAR_W]    <= pf_apply ? pf_ivar : pe_ctx_pu_ivar[pf_zone*IVAR_W+:IVAR_W];
+      pe_stg_m[pf_zone*M_W+:M_W]            <= pf_m;
+      pe_stg_q[pf_zone*Q_W+:Q_W]            <= pf_q;
+      pe_stg_mean[pf_zone*ALPHA_W+:ALPHA_W] <= pf_apply ? pf_mean : pe_ctx_pu_mean[pf_zone*ALPHA_W+:ALPHA_W];
+      pe_stg_ivar[pf_zone*IVAR_W+:IVAR_W]   <= pf_apply ? pf_ivar : pe_ctx_pu_ivar[pf_zone*IVAR_W+:IVAR_W];
     end
   end
 
@@ -363,11 +362,10 @@ module avp_pu_estimator (
   end
 
   // ZONE ISSUE, ONE ZONE PER CYCLE FROM STEP 1
-  wire               pe_issue_v     = pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}})
-                                   && (pe_fold_step <= ISSUE_LAST);
-  wire [ZONE_W-1:0]  pe_issue_zone  = pe_fold_step[ZONE_W-1:0] - 1'b1;
-  wire [ZONE_W:0]    pe_issue_entry = {pe_ctx_tag[0], pe_issue_zone};
-  wire [N_W-1:0]     pe_issue_n     = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
+  wire                 pe_issue_v = pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}}) && (pe_fold_step <= ISSUE_LAST);
+  wire [   ZONE_W-1:0] pe_issue_zone = pe_fold_step[ZONE_W-1:0] - 1'b1;
+  wire [     ZONE_W:0] pe_issue_entry = {pe_ctx_tag[0], pe_issue_zone};
+  wire [      N_W-1:0] pe_issue_n = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
   wire [M_W*ZONES-1:0] pe_m_flat;
   wire [Q_W*ZONES-1:0] pe_q_flat;
 
@@ -400,23 +398,23 @@ module avp_pu_estimator (
   // Written only at the commit, the last cycle of a fold slot. The gated
   // registers get no clock in reset, so a valid bit on the free-running clock
   // stands for their reset values until the first commit writes every zone.
-  reg [ZONES*M_W-1:0]     pe_m_q;
-  reg [ZONES*Q_W-1:0]     pe_q_q;
-  reg [ZONES*ALPHA_W-1:0] pe_mean_q;
-  reg [ZONES*IVAR_W-1:0]  pe_ivar_q;
-  reg [ZONES*ALPHA_W-1:0] pe_prev_mean_q;   // after the fold slot before the last
-  reg [ZONES*IVAR_W-1:0]  pe_prev_ivar_q;
-  reg                     pe_state_valid;
-  reg [TAG_W-1:0]         pe_last_tag;      // region of the last fold slot
-  wire                    pe_state_gclk;
-  integer                 zone;
+  reg     [    ZONES*M_W-1:0] pe_m_q;
+  reg     [    ZONES*Q_W-1:0] pe_q_q;
+  reg     [ZONES*ALPHA_W-1:0] pe_mean_q;
+  reg     [ ZONES*IVAR_W-1:0] pe_ivar_q;
+  reg     [ZONES*ALPHA_W-1:0] pe_prev_mean_q;  // after the fold slot before the last
+  reg     [ ZONES*IVAR_W-1:0] pe_prev_ivar_q;
+  reg                         pe_state_valid;
+  reg     [        TAG_W-1:0] pe_last_tag;  // region of the last fold slot
+  wire                        pe_state_gclk;
+  integer                     zone;
 
-  wire [ZONES*M_W-1:0]     pe_m_eff         = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
-  wire [ZONES*Q_W-1:0]     pe_q_eff         = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
-  wire [ZONES*ALPHA_W-1:0] pe_mean_eff      = pe_state_valid ? pe_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire [ZONES*IVAR_W-1:0]  pe_ivar_eff      = pe_state_valid ? pe_ivar_q : {ZONES * IVAR_W{1'b1}};
-  wire [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire [ZONES*IVAR_W-1:0]  pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES * IVAR_W{1'b1}};
+  wire    [    ZONES*M_W-1:0] pe_m_eff = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
+  wire    [    ZONES*Q_W-1:0] pe_q_eff = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
+  wire    [ZONES*ALPHA_W-1:0] pe_mean_eff = pe_state_valid ? pe_mean_q : {ZONES * ALPHA_W{1'b0}};
+  wire    [ ZONES*IVAR_W-1:0] pe_ivar_eff = pe_state_valid ? pe_ivar_q : {ZONES * IVAR_W{1'b1}};
+  wire    [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES * ALPHA_W{1'b0}};
+  wire    [ ZONES*IVAR_W-1:0] pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES * IVAR_W{1'b1}};
 
   avp_clock_gate u_gate_state (
     .clk    (clk),
@@ -431,8 +429,8 @@ module avp_pu_estimator (
       pe_prev_mean_q <= pe_mean_eff;
       pe_prev_ivar_q <= pe_ivar_eff;
       for (zone = 0; zone < ZONES; zone = zone + 1) begin
-        pe_m_q[zone*M_W+:M_W]            <= pe_stg_wr[zone] ? pe_stg_m[zone*M_W+:M_W] : pe_m_eff[zone*M_W+:M_W];
-        pe_q_q[zone*Q_W+:Q_W]            <= pe_stg_wr[zone] ? pe_stg_q[zone*Q_W+:Q_W] : pe_q_eff[zone*Q_W+:Q_W];
+        pe_m_q[zone*M_W+:M_W] <= pe_stg_wr[zone] ? pe_stg_m[zone*M_W+:M_W] : pe_m_eff[zone*M_W+:M_W];
+        pe_q_q[zone*Q_W+:Q_W] <= pe_stg_wr[zone] ? pe_stg_q[zone*Q_W+:Q_W] : pe_q_eff[zone*Q_W+:Q_W];
         pe_mean_q[zone*ALPHA_W+:ALPHA_W] <= pe_stg_wr[zone] ? pe_stg_mean[zone*ALPHA_W+:ALPHA_W]
                                                             : pe_mean_eff[zone*ALPHA_W+:ALPHA_W];
         pe_ivar_q[zone*IVAR_W+:IVAR_W]   <= pe_stg_wr[zone] ? pe_stg_ivar[zone*IVAR_W+:IVAR_W]
@@ -460,16 +458,16 @@ module avp_pu_estimator (
   // At the alpha strobe of region n the fold slot of n - 2 has ended and that
   // of n - 1 may have. In that case the state already holds n - 1, and the
   // values after n - 2 are in the previous copy.
-  wire [REC_W-1:0] pe_alpha_rec      = cfg_rec_flat[sq_alpha_tag*REC_W+:REC_W];
-  wire             pe_alpha_run      = pe_alpha_rec[AVP_REC_PUMODE] && !pe_alpha_rec[AVP_REC_BYPASS];
-  wire [TAG_W-1:0] pe_alpha_prev_tag = sq_alpha_tag - 1'b1;
-  wire             pe_use_prev       = (pe_last_tag == pe_alpha_prev_tag);
-  reg              pe_run_1;          // region n - 1 was running, seen at its alpha strobe
-  reg              pe_run_2;          // region n - 2 was running
-  reg              pe_pub_valid;
-  reg [ZONES*ALPHA_W-1:0] pe_pub_mean_q;
-  reg [ZONES*IVAR_W-1:0]  pe_pub_ivar_q;
-  wire             pe_pub_gclk;
+  wire [        REC_W-1:0] pe_alpha_rec = cfg_rec_flat[sq_alpha_tag*REC_W+:REC_W];
+  wire                     pe_alpha_run = pe_alpha_rec[AVP_REC_PUMODE] && !pe_alpha_rec[AVP_REC_BYPASS];
+  wire [        TAG_W-1:0] pe_alpha_prev_tag = sq_alpha_tag - 1'b1;
+  wire                     pe_use_prev = (pe_last_tag == pe_alpha_prev_tag);
+  reg                      pe_run_1;  // region n - 1 was running, seen at its alpha strobe
+  reg                      pe_run_2;  // region n - 2 was running
+  reg                      pe_pub_valid;
+  reg  [ZONES*ALPHA_W-1:0] pe_pub_mean_q;
+  reg  [ ZONES*IVAR_W-1:0] pe_pub_ivar_q;
+  wire                     pe_pub_gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,9 +477,9 @@ module avp_pu_estimator (
       pe_pub_valid <= 1'b0;
     end else if (sq_alpha_v) begin
       pe_pub_valid <= 1'b1;
-      pe_run   <= pe_alpha_run && pe_run_1 && pe_run_2;
-      pe_run_1 <= pe_alpha_run;
-      pe_run_2 <= pe_run_1;
+      pe_run       <= pe_alpha_run && pe_run_1 && pe_run_2;
+      pe_run_1     <= pe_alpha_run;
+      pe_run_2     <= pe_run_1;
     end
   end
 

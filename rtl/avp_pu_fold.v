@@ -27,91 +27,91 @@ module avp_pu_fold (
   `include "avp_params.vh"
   `include "avp_num.vh"
 
-  parameter integer ZONE_W  = AVP_ZONE_W;
+  parameter integer ZONE_W = AVP_ZONE_W;
   parameter integer ALPHA_W = AVP_ALPHA_W;
-  parameter integer IVAR_W  = AVP_IVAR_W;
-  parameter integer N_W     = AVP_PE_N_W;
-  parameter integer S_W     = AVP_PE_S_W;
-  parameter integer T_W     = AVP_PE_T_W;
-  parameter integer RC_W    = AVP_PE_RC_W;
-  parameter integer M_W     = AVP_PE_M_W;
-  parameter integer Q_W     = AVP_PE_Q_W;
+  parameter integer IVAR_W = AVP_IVAR_W;
+  parameter integer N_W = AVP_PE_N_W;
+  parameter integer S_W = AVP_PE_S_W;
+  parameter integer T_W = AVP_PE_T_W;
+  parameter integer RC_W = AVP_PE_RC_W;
+  parameter integer M_W = AVP_PE_M_W;
+  parameter integer Q_W = AVP_PE_Q_W;
   parameter integer SHIFT_W = AVP_PE_SHIFT_W;
 
-  localparam integer LAST     = 14;                 // stage of the outputs
-  localparam integer ROM_W    = AVP_RECIP_W;
-  localparam integer FRAC_W   = AVP_RECIP_IDX_W;
-  localparam integer P_W      = 4;                  // leading-one offset, 0..15
-  localparam integer V1       = AVP_PE_V_ONE;       // 1.0 in the variance format
-  localparam integer RC_LO    = 9;                  // low part of RC in the products
-  localparam integer RC_HI    = RC_W - RC_LO;
-  localparam integer T_PART   = T_W / 3;            // T is taken in three slices
+  localparam integer LAST = 14;  // stage of the outputs
+  localparam integer ROM_W = AVP_RECIP_W;
+  localparam integer FRAC_W = AVP_RECIP_IDX_W;
+  localparam integer P_W = 4;  // leading-one offset, 0..15
+  localparam integer V1 = AVP_PE_V_ONE;  // 1.0 in the variance format
+  localparam integer RC_LO = 9;  // low part of RC in the products
+  localparam integer RC_HI = RC_W - RC_LO;
+  localparam integer T_PART = T_W / 3;  // T is taken in three slices
   localparam integer MAG_HALF = ALPHA_W / 2;
-  localparam integer SQ_W     = 2 * ALPHA_W;
-  localparam integer S_LO     = S_W / 2;
-  localparam integer S_HI     = S_W - S_LO;
-  localparam integer SPLL_W   = S_LO + RC_LO;       // partial products of S and RC
-  localparam integer SPLH_W   = S_LO + RC_HI;
-  localparam integer SPHL_W   = S_HI + RC_LO + 1;
-  localparam integer SPHH_W   = S_HI + RC_HI + 1;
-  localparam integer SPS_W    = S_W + RC_W + 2;
-  localparam integer TPL_W    = T_PART + RC_LO;     // partial products of T and RC
-  localparam integer TPH_W    = T_PART + RC_HI;
-  localparam integer TQL_W    = 2 * T_PART + TPL_W;
-  localparam integer TQH_W    = 2 * T_PART + TPH_W;
-  localparam integer TQH_KEEP = Q_W - RC_LO;        // bits of the high sum below 2^48
-  localparam integer VS_W     = ROM_W + V1 - 8;     // seeded variance, shift 32 - p for p >= 8
-  localparam integer D_W      = Q_W + 1;            // signed differences
-  localparam integer Q_LO     = Q_W / 2;            // lower half of a split mean square sum
-  localparam integer Q_HI     = Q_W - Q_LO;
-  localparam integer M_LO     = (M_W + 1) / 2;      // lower half of the split mean sum
-  localparam integer M_HI     = M_W + 1 - M_LO;
-  localparam integer MH_W     = M_W - 10;           // M >>> 10, LSB 2^-16
-  localparam integer MH_HALF  = MH_W / 2;
-  localparam integer MH2_W    = 2 * MH_W;
-  localparam integer MEAN_SH  = 16;                 // M >>> 16 is MEAN
-  localparam integer MEAN_W   = M_W - MEAN_SH;
-  localparam integer PM_SH    = 16;                 // M = PU_MEAN * 2^16
-  localparam integer PM2_SH   = 12;                 // Mh^2 = PU_MEAN^2 * 2^12
-  localparam integer Q0_SH    = 4;                  // Q = 16 * (Vs + Mh^2)
+  localparam integer SQ_W = 2 * ALPHA_W;
+  localparam integer S_LO = S_W / 2;
+  localparam integer S_HI = S_W - S_LO;
+  localparam integer SPLL_W = S_LO + RC_LO;  // partial products of S and RC
+  localparam integer SPLH_W = S_LO + RC_HI;
+  localparam integer SPHL_W = S_HI + RC_LO + 1;
+  localparam integer SPHH_W = S_HI + RC_HI + 1;
+  localparam integer SPS_W = S_W + RC_W + 2;
+  localparam integer TPL_W = T_PART + RC_LO;  // partial products of T and RC
+  localparam integer TPH_W = T_PART + RC_HI;
+  localparam integer TQL_W = 2 * T_PART + TPL_W;
+  localparam integer TQH_W = 2 * T_PART + TPH_W;
+  localparam integer TQH_KEEP = Q_W - RC_LO;  // bits of the high sum below 2^48
+  localparam integer VS_W = ROM_W + V1 - 8;  // seeded variance, shift 32 - p for p >= 8
+  localparam integer D_W = Q_W + 1;  // signed differences
+  localparam integer Q_LO = Q_W / 2;  // lower half of a split mean square sum
+  localparam integer Q_HI = Q_W - Q_LO;
+  localparam integer M_LO = (M_W + 1) / 2;  // lower half of the split mean sum
+  localparam integer M_HI = M_W + 1 - M_LO;
+  localparam integer MH_W = M_W - 10;  // M >>> 10, LSB 2^-16
+  localparam integer MH_HALF = MH_W / 2;
+  localparam integer MH2_W = 2 * MH_W;
+  localparam integer MEAN_SH = 16;  // M >>> 16 is MEAN
+  localparam integer MEAN_W = M_W - MEAN_SH;
+  localparam integer PM_SH = 16;  // M = PU_MEAN * 2^16
+  localparam integer PM2_SH = 12;  // Mh^2 = PU_MEAN^2 * 2^12
+  localparam integer Q0_SH = 4;  // Q = 16 * (Vs + Mh^2)
 
-  localparam integer SHL_W    = 6;
-  localparam [SHL_W-1:0]   V1_SHL     = V1[SHL_W-1:0];
-  localparam [IVAR_W-1:0]  IVAR_FLOOR = AVP_PE_IVAR_FLOOR[IVAR_W-1:0];
-  localparam [ALPHA_W-1:0] MEAN_MAX   = {1'b0, {(ALPHA_W - 1) {1'b1}}};
-  localparam [ALPHA_W-1:0] MEAN_MIN   = {1'b1, {(ALPHA_W - 1) {1'b0}}};
+  localparam integer SHL_W = 6;
+  localparam [SHL_W-1:0] V1_SHL = V1[SHL_W-1:0];
+  localparam [IVAR_W-1:0] IVAR_FLOOR = AVP_PE_IVAR_FLOOR[IVAR_W-1:0];
+  localparam [ALPHA_W-1:0] MEAN_MAX = {1'b0, {(ALPHA_W - 1) {1'b1}}};
+  localparam [ALPHA_W-1:0] MEAN_MIN = {1'b1, {(ALPHA_W - 1) {1'b0}}};
 
-  input  wire                clk;
-  input  wire                rst_n;
-  input  wire                pe_fold_v;
-  input  wire [ZONE_W-1:0]   pe_fold_zone;
-  input  wire                pe_fold_apply;
-  input  wire                pe_fold_first;
-  input  wire [SHIFT_W-1:0]  pe_fold_shift;
-  input  wire [N_W-1:0]      pe_fold_n;
-  input  wire [S_W-1:0]      pe_fold_s;
-  input  wire [T_W-1:0]      pe_fold_t;
-  input  wire [M_W-1:0]      pe_fold_m;
-  input  wire [Q_W-1:0]      pe_fold_q;
-  input  wire [ALPHA_W-1:0]  pe_fold_pu_mean;
-  input  wire [IVAR_W-1:0]   pe_fold_pu_ivar;
-  output wire                pf_v;
-  output wire [ZONE_W-1:0]   pf_zone;
-  output wire                pf_apply;
-  output wire                pf_first;
-  output wire [M_W-1:0]      pf_m;
-  output wire [Q_W-1:0]      pf_q;
-  output wire [ALPHA_W-1:0]  pf_mean;
-  output wire [IVAR_W-1:0]   pf_ivar;
+  input wire clk;
+  input wire rst_n;
+  input wire pe_fold_v;
+  input wire [ZONE_W-1:0] pe_fold_zone;
+  input wire pe_fold_apply;
+  input wire pe_fold_first;
+  input wire [SHIFT_W-1:0] pe_fold_shift;
+  input wire [N_W-1:0] pe_fold_n;
+  input wire [S_W-1:0] pe_fold_s;
+  input wire [T_W-1:0] pe_fold_t;
+  input wire [M_W-1:0] pe_fold_m;
+  input wire [Q_W-1:0] pe_fold_q;
+  input wire [ALPHA_W-1:0] pe_fold_pu_mean;
+  input wire [IVAR_W-1:0] pe_fold_pu_ivar;
+  output wire pf_v;
+  output wire [ZONE_W-1:0] pf_zone;
+  output wire pf_apply;
+  output wire pf_first;
+  output wire [M_W-1:0] pf_m;
+  output wire [Q_W-1:0] pf_q;
+  output wire [ALPHA_W-1:0] pf_mean;
+  output wire [IVAR_W-1:0] pf_ivar;
 
   // CONTROL PIPELINE
 
   // Bit k of each pipe belongs to stage k
-  reg [LAST:1]     pf_v_pipe;
-  reg [LAST:1]     pf_apply_pipe;
-  reg [LAST:1]     pf_first_pipe;
-  reg [ZONE_W-1:0] pf_zone_pipe[1:LAST];
-  integer          stage;
+  reg     [    LAST:1] pf_v_pipe;
+  reg     [    LAST:1] pf_apply_pipe;
+  reg     [    LAST:1] pf_first_pipe;
+  reg     [ZONE_W-1:0] pf_zone_pipe  [1:LAST];
+  integer              stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,9 +122,9 @@ module avp_pu_fold (
         pf_zone_pipe[stage] <= {ZONE_W{1'b0}};
       end
     end else begin
-      pf_v_pipe     <= {pf_v_pipe[LAST-1:1], pe_fold_v};
-      pf_apply_pipe <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
-      pf_first_pipe <= {pf_first_pipe[LAST-1:1], pe_fold_first};
+      pf_v_pipe       <= {pf_v_pipe[LAST-1:1], pe_fold_v};
+      pf_apply_pipe   <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
+      pf_first_pipe   <= {pf_first_pipe[LAST-1:1], pe_fold_first};
       pf_zone_pipe[1] <= pe_fold_zone;
       for (stage = 2; stage <= LAST; stage = stage + 1) begin
         pf_zone_pipe[stage] <= pf_zone_pipe[stage-1];
@@ -153,7 +153,7 @@ module avp_pu_fold (
   // Restart reads it for a zone in stage 2 and the fold in stage 12. The four
   // zones enter on consecutive cycles, so the two reads never meet.
   wire [FRAC_W-1:0] pf_rom_index;
-  wire [ROM_W-1:0]  pf_rom_value;
+  wire [ ROM_W-1:0] pf_rom_value;
   reg  [FRAC_W-1:0] pf_seed_frac_s2;
   reg  [FRAC_W-1:0] pf_v_frac_s12;
 
@@ -166,13 +166,13 @@ module avp_pu_fold (
 
   // STAGE 1, INPUTS
   reg [SHIFT_W-1:0] pf_shift_s1;
-  reg [N_W-1:0]     pf_n_s1;
-  reg [S_W-1:0]     pf_s_s1;
-  reg [T_W-1:0]     pf_t_s1;
-  reg [M_W-1:0]     pf_m_s1;
-  reg [Q_W-1:0]     pf_q_s1;
+  reg [    N_W-1:0] pf_n_s1;
+  reg [    S_W-1:0] pf_s_s1;
+  reg [    T_W-1:0] pf_t_s1;
+  reg [    M_W-1:0] pf_m_s1;
+  reg [    Q_W-1:0] pf_q_s1;
   reg [ALPHA_W-1:0] pf_pu_mean_s1;
-  reg [IVAR_W-1:0]  pf_pu_ivar_s1;
+  reg [ IVAR_W-1:0] pf_pu_ivar_s1;
 
   always @(posedge pf_gclk) begin
     pf_shift_s1   <= pe_fold_shift;
@@ -186,12 +186,12 @@ module avp_pu_fold (
   end
 
   // STAGE 2, COUNT RECIPROCAL AND SEED INDEX
-  wire [RC_W-1:0]   pf_rc;
-  wire [IVAR_W-1:0] pf_seed_ivar;
-  reg  [P_W-1:0]    pf_seed_msb;
-  reg  [FRAC_W-1:0] pf_seed_frac;
-  reg  [IVAR_W+FRAC_W-1:0] pf_seed_align;
-  integer           bit_pos;
+  wire    [         RC_W-1:0] pf_rc;
+  wire    [       IVAR_W-1:0] pf_seed_ivar;
+  reg     [          P_W-1:0] pf_seed_msb;
+  reg     [       FRAC_W-1:0] pf_seed_frac;
+  reg     [IVAR_W+FRAC_W-1:0] pf_seed_align;
+  integer                     bit_pos;
 
   avp_count_rom u_count (
     .cr_count(pf_n_s1),
@@ -216,17 +216,17 @@ module avp_pu_fold (
   // One copy of RC for the S products and one for each slice of T. The keep
   // attribute stops synthesis from merging them, because one shared copy
   // drove over 50 product cells through its recoding and missed the clock.
-  (* keep *) reg [RC_W-1:0] pf_rc_s2;
-  (* keep *) reg [RC_W-1:0] pf_rc_t0_s2;
-  (* keep *) reg [RC_W-1:0] pf_rc_t1_s2;
-  (* keep *) reg [RC_W-1:0] pf_rc_t2_s2;
-  reg [P_W-1:0]     pf_seed_msb_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_t0_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_t1_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_t2_s2;
+  reg [    P_W-1:0] pf_seed_msb_s2;
   reg [ALPHA_W-1:0] pf_pm_mag_s2;
   reg [SHIFT_W-1:0] pf_shift_s2;
-  reg [S_W-1:0]     pf_s_s2;
-  reg [T_W-1:0]     pf_t_s2;
-  reg [M_W-1:0]     pf_m_s2;
-  reg [Q_W-1:0]     pf_q_s2;
+  reg [    S_W-1:0] pf_s_s2;
+  reg [    T_W-1:0] pf_t_s2;
+  reg [    M_W-1:0] pf_m_s2;
+  reg [    Q_W-1:0] pf_q_s2;
   reg [ALPHA_W-1:0] pf_pu_mean_s2;
 
   always @(posedge pf_gclk) begin
@@ -248,35 +248,35 @@ module avp_pu_fold (
   // STAGE 3, PARTIAL PRODUCTS
   // T is cut into three 12-bit slices, because the product adders of two
   // 18-bit halves were too long for one cycle.
-  wire               [S_LO-1:0]  pf_s_lo  = pf_s_s2[S_LO-1:0];
-  wire signed        [S_HI-1:0]  pf_s_hi  = pf_s_s2[S_W-1:S_LO];
-  wire signed        [RC_LO:0]   pf_rc_lo = {1'b0, pf_rc_s2[RC_LO-1:0]};
-  wire signed        [RC_HI:0]   pf_rc_hi = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
-  wire [MAG_HALF-1:0]            pf_pm_hi = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
-  wire [MAG_HALF-1:0]            pf_pm_lo = pf_pm_mag_s2[MAG_HALF-1:0];
-  wire [T_PART-1:0]              pf_t0    = pf_t_s2[T_PART-1:0];
-  wire [T_PART-1:0]              pf_t1    = pf_t_s2[2*T_PART-1:T_PART];
-  wire [T_PART-1:0]              pf_t2    = pf_t_s2[T_W-1:2*T_PART];
+  wire        [    S_LO-1:0] pf_s_lo = pf_s_s2[S_LO-1:0];
+  wire signed [    S_HI-1:0] pf_s_hi = pf_s_s2[S_W-1:S_LO];
+  wire signed [     RC_LO:0] pf_rc_lo = {1'b0, pf_rc_s2[RC_LO-1:0]};
+  wire signed [     RC_HI:0] pf_rc_hi = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
+  wire        [MAG_HALF-1:0] pf_pm_hi = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
+  wire        [MAG_HALF-1:0] pf_pm_lo = pf_pm_mag_s2[MAG_HALF-1:0];
+  wire        [  T_PART-1:0] pf_t0 = pf_t_s2[T_PART-1:0];
+  wire        [  T_PART-1:0] pf_t1 = pf_t_s2[2*T_PART-1:T_PART];
+  wire        [  T_PART-1:0] pf_t2 = pf_t_s2[T_W-1:2*T_PART];
 
-  reg [SPLL_W-1:0]          pf_sp_ll_s3;
-  reg [SPLH_W-1:0]          pf_sp_lh_s3;
-  reg signed [SPHL_W-1:0]   pf_sp_hl_s3;
-  reg signed [SPHH_W-1:0]   pf_sp_hh_s3;
-  reg [TPL_W-1:0]           pf_tp_l0_s3;     // slice k of T times the low part of RC
-  reg [TPL_W-1:0]           pf_tp_l1_s3;
-  reg [TPL_W-1:0]           pf_tp_l2_s3;
-  reg [TPH_W-1:0]           pf_tp_h0_s3;     // slice k of T times the high part of RC
-  reg [TPH_W-1:0]           pf_tp_h1_s3;
-  reg [TPH_W-1:0]           pf_tp_h2_s3;
-  reg [ROM_W-1:0]           pf_seed_rcp_s3;
-  reg [P_W-1:0]             pf_seed_msb_s3;
-  reg [ALPHA_W-1:0]         pf_pm2_hh_s3;
-  reg [ALPHA_W-1:0]         pf_pm2_hl_s3;
-  reg [ALPHA_W-1:0]         pf_pm2_ll_s3;
-  reg [SHIFT_W-1:0]         pf_shift_s3;
-  reg [M_W-1:0]             pf_m_s3;
-  reg [Q_W-1:0]             pf_q_s3;
-  reg [ALPHA_W-1:0]         pf_pu_mean_s3;
+  reg         [  SPLL_W-1:0] pf_sp_ll_s3;
+  reg         [  SPLH_W-1:0] pf_sp_lh_s3;
+  reg signed  [  SPHL_W-1:0] pf_sp_hl_s3;
+  reg signed  [  SPHH_W-1:0] pf_sp_hh_s3;
+  reg         [   TPL_W-1:0] pf_tp_l0_s3;  // slice k of T times the low part of RC
+  reg         [   TPL_W-1:0] pf_tp_l1_s3;
+  reg         [   TPL_W-1:0] pf_tp_l2_s3;
+  reg         [   TPH_W-1:0] pf_tp_h0_s3;  // slice k of T times the high part of RC
+  reg         [   TPH_W-1:0] pf_tp_h1_s3;
+  reg         [   TPH_W-1:0] pf_tp_h2_s3;
+  reg         [   ROM_W-1:0] pf_seed_rcp_s3;
+  reg         [     P_W-1:0] pf_seed_msb_s3;
+  reg         [ ALPHA_W-1:0] pf_pm2_hh_s3;
+  reg         [ ALPHA_W-1:0] pf_pm2_hl_s3;
+  reg         [ ALPHA_W-1:0] pf_pm2_ll_s3;
+  reg         [ SHIFT_W-1:0] pf_shift_s3;
+  reg         [     M_W-1:0] pf_m_s3;
+  reg         [     Q_W-1:0] pf_q_s3;
+  reg         [ ALPHA_W-1:0] pf_pu_mean_s3;
 
   always @(posedge pf_gclk) begin
     pf_sp_ll_s3    <= pf_s_lo * pf_rc_s2[RC_LO-1:0];
@@ -313,30 +313,29 @@ module avp_pu_fold (
   wire [TQH_W-1:0]             pf_tq_hi  = {pf_tp_h2_s3, {(2 * T_PART) {1'b0}}}
                                          + {{T_PART{1'b0}}, pf_tp_h1_s3, {T_PART{1'b0}}}
                                          + {{(2 * T_PART) {1'b0}}, pf_tp_h0_s3};
-  wire [SHL_W-1:0]             pf_seed_shl = V1_SHL - {{(SHL_W - P_W) {1'b0}}, pf_seed_msb_s3};
-  wire [VS_W-1:0]              pf_vs       = {{(VS_W - ROM_W) {1'b0}}, pf_seed_rcp_s3} << pf_seed_shl;
-  wire [M_W-1:0]               pf_m_seed   = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s3[ALPHA_W-1]}}, pf_pu_mean_s3,
-                                              {PM_SH{1'b0}}};
+  wire [SHL_W-1:0] pf_seed_shl = V1_SHL - {{(SHL_W - P_W) {1'b0}}, pf_seed_msb_s3};
+  wire [VS_W-1:0] pf_vs = {{(VS_W - ROM_W) {1'b0}}, pf_seed_rcp_s3} << pf_seed_shl;
+  wire [M_W-1:0] pf_m_seed = {{(M_W - ALPHA_W - PM_SH) {pf_pu_mean_s3[ALPHA_W-1]}}, pf_pu_mean_s3, {PM_SH{1'b0}}};
 
-  reg [M_W-1:0]        pf_mr_s4;
-  reg [TQL_W-1:0]      pf_tq_lo_s4;
-  reg [TQH_KEEP-1:0]   pf_tq_hi_s4;
-  reg [VS_W-1:0]       pf_vs_s4;
-  reg [SQ_W-1:0]       pf_pm2_s4;
-  reg [M_W-1:0]        pf_m_in_s4;
-  reg [SHIFT_W-1:0]    pf_shift_s4;
-  reg [Q_W-1:0]        pf_q_s4;
+  reg [M_W-1:0] pf_mr_s4;
+  reg [TQL_W-1:0] pf_tq_lo_s4;
+  reg [TQH_KEEP-1:0] pf_tq_hi_s4;
+  reg [VS_W-1:0] pf_vs_s4;
+  reg [SQ_W-1:0] pf_pm2_s4;
+  reg [M_W-1:0] pf_m_in_s4;
+  reg [SHIFT_W-1:0] pf_shift_s4;
+  reg [Q_W-1:0] pf_q_s4;
 
   always @(posedge pf_gclk) begin
-    pf_mr_s4    <= pf_sp_sum[M_W-1:0];
+    pf_mr_s4 <= pf_sp_sum[M_W-1:0];
     pf_tq_lo_s4 <= pf_tq_lo;
     pf_tq_hi_s4 <= pf_tq_hi[TQH_KEEP-1:0];
-    pf_vs_s4    <= pf_vs;
+    pf_vs_s4 <= pf_vs;
     pf_pm2_s4   <= {pf_pm2_hh_s3, {ALPHA_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, pf_pm2_hl_s3, {(MAG_HALF + 1) {1'b0}}}
                  + {{ALPHA_W{1'b0}}, pf_pm2_ll_s3};
-    pf_m_in_s4  <= pf_first_pipe[3] ? pf_m_seed : pf_m_s3;
+    pf_m_in_s4 <= pf_first_pipe[3] ? pf_m_seed : pf_m_s3;
     pf_shift_s4 <= pf_shift_s3;
-    pf_q_s4     <= pf_q_s3;
+    pf_q_s4 <= pf_q_s3;
   end
 
   // STAGE 5, SEEDED MEAN SQUARE, LOWER REGION MEAN SQUARE AND MEAN DIFFERENCE
@@ -344,59 +343,59 @@ module avp_pu_fold (
   // carry registered, because the 48-bit sum missed the clock in one stage.
   wire [Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
                             + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
-  wire [Q_W-1:0] pf_qr_a   = {{(Q_W - TQL_W) {1'b0}}, pf_tq_lo_s4};
-  wire [Q_W-1:0] pf_qr_b   = {pf_tq_hi_s4, {RC_LO{1'b0}}};
+  wire [Q_W-1:0] pf_qr_a = {{(Q_W - TQL_W) {1'b0}}, pf_tq_lo_s4};
+  wire [Q_W-1:0] pf_qr_b = {pf_tq_hi_s4, {RC_LO{1'b0}}};
 
   reg signed [M_W:0] pf_dm_s5;
-  reg [M_W-1:0]      pf_m_in_s5;
-  reg [Q_W-1:0]      pf_q_seed_s5;
-  reg [Q_LO:0]       pf_qr_lo_s5;      // lower half and its carry
-  reg [Q_HI-1:0]     pf_qr_hi_a_s5;
-  reg [Q_HI-1:0]     pf_qr_hi_b_s5;
-  reg [SHIFT_W-1:0]  pf_shift_s5;
-  reg [Q_W-1:0]      pf_q_s5;
+  reg [M_W-1:0] pf_m_in_s5;
+  reg [Q_W-1:0] pf_q_seed_s5;
+  reg [Q_LO:0] pf_qr_lo_s5;  // lower half and its carry
+  reg [Q_HI-1:0] pf_qr_hi_a_s5;
+  reg [Q_HI-1:0] pf_qr_hi_b_s5;
+  reg [SHIFT_W-1:0] pf_shift_s5;
+  reg [Q_W-1:0] pf_q_s5;
 
   always @(posedge pf_gclk) begin
-    pf_dm_s5     <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in_s4[M_W-1], pf_m_in_s4};
-    pf_m_in_s5   <= pf_m_in_s4;
-    pf_q_seed_s5 <= pf_q_seed;
+    pf_dm_s5      <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in_s4[M_W-1], pf_m_in_s4};
+    pf_m_in_s5    <= pf_m_in_s4;
+    pf_q_seed_s5  <= pf_q_seed;
     pf_qr_lo_s5   <= {1'b0, pf_qr_a[Q_LO-1:0]} + {1'b0, pf_qr_b[Q_LO-1:0]};
     pf_qr_hi_a_s5 <= pf_qr_a[Q_W-1:Q_LO];
     pf_qr_hi_b_s5 <= pf_qr_b[Q_W-1:Q_LO];
-    pf_shift_s5  <= pf_shift_s4;
-    pf_q_s5      <= pf_q_s4;
+    pf_shift_s5   <= pf_shift_s4;
+    pf_q_s5       <= pf_q_s4;
   end
 
   // STAGE 6, SHIFTED MEAN STEP AND LOWER NEW MEAN, MEAN SQUARE BEFORE THE FOLD, UPPER REGION MEAN SQUARE
   // A zone that does not fold gets a zero step, which keeps the select off the adders.
   // The new mean is added in two halves over stages 6 and 7 with the carry
   // registered, because the 35-bit sum missed the clock in one stage.
-  wire signed [M_W:0]  pf_dm_shifted = pf_dm_s5 >>> pf_shift_s5;
-  wire [M_W:0]         pf_dm_step    = pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
-  wire [M_W:0]         pf_m_in_wide  = {pf_m_in_s5[M_W-1], pf_m_in_s5};
-  reg [M_LO:0]         pf_m_lo_s6;       // lower half and its carry
-  reg [M_HI-1:0]       pf_m_hi_a_s6;
-  reg [M_HI-1:0]       pf_m_hi_b_s6;
-  reg [Q_W-1:0]        pf_q_in_s6;
-  reg [Q_W-1:0]        pf_qr_s6;
-  reg [SHIFT_W-1:0]    pf_shift_s6;
+  wire signed [      M_W:0] pf_dm_shifted = pf_dm_s5 >>> pf_shift_s5;
+  wire        [      M_W:0] pf_dm_step = pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
+  wire        [      M_W:0] pf_m_in_wide = {pf_m_in_s5[M_W-1], pf_m_in_s5};
+  reg         [     M_LO:0] pf_m_lo_s6;  // lower half and its carry
+  reg         [   M_HI-1:0] pf_m_hi_a_s6;
+  reg         [   M_HI-1:0] pf_m_hi_b_s6;
+  reg         [    Q_W-1:0] pf_q_in_s6;
+  reg         [    Q_W-1:0] pf_qr_s6;
+  reg         [SHIFT_W-1:0] pf_shift_s6;
 
   always @(posedge pf_gclk) begin
-    pf_m_lo_s6    <= {1'b0, pf_m_in_wide[M_LO-1:0]} + {1'b0, pf_dm_step[M_LO-1:0]};
-    pf_m_hi_a_s6  <= pf_m_in_wide[M_W:M_LO];
-    pf_m_hi_b_s6  <= pf_dm_step[M_W:M_LO];
-    pf_q_in_s6    <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
-    pf_qr_s6      <= {pf_qr_hi_a_s5 + pf_qr_hi_b_s5 + {{(Q_HI - 1) {1'b0}}, pf_qr_lo_s5[Q_LO]}, pf_qr_lo_s5[Q_LO-1:0]};
-    pf_shift_s6   <= pf_shift_s5;
+    pf_m_lo_s6   <= {1'b0, pf_m_in_wide[M_LO-1:0]} + {1'b0, pf_dm_step[M_LO-1:0]};
+    pf_m_hi_a_s6 <= pf_m_in_wide[M_W:M_LO];
+    pf_m_hi_b_s6 <= pf_dm_step[M_W:M_LO];
+    pf_q_in_s6   <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
+    pf_qr_s6     <= {pf_qr_hi_a_s5 + pf_qr_hi_b_s5 + {{(Q_HI - 1) {1'b0}}, pf_qr_lo_s5[Q_LO]}, pf_qr_lo_s5[Q_LO-1:0]};
+    pf_shift_s6  <= pf_shift_s5;
   end
 
   // STAGE 7, UPPER NEW MEAN AND MEAN SQUARE DIFFERENCE
-  wire [M_HI-1:0] pf_m_hi = pf_m_hi_a_s6 + pf_m_hi_b_s6 + {{(M_HI - 1) {1'b0}}, pf_m_lo_s6[M_LO]};
+  wire       [   M_HI-1:0] pf_m_hi = pf_m_hi_a_s6 + pf_m_hi_b_s6 + {{(M_HI - 1) {1'b0}}, pf_m_lo_s6[M_LO]};
 
-  reg [M_W-1:0]        pf_m_new_s7;
-  reg signed [D_W-1:0] pf_dq_s7;
-  reg [Q_W-1:0]        pf_q_in_s7;
-  reg [SHIFT_W-1:0]    pf_shift_s7;
+  reg        [    M_W-1:0] pf_m_new_s7;
+  reg signed [    D_W-1:0] pf_dq_s7;
+  reg        [    Q_W-1:0] pf_q_in_s7;
+  reg        [SHIFT_W-1:0] pf_shift_s7;
 
   always @(posedge pf_gclk) begin
     pf_m_new_s7 <= {pf_m_hi[M_HI-2:0], pf_m_lo_s6[M_LO-1:0]};
@@ -407,18 +406,16 @@ module avp_pu_fold (
 
   // STAGE 8, SHIFTED MEAN SQUARE STEP, MEAN AND |Mh|
   wire [MEAN_W-1:0] pf_mean_wide = pf_m_new_s7[M_W-1:MEAN_SH];
-  wire [MH_W-1:0]   pf_mh        = pf_m_new_s7[M_W-1:M_W-MH_W];
-  wire              pf_mean_high = !pf_mean_wide[MEAN_W-1]
-                                && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
-  wire              pf_mean_low  = pf_mean_wide[MEAN_W-1]
-                                && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
+  wire [MH_W-1:0] pf_mh = pf_m_new_s7[M_W-1:M_W-MH_W];
+  wire pf_mean_high = !pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
+  wire pf_mean_low = pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
 
   wire signed [D_W-1:0] pf_dq_shifted = pf_dq_s7 >>> pf_shift_s7;
-  reg signed [D_W-1:0]  pf_dq_step_s8;
-  reg [Q_W-1:0]        pf_q_in_s8;
-  reg [M_W-1:0]        pf_m_new_s8;
-  reg [ALPHA_W-1:0]    pf_mean_s8;
-  reg [MH_W-1:0]       pf_mh_mag_s8;
+  reg signed [D_W-1:0] pf_dq_step_s8;
+  reg [Q_W-1:0] pf_q_in_s8;
+  reg [M_W-1:0] pf_m_new_s8;
+  reg [ALPHA_W-1:0] pf_mean_s8;
+  reg [MH_W-1:0] pf_mh_mag_s8;
 
   always @(posedge pf_gclk) begin
     pf_dq_step_s8 <= pf_apply_pipe[7] ? pf_dq_shifted : {D_W{1'b0}};
@@ -433,14 +430,14 @@ module avp_pu_fold (
   wire [MH_HALF-1:0] pf_mh_hi = pf_mh_mag_s8[MH_W-1:MH_HALF];
   wire [MH_HALF-1:0] pf_mh_lo = pf_mh_mag_s8[MH_HALF-1:0];
 
-  reg [MH_W-1:0]    pf_mh2_hh_s9;
-  reg [MH_W-1:0]    pf_mh2_hl_s9;
-  reg [MH_W-1:0]    pf_mh2_ll_s9;
-  reg [Q_LO:0]      pf_q_lo_s9;       // lower half and its carry
-  reg [Q_HI-1:0]    pf_q_hi_a_s9;
-  reg [Q_HI-1:0]    pf_q_hi_b_s9;
-  reg [M_W-1:0]     pf_m_new_s9;
-  reg [ALPHA_W-1:0] pf_mean_s9;
+  reg  [   MH_W-1:0] pf_mh2_hh_s9;
+  reg  [   MH_W-1:0] pf_mh2_hl_s9;
+  reg  [   MH_W-1:0] pf_mh2_ll_s9;
+  reg  [     Q_LO:0] pf_q_lo_s9;  // lower half and its carry
+  reg  [   Q_HI-1:0] pf_q_hi_a_s9;
+  reg  [   Q_HI-1:0] pf_q_hi_b_s9;
+  reg  [    M_W-1:0] pf_m_new_s9;
+  reg  [ALPHA_W-1:0] pf_mean_s9;
 
   always @(posedge pf_gclk) begin
     pf_mh2_hh_s9 <= pf_mh_hi * pf_mh_hi;
@@ -454,9 +451,9 @@ module avp_pu_fold (
   end
 
   // STAGE 10, Mh SQUARED, UPPER NEW MEAN SQUARE
-  reg [MH2_W-1:0]   pf_mh2_s10;
-  reg [Q_W-1:0]     pf_q_new_s10;
-  reg [M_W-1:0]     pf_m_new_s10;
+  reg [  MH2_W-1:0] pf_mh2_s10;
+  reg [    Q_W-1:0] pf_q_new_s10;
+  reg [    M_W-1:0] pf_m_new_s10;
   reg [ALPHA_W-1:0] pf_mean_s10;
 
   always @(posedge pf_gclk) begin
@@ -464,14 +461,14 @@ module avp_pu_fold (
                   + {{MH_W{1'b0}}, pf_mh2_ll_s9};
     pf_q_new_s10 <= {pf_q_hi_a_s9 + pf_q_hi_b_s9 + {{(Q_HI - 1) {1'b0}}, pf_q_lo_s9[Q_LO]}, pf_q_lo_s9[Q_LO-1:0]};
     pf_m_new_s10 <= pf_m_new_s9;
-    pf_mean_s10  <= pf_mean_s9;
+    pf_mean_s10 <= pf_mean_s9;
   end
 
   // STAGE 11, VARIANCE
-  reg signed [D_W-1:0] pf_var_s11;
-  reg [Q_W-1:0]        pf_q_new_s11;
-  reg [M_W-1:0]        pf_m_new_s11;
-  reg [ALPHA_W-1:0]    pf_mean_s11;
+  reg signed [    D_W-1:0] pf_var_s11;
+  reg        [    Q_W-1:0] pf_q_new_s11;
+  reg        [    M_W-1:0] pf_m_new_s11;
+  reg        [ALPHA_W-1:0] pf_mean_s11;
 
   always @(posedge pf_gclk) begin
     pf_var_s11   <= {{(Q0_SH + 1) {1'b0}}, pf_q_new_s10[Q_W-1:Q0_SH]} - {1'b0, pf_mh2_s10};
@@ -481,9 +478,9 @@ module avp_pu_fold (
   end
 
   // STAGE 12, CLAMP AT 1.0 AND RECIPROCAL INDEX
-  reg [P_W-1:0]    pf_v_msb;
-  reg [FRAC_W-1:0] pf_v_frac;
-  integer          var_pos;
+  reg     [   P_W-1:0] pf_v_msb;
+  reg     [FRAC_W-1:0] pf_v_frac;
+  integer              var_pos;
 
   // A variance below 1.0, negative ones included, leaves p = 32 and f = 0.
   // V1 is a multiple of 16, so the low four bits of the position are p - 32.
@@ -500,9 +497,9 @@ module avp_pu_fold (
     end
   end
 
-  reg [P_W-1:0]     pf_v_msb_s12;
-  reg [Q_W-1:0]     pf_q_new_s12;
-  reg [M_W-1:0]     pf_m_new_s12;
+  reg [    P_W-1:0] pf_v_msb_s12;
+  reg [    Q_W-1:0] pf_q_new_s12;
+  reg [    M_W-1:0] pf_m_new_s12;
   reg [ALPHA_W-1:0] pf_mean_s12;
 
   always @(posedge pf_gclk) begin
@@ -514,10 +511,10 @@ module avp_pu_fold (
   end
 
   // STAGE 13, RECIPROCAL
-  reg [ROM_W-1:0]   pf_v_rcp_s13;
-  reg [P_W-1:0]     pf_v_msb_s13;
-  reg [Q_W-1:0]     pf_q_new_s13;
-  reg [M_W-1:0]     pf_m_new_s13;
+  reg [  ROM_W-1:0] pf_v_rcp_s13;
+  reg [    P_W-1:0] pf_v_msb_s13;
+  reg [    Q_W-1:0] pf_q_new_s13;
+  reg [    M_W-1:0] pf_m_new_s13;
   reg [ALPHA_W-1:0] pf_mean_s13;
 
   always @(posedge pf_gclk) begin
@@ -529,9 +526,9 @@ module avp_pu_fold (
   end
 
   // STAGE 14, INVERSE VARIANCE
-  reg [IVAR_W-1:0]  pf_ivar_s14;
-  reg [Q_W-1:0]     pf_q_new_s14;
-  reg [M_W-1:0]     pf_m_new_s14;
+  reg [ IVAR_W-1:0] pf_ivar_s14;
+  reg [    Q_W-1:0] pf_q_new_s14;
+  reg [    M_W-1:0] pf_m_new_s14;
   reg [ALPHA_W-1:0] pf_mean_s14;
 
   always @(posedge pf_gclk) begin

@@ -9,17 +9,17 @@ module avp_ram_1r1w (
   rdata
 );
 
-  parameter integer DEPTH  = 128;
-  parameter integer WIDTH  = 64;
+  parameter integer DEPTH = 128;
+  parameter integer WIDTH = 64;
   parameter integer ADDR_W = 7;
 
-  input  wire              clk;
-  input  wire              we;
-  input  wire [ADDR_W-1:0] waddr;
-  input  wire [WIDTH-1:0]  wdata;
-  input  wire              re;
-  input  wire [ADDR_W-1:0] raddr;
-  output wire [WIDTH-1:0]  rdata;
+  input wire clk;
+  input wire we;
+  input wire [ADDR_W-1:0] waddr;
+  input wire [WIDTH-1:0] wdata;
+  input wire re;
+  input wire [ADDR_W-1:0] raddr;
+  output wire [WIDTH-1:0] rdata;
 
 `ifdef AVP_RAM_MACROS
   localparam USE_MACRO = (DEPTH == 128) && (WIDTH == 64) && (ADDR_W == 7);
@@ -32,7 +32,7 @@ module avp_ram_1r1w (
 
       // 128x64 REGISTER FILE MACRO
       wire [WIDTH-1:0] macro_rdata;
-      reg              read_done;                    // read in the previous cycle
+      reg              read_done;  // read in the previous cycle
       reg  [WIDTH-1:0] held;
 
       fakeregfile_128x64 u_macro (
@@ -60,7 +60,7 @@ module avp_ram_1r1w (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg [WIDTH-1:0] mem [0:DEPTH-1];
+      reg [WIDTH-1:0] mem     [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
       always @(posedge clk) begin

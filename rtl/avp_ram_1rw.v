@@ -8,16 +8,16 @@ module avp_ram_1rw (
   rdata
 );
 
-  parameter integer DEPTH  = 1024;
-  parameter integer WIDTH  = 9;
+  parameter integer DEPTH = 1024;
+  parameter integer WIDTH = 9;
   parameter integer ADDR_W = 10;
 
-  input  wire              clk;
-  input  wire              en;
-  input  wire              we;
-  input  wire [ADDR_W-1:0] addr;
-  input  wire [WIDTH-1:0]  wdata;
-  output wire [WIDTH-1:0]  rdata;
+  input wire clk;
+  input wire en;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
 `ifdef AVP_RAM_MACROS
   localparam USE_MACRO = (DEPTH == 1024) && (WIDTH == 9) && (ADDR_W == 10);
@@ -32,9 +32,9 @@ module avp_ram_1rw (
       localparam integer BANKS = 4;
 
       wire [BANKS*32-1:0] bank_rdata;
-      reg  [1:0]          read_bank;                 // bank of the last read
-      reg                 read_done;                 // read in the previous cycle
-      reg  [WIDTH-1:0]    held;
+      reg  [         1:0] read_bank;  // bank of the last read
+      reg                 read_done;  // read in the previous cycle
+      reg  [   WIDTH-1:0] held;
 
       genvar k;
       for (k = 0; k < BANKS; k = k + 1) begin : g_bank
@@ -64,7 +64,7 @@ module avp_ram_1rw (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg [WIDTH-1:0] mem [0:DEPTH-1];
+      reg [WIDTH-1:0] mem     [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
       always @(posedge clk) begin

@@ -5,8 +5,8 @@ module avp_reset_sync (
   rst_n_out
 );
 
-  input  wire clk;
-  input  wire rst_n_in;
+  input wire clk;
+  input wire rst_n_in;
   output wire rst_n_out;
 
   reg [1:0] sync_q;

@@ -28,87 +28,87 @@ module avp_seq (
   `include "avp_sched.vh"
   `include "avp_rec.vh"
 
-  parameter integer TAG_W  = AVP_TAG_W;
-  parameter integer TAGS   = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer TAGS = AVP_TAGS;
   parameter integer STAT_W = AVP_RST_W;
-  parameter integer SLOTS  = 5;           // regions in flight, above AVP_SCH_LAST / AVP_INTERVAL
-  parameter integer CNT_W  = 8;
-  parameter integer OFS_CLS   = AVP_SCH_CH_RD;
-  parameter integer OFS_BC    = AVP_SCH_BC_START;
-  parameter integer OFS_ACC   = AVP_SCH_ACC;
+  parameter integer SLOTS = 5;  // regions in flight, above AVP_SCH_LAST / AVP_INTERVAL
+  parameter integer CNT_W = 8;
+  parameter integer OFS_CLS = AVP_SCH_CH_RD;
+  parameter integer OFS_BC = AVP_SCH_BC_START;
+  parameter integer OFS_ACC = AVP_SCH_ACC;
   parameter integer OFS_ALPHA = AVP_SCH_ALPHA;
-  parameter integer OFS_SORT  = AVP_SCH_SORT_OPEN;
+  parameter integer OFS_SORT = AVP_SCH_SORT_OPEN;
   parameter integer OFS_DRAIN = AVP_SCH_DRAIN;
   parameter integer OFS_OUTRD = AVP_SCH_OUT_RD;
-  parameter integer OFS_LAST  = AVP_SCH_LAST;
+  parameter integer OFS_LAST = AVP_SCH_LAST;
 
   localparam integer SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   localparam integer CNT_LAST_AT = OFS_LAST;
-  localparam [CNT_W-1:0]  CNT_LAST = CNT_LAST_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_LAST = CNT_LAST_AT[CNT_W-1:0];
   localparam integer CNT_CLS_AT = OFS_CLS - 1;
-  localparam [CNT_W-1:0]  CNT_CLS = CNT_CLS_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_CLS = CNT_CLS_AT[CNT_W-1:0];
   localparam integer CNT_BC_AT = OFS_BC - 1;
-  localparam [CNT_W-1:0]  CNT_BC = CNT_BC_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_BC = CNT_BC_AT[CNT_W-1:0];
   localparam integer CNT_ACC_AT = OFS_ACC - 1;
-  localparam [CNT_W-1:0]  CNT_ACC = CNT_ACC_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ACC = CNT_ACC_AT[CNT_W-1:0];
   localparam integer CNT_ALPHA_AT = OFS_ALPHA - 1;
-  localparam [CNT_W-1:0]  CNT_ALPHA = CNT_ALPHA_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ALPHA = CNT_ALPHA_AT[CNT_W-1:0];
   localparam integer CNT_SORT_AT = OFS_SORT - 1;
-  localparam [CNT_W-1:0]  CNT_SORT = CNT_SORT_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_SORT = CNT_SORT_AT[CNT_W-1:0];
   localparam integer CNT_DRAIN_AT = OFS_DRAIN - 1;
-  localparam [CNT_W-1:0]  CNT_DRAIN = CNT_DRAIN_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_DRAIN = CNT_DRAIN_AT[CNT_W-1:0];
   localparam integer CNT_OUTRD_AT = OFS_OUTRD - 1;
-  localparam [CNT_W-1:0]  CNT_OUTRD = CNT_OUTRD_AT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_OUTRD = CNT_OUTRD_AT[CNT_W-1:0];
   localparam integer SLOT_LAST_AT = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_AT[SLOT_W-1:0];
 
-  input  wire                   clk;
-  input  wire                   rst_n;
-  input  wire                   rx_stat_valid;
-  input  wire [TAG_W-1:0]       rx_stat_tag;
-  input  wire [STAT_W-1:0]      rx_stat;
-  output reg  [TAGS*STAT_W-1:0] sq_stat_flat;
-  output reg                    sq_vtx_v;
-  output reg  [TAG_W-1:0]       sq_vtx_tag;
-  output reg                    sq_cls_v;
-  output reg  [TAG_W-1:0]       sq_cls_tag;
-  output reg                    sq_bc_v;
-  output reg  [TAG_W-1:0]       sq_bc_tag;
-  output reg                    sq_acc_v;
-  output reg  [TAG_W-1:0]       sq_acc_tag;
-  output reg                    sq_alpha_v;
-  output reg  [TAG_W-1:0]       sq_alpha_tag;
-  output reg                    sq_sort_v;
-  output reg  [TAG_W-1:0]       sq_sort_tag;
-  output reg                    sq_drain_v;
-  output reg  [TAG_W-1:0]       sq_drain_tag;
-  output reg                    sq_outrd_v;
-  output reg  [TAG_W-1:0]       sq_outrd_tag;
+  input wire clk;
+  input wire rst_n;
+  input wire rx_stat_valid;
+  input wire [TAG_W-1:0] rx_stat_tag;
+  input wire [STAT_W-1:0] rx_stat;
+  output reg [TAGS*STAT_W-1:0] sq_stat_flat;
+  output reg sq_vtx_v;
+  output reg [TAG_W-1:0] sq_vtx_tag;
+  output reg sq_cls_v;
+  output reg [TAG_W-1:0] sq_cls_tag;
+  output reg sq_bc_v;
+  output reg [TAG_W-1:0] sq_bc_tag;
+  output reg sq_acc_v;
+  output reg [TAG_W-1:0] sq_acc_tag;
+  output reg sq_alpha_v;
+  output reg [TAG_W-1:0] sq_alpha_tag;
+  output reg sq_sort_v;
+  output reg [TAG_W-1:0] sq_sort_tag;
+  output reg sq_drain_v;
+  output reg [TAG_W-1:0] sq_drain_tag;
+  output reg sq_outrd_v;
+  output reg [TAG_W-1:0] sq_outrd_tag;
 
   // TOKEN SLOTS
-  reg [SLOTS-1:0]       sq_slot_v;
-  reg [SLOTS*CNT_W-1:0] sq_slot_cnt;
-  reg [SLOTS*TAG_W-1:0] sq_slot_tag;
-  reg [SLOT_W-1:0]      sq_next_slot;
+  reg     [      SLOTS-1:0] sq_slot_v;
+  reg     [SLOTS*CNT_W-1:0] sq_slot_cnt;
+  reg     [SLOTS*TAG_W-1:0] sq_slot_tag;
+  reg     [     SLOT_W-1:0] sq_next_slot;
 
-  integer slot;
+  integer                   slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_slot_v    <= {SLOTS{1'b0}};
-      sq_slot_cnt  <= {(SLOTS*CNT_W){1'b0}};
-      sq_slot_tag  <= {(SLOTS*TAG_W){1'b0}};
+      sq_slot_cnt  <= {(SLOTS * CNT_W) {1'b0}};
+      sq_slot_tag  <= {(SLOTS * TAG_W) {1'b0}};
       sq_next_slot <= {SLOT_W{1'b0}};
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (rx_stat_valid && sq_next_slot == slot[SLOT_W-1:0]) begin
-          sq_slot_v[slot]                   <= 1'b1;
-          sq_slot_cnt[slot*CNT_W +: CNT_W]  <= {{(CNT_W-1){1'b0}}, 1'b1};
-          sq_slot_tag[slot*TAG_W +: TAG_W]  <= rx_stat_tag;
+          sq_slot_v[slot]                <= 1'b1;
+          sq_slot_cnt[slot*CNT_W+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+          sq_slot_tag[slot*TAG_W+:TAG_W] <= rx_stat_tag;
         end else if (sq_slot_v[slot]) begin
-          sq_slot_cnt[slot*CNT_W +: CNT_W] <= sq_slot_cnt[slot*CNT_W +: CNT_W] + 1'b1;
-          if (sq_slot_cnt[slot*CNT_W +: CNT_W] == CNT_LAST) begin
+          sq_slot_cnt[slot*CNT_W+:CNT_W] <= sq_slot_cnt[slot*CNT_W+:CNT_W] + 1'b1;
+          if (sq_slot_cnt[slot*CNT_W+:CNT_W] == CNT_LAST) begin
             sq_slot_v[slot] <= 1'b0;
           end
         end
@@ -127,24 +127,24 @@ module avp_seq (
   end
 
   // STROBE DECODE, REGISTERED ONE CYCLE AHEAD
-  reg                   vtx_hit;
-  reg                   cls_hit;
-  reg                   bc_hit;
-  reg                   acc_hit;
-  reg                   alpha_hit;
-  reg                   sort_hit;
-  reg                   drain_hit;
-  reg                   outrd_hit;
-  reg  [TAG_W-1:0]      vtx_tag;
-  reg  [TAG_W-1:0]      cls_tag;
-  reg  [TAG_W-1:0]      bc_tag;
-  reg  [TAG_W-1:0]      acc_tag;
-  reg  [TAG_W-1:0]      alpha_tag;
-  reg  [TAG_W-1:0]      sort_tag;
-  reg  [TAG_W-1:0]      drain_tag;
-  reg  [TAG_W-1:0]      outrd_tag;
-  reg  [CNT_W-1:0]      slot_cnt;
-  reg  [TAG_W-1:0]      slot_tag;
+  reg             vtx_hit;
+  reg             cls_hit;
+  reg             bc_hit;
+  reg             acc_hit;
+  reg             alpha_hit;
+  reg             sort_hit;
+  reg             drain_hit;
+  reg             outrd_hit;
+  reg [TAG_W-1:0] vtx_tag;
+  reg [TAG_W-1:0] cls_tag;
+  reg [TAG_W-1:0] bc_tag;
+  reg [TAG_W-1:0] acc_tag;
+  reg [TAG_W-1:0] alpha_tag;
+  reg [TAG_W-1:0] sort_tag;
+  reg [TAG_W-1:0] drain_tag;
+  reg [TAG_W-1:0] outrd_tag;
+  reg [CNT_W-1:0] slot_cnt;
+  reg [TAG_W-1:0] slot_tag;
 
   always @(*) begin
     vtx_hit   = rx_stat_valid;
@@ -164,8 +164,8 @@ module avp_seq (
     outrd_hit = 1'b0;
     outrd_tag = {TAG_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_cnt = sq_slot_cnt[slot*CNT_W +: CNT_W];
-      slot_tag = sq_slot_tag[slot*TAG_W +: TAG_W];
+      slot_cnt = sq_slot_cnt[slot*CNT_W+:CNT_W];
+      slot_tag = sq_slot_tag[slot*TAG_W+:TAG_W];
       if (sq_slot_v[slot]) begin
         if (slot_cnt == CNT_CLS) begin
           cls_hit = 1'b1;
@@ -242,11 +242,11 @@ module avp_seq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_stat_flat <= {(TAGS*STAT_W){1'b0}};
+      sq_stat_flat <= {(TAGS * STAT_W) {1'b0}};
     end else if (rx_stat_valid) begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (rx_stat_tag == tag[TAG_W-1:0]) begin
-          sq_stat_flat[tag*STAT_W +: STAT_W] <= rx_stat;
+          sq_stat_flat[tag*STAT_W+:STAT_W] <= rx_stat;
         end
       end
     end

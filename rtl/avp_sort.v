@@ -32,125 +32,125 @@ module avp_sort (
   `include "avp_word.vh"
   `include "avp_sched.vh"
 
-  parameter integer KMAX     = AVP_KMAX;
-  parameter integer FIFO     = AVP_CHG_FIFO;
-  parameter integer CHG_IN   = AVP_COLS;   // charged pushed per cycle
-  parameter integer CHG_POP  = 4;          // charged inserted per cycle
-  parameter integer NE_IN    = 2;          // neutrals inserted per cycle
-  parameter integer TAG_W    = AVP_TAG_W;
-  parameter integer KEY_W    = AVP_PT_W;
-  parameter integer IDX_W    = AVP_IDX_W;
-  parameter integer DATA_W   = AVP_DATA_W;
-  parameter integer PASS_W   = 8;
-  parameter integer WIN_LEN  = AVP_SCH_DRAIN - AVP_SCH_SORT_OPEN;
+  parameter integer KMAX = AVP_KMAX;
+  parameter integer FIFO = AVP_CHG_FIFO;
+  parameter integer CHG_IN = AVP_COLS;  // charged pushed per cycle
+  parameter integer CHG_POP = 4;  // charged inserted per cycle
+  parameter integer NE_IN = 2;  // neutrals inserted per cycle
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer KEY_W = AVP_PT_W;
+  parameter integer IDX_W = AVP_IDX_W;
+  parameter integer DATA_W = AVP_DATA_W;
+  parameter integer PASS_W = 8;
+  parameter integer WIN_LEN = AVP_SCH_DRAIN - AVP_SCH_SORT_OPEN;
 
-  localparam integer INS     = CHG_POP + NE_IN;
-  localparam integer PAIRS   = KMAX / 2;
-  localparam integer PAIR_W  = $clog2(PAIRS);
+  localparam integer INS = CHG_POP + NE_IN;
+  localparam integer PAIRS = KMAX / 2;
+  localparam integer PAIR_W = $clog2(PAIRS);
   localparam integer COUNT_W = $clog2(KMAX + 1);
-  localparam integer CN_W    = $clog2(CHG_IN + 1);
-  localparam integer QN_W    = $clog2(CHG_POP + 1);
-  localparam integer WIN_W   = $clog2(WIN_LEN + 1);
-  localparam integer ORD_W   = KEY_W + IDX_W;
+  localparam integer CN_W = $clog2(CHG_IN + 1);
+  localparam integer QN_W = $clog2(CHG_POP + 1);
+  localparam integer WIN_W = $clog2(WIN_LEN + 1);
+  localparam integer ORD_W = KEY_W + IDX_W;
 
   // Inputs are taken for the first WIN_LEN - 4 cycles of the window, so the
   // last batch clears the input, sort, compare and insert stages by the drain.
-  localparam integer PIPE       = 4;
-  localparam integer ACCEPT_AT  = WIN_LEN - PIPE;
+  localparam integer PIPE = 4;
+  localparam integer ACCEPT_AT = WIN_LEN - PIPE;
   localparam [WIN_W-1:0] ACCEPT = ACCEPT_AT[WIN_W-1:0];
-  localparam integer KMAX_AT    = KMAX;
+  localparam integer KMAX_AT = KMAX;
   localparam [PASS_W-1:0] PASS_KMAX = KMAX_AT[PASS_W-1:0];
   localparam integer PAIR_LAST_AT = PAIRS - 1;
   localparam [PAIR_W-1:0] PAIR_LAST = PAIR_LAST_AT[PAIR_W-1:0];
 
-  input  wire                     clk;
-  input  wire                     rst_n;
-  input  wire                     test_en;
-  input  wire [CN_W-1:0]          bc_chg_n;
-  input  wire [TAG_W-1:0]         bc_chg_tag;
-  input  wire [CHG_IN*DATA_W-1:0] bc_chg_word;
-  input  wire [CHG_IN*IDX_W-1:0]  bc_chg_idx;
-  input  wire                     sq_sort_v;
-  input  wire [TAG_W-1:0]         sq_sort_tag;
-  input  wire                     wt_v;
-  input  wire [TAG_W-1:0]         wt_tag;
-  input  wire [NE_IN-1:0]         wt_keep;
-  input  wire [NE_IN*KEY_W-1:0]   wt_key;
-  input  wire [NE_IN*IDX_W-1:0]   wt_idx;
-  input  wire [NE_IN*DATA_W-1:0]  wt_word;
-  input  wire                     sq_drain_v;
-  input  wire [TAG_W-1:0]         sq_drain_tag;
-  output wire                     so_dr_v;
-  output wire [TAG_W-1:0]         so_dr_tag;
-  output wire [PAIR_W-1:0]        so_dr_pair;
-  output wire                     so_dr_v0;
-  output wire                     so_dr_v1;
-  output wire [DATA_W-1:0]        so_dr_word0;
-  output wire [DATA_W-1:0]        so_dr_word1;
-  output wire [COUNT_W-1:0]       so_dr_count;
-  output wire [PASS_W-1:0]        so_dr_pass;
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+  input wire [CN_W-1:0] bc_chg_n;
+  input wire [TAG_W-1:0] bc_chg_tag;
+  input wire [CHG_IN*DATA_W-1:0] bc_chg_word;
+  input wire [CHG_IN*IDX_W-1:0] bc_chg_idx;
+  input wire sq_sort_v;
+  input wire [TAG_W-1:0] sq_sort_tag;
+  input wire wt_v;
+  input wire [TAG_W-1:0] wt_tag;
+  input wire [NE_IN-1:0] wt_keep;
+  input wire [NE_IN*KEY_W-1:0] wt_key;
+  input wire [NE_IN*IDX_W-1:0] wt_idx;
+  input wire [NE_IN*DATA_W-1:0] wt_word;
+  input wire sq_drain_v;
+  input wire [TAG_W-1:0] sq_drain_tag;
+  output wire so_dr_v;
+  output wire [TAG_W-1:0] so_dr_tag;
+  output wire [PAIR_W-1:0] so_dr_pair;
+  output wire so_dr_v0;
+  output wire so_dr_v1;
+  output wire [DATA_W-1:0] so_dr_word0;
+  output wire [DATA_W-1:0] so_dr_word1;
+  output wire [COUNT_W-1:0] so_dr_count;
+  output wire [PASS_W-1:0] so_dr_pass;
 
   // WINDOW
-  reg                      so_win_open;
-  reg  [TAG_W-1:0]         so_win_tag;
-  reg  [WIN_W-1:0]         so_win_cnt;
-  wire                     so_accept;
-  wire [TAG_W-1:0]         so_tag_now;
+  reg                           so_win_open;
+  reg     [          TAG_W-1:0] so_win_tag;
+  reg     [          WIN_W-1:0] so_win_cnt;
+  wire                          so_accept;
+  wire    [          TAG_W-1:0] so_tag_now;
 
   // HOLDING FIFO
-  wire [CHG_POP-1:0]        so_pop_v;
-  wire [QN_W-1:0]           so_pop_n;
-  wire [CHG_POP*DATA_W-1:0] so_pop_word;
-  wire [CHG_POP*IDX_W-1:0]  so_pop_idx;
-  wire [$clog2(FIFO+1)-1:0] so_fifo_count;
+  wire    [        CHG_POP-1:0] so_pop_v;
+  wire    [           QN_W-1:0] so_pop_n;
+  wire    [ CHG_POP*DATA_W-1:0] so_pop_word;
+  wire    [  CHG_POP*IDX_W-1:0] so_pop_idx;
+  wire    [ $clog2(FIFO+1)-1:0] so_fifo_count;
 
   // INPUT STAGE
-  reg  [INS-1:0]           so_in_v;
-  reg  [INS*KEY_W-1:0]     so_in_key;
-  reg  [INS*IDX_W-1:0]     so_in_idx;
-  reg  [INS*DATA_W-1:0]    so_in_word;
-  reg  [INS-1:0]           so_v_s1;
-  reg  [INS*KEY_W-1:0]     so_key_s1;
-  reg  [INS*IDX_W-1:0]     so_idx_s1;
-  reg  [INS*DATA_W-1:0]    so_word_s1;
-  reg  [PASS_W-1:0]        so_pass;
-  reg  [PASS_W-1:0]        so_in_n;
+  reg     [            INS-1:0] so_in_v;
+  reg     [      INS*KEY_W-1:0] so_in_key;
+  reg     [      INS*IDX_W-1:0] so_in_idx;
+  reg     [     INS*DATA_W-1:0] so_in_word;
+  reg     [            INS-1:0] so_v_s1;
+  reg     [      INS*KEY_W-1:0] so_key_s1;
+  reg     [      INS*IDX_W-1:0] so_idx_s1;
+  reg     [     INS*DATA_W-1:0] so_word_s1;
+  reg     [         PASS_W-1:0] so_pass;
+  reg     [         PASS_W-1:0] so_in_n;
 
   // BATCH SORT
-  reg  [INS*INS-1:0]       so_first;   // [a*INS+b] item a goes ahead of item b
-  reg  [INS*INS-1:0]       so_first_s2;
-  reg  [INS-1:0]           so_v_s2;
-  reg  [INS*KEY_W-1:0]     so_key_s2;
-  reg  [INS*IDX_W-1:0]     so_idx_s2;
-  reg  [INS*DATA_W-1:0]    so_word_s2;
-  reg  [INS*INS-1:0]       so_rank_hot;
-  reg  [INS-1:0]           so_sorted_v;
-  reg  [INS*KEY_W-1:0]     so_sorted_key;
-  reg  [INS*IDX_W-1:0]     so_sorted_idx;
-  reg  [INS*DATA_W-1:0]    so_sorted_word;
-  reg  [INS-1:0]           so_v_s3;
-  reg  [INS*KEY_W-1:0]     so_key_s3;
-  reg  [INS*IDX_W-1:0]     so_idx_s3;
-  reg  [INS*DATA_W-1:0]    so_word_s3;
-  reg  [ORD_W-1:0]         so_ord_a;
-  reg  [ORD_W-1:0]         so_ord_b;
-  reg  [$clog2(INS)-1:0]   so_rank;
+  reg     [        INS*INS-1:0] so_first;  // [a*INS+b] item a goes ahead of item b
+  reg     [        INS*INS-1:0] so_first_s2;
+  reg     [            INS-1:0] so_v_s2;
+  reg     [      INS*KEY_W-1:0] so_key_s2;
+  reg     [      INS*IDX_W-1:0] so_idx_s2;
+  reg     [     INS*DATA_W-1:0] so_word_s2;
+  reg     [        INS*INS-1:0] so_rank_hot;
+  reg     [            INS-1:0] so_sorted_v;
+  reg     [      INS*KEY_W-1:0] so_sorted_key;
+  reg     [      INS*IDX_W-1:0] so_sorted_idx;
+  reg     [     INS*DATA_W-1:0] so_sorted_word;
+  reg     [            INS-1:0] so_v_s3;
+  reg     [      INS*KEY_W-1:0] so_key_s3;
+  reg     [      INS*IDX_W-1:0] so_idx_s3;
+  reg     [     INS*DATA_W-1:0] so_word_s3;
+  reg     [          ORD_W-1:0] so_ord_a;
+  reg     [          ORD_W-1:0] so_ord_b;
+  reg     [    $clog2(INS)-1:0] so_rank;
 
   // ARRAY AND DRAIN
-  wire [KMAX-1:0]          so_arr_v;
-  wire [KMAX*DATA_W-1:0]   so_arr_word;
-  wire                     so_arr_busy;
-  reg                      so_drain_run;
-  reg  [TAG_W-1:0]         so_drain_tag_q;
-  reg  [PAIR_W-1:0]        so_drain_pair;
-  reg  [KMAX-3:0]          so_drain_v;
-  reg  [(KMAX-2)*DATA_W-1:0] so_drain_word;
+  wire    [           KMAX-1:0] so_arr_v;
+  wire    [    KMAX*DATA_W-1:0] so_arr_word;
+  wire                          so_arr_busy;
+  reg                           so_drain_run;
+  reg     [          TAG_W-1:0] so_drain_tag_q;
+  reg     [         PAIR_W-1:0] so_drain_pair;
+  reg     [           KMAX-3:0] so_drain_v;
+  reg     [(KMAX-2)*DATA_W-1:0] so_drain_word;
 
-  integer a;
-  integer b;
-  integer r;
+  integer                       a;
+  integer                       b;
+  integer                       r;
 
-  wire so_unused = &{1'b0, wt_tag, so_fifo_count, so_arr_busy};
+  wire                          so_unused = &{1'b0, wt_tag, so_fifo_count, so_arr_busy};
 
   // WINDOW CONTROL
   assign so_accept  = sq_sort_v | (so_win_open & (so_win_cnt < ACCEPT));
@@ -201,19 +201,19 @@ module avp_sort (
   // INPUT STAGE
   always @(*) begin
     so_in_v    = {INS{1'b0}};
-    so_in_key  = {INS*KEY_W{1'b0}};
-    so_in_idx  = {INS*IDX_W{1'b0}};
-    so_in_word = {INS*DATA_W{1'b0}};
+    so_in_key  = {INS * KEY_W{1'b0}};
+    so_in_idx  = {INS * IDX_W{1'b0}};
+    so_in_word = {INS * DATA_W{1'b0}};
     for (a = 0; a < CHG_POP; a = a + 1) begin
-      so_in_v[a] = so_pop_v[a];
-      so_in_key[a*KEY_W+:KEY_W] = so_pop_word[a*DATA_W+AVP_PT_LSB+:KEY_W];
-      so_in_idx[a*IDX_W+:IDX_W] = so_pop_idx[a*IDX_W+:IDX_W];
+      so_in_v[a]                   = so_pop_v[a];
+      so_in_key[a*KEY_W+:KEY_W]    = so_pop_word[a*DATA_W+AVP_PT_LSB+:KEY_W];
+      so_in_idx[a*IDX_W+:IDX_W]    = so_pop_idx[a*IDX_W+:IDX_W];
       so_in_word[a*DATA_W+:DATA_W] = so_pop_word[a*DATA_W+:DATA_W];
     end
     for (a = 0; a < NE_IN; a = a + 1) begin
-      so_in_v[CHG_POP+a] = so_accept & wt_v & wt_keep[a];
-      so_in_key[(CHG_POP+a)*KEY_W+:KEY_W] = wt_key[a*KEY_W+:KEY_W];
-      so_in_idx[(CHG_POP+a)*IDX_W+:IDX_W] = wt_idx[a*IDX_W+:IDX_W];
+      so_in_v[CHG_POP+a]                     = so_accept & wt_v & wt_keep[a];
+      so_in_key[(CHG_POP+a)*KEY_W+:KEY_W]    = wt_key[a*KEY_W+:KEY_W];
+      so_in_idx[(CHG_POP+a)*IDX_W+:IDX_W]    = wt_idx[a*IDX_W+:IDX_W];
       so_in_word[(CHG_POP+a)*DATA_W+:DATA_W] = wt_word[a*DATA_W+:DATA_W];
     end
     so_in_n = {{(PASS_W - QN_W) {1'b0}}, so_pop_n};
@@ -285,17 +285,16 @@ module avp_sort (
     end
 
     so_sorted_v    = {INS{1'b0}};
-    so_sorted_key  = {INS*KEY_W{1'b0}};
-    so_sorted_idx  = {INS*IDX_W{1'b0}};
-    so_sorted_word = {INS*DATA_W{1'b0}};
+    so_sorted_key  = {INS * KEY_W{1'b0}};
+    so_sorted_idx  = {INS * IDX_W{1'b0}};
+    so_sorted_word = {INS * DATA_W{1'b0}};
     for (r = 0; r < INS; r = r + 1) begin
       for (a = 0; a < INS; a = a + 1) begin
         if (so_rank_hot[r*INS+a]) begin
-          so_sorted_v[r] = so_sorted_v[r] | so_v_s2[a];
-          so_sorted_key[r*KEY_W+:KEY_W] = so_sorted_key[r*KEY_W+:KEY_W] | so_key_s2[a*KEY_W+:KEY_W];
-          so_sorted_idx[r*IDX_W+:IDX_W] = so_sorted_idx[r*IDX_W+:IDX_W] | so_idx_s2[a*IDX_W+:IDX_W];
-          so_sorted_word[r*DATA_W+:DATA_W] = so_sorted_word[r*DATA_W+:DATA_W] |
-            so_word_s2[a*DATA_W+:DATA_W];
+          so_sorted_v[r]                   = so_sorted_v[r] | so_v_s2[a];
+          so_sorted_key[r*KEY_W+:KEY_W]    = so_sorted_key[r*KEY_W+:KEY_W] | so_key_s2[a*KEY_W+:KEY_W];
+          so_sorted_idx[r*IDX_W+:IDX_W]    = so_sorted_idx[r*IDX_W+:IDX_W] | so_idx_s2[a*IDX_W+:IDX_W];
+          so_sorted_word[r*DATA_W+:DATA_W] = so_sorted_word[r*DATA_W+:DATA_W] | so_word_s2[a*DATA_W+:DATA_W];
         end
       end
     end

@@ -15,58 +15,58 @@ module avp_sort_array (
   `include "avp_params.vh"
   `include "avp_word.vh"
 
-  parameter integer KMAX   = AVP_KMAX;
-  parameter integer INS    = 6;          // insertions per cycle
-  parameter integer KEY_W  = AVP_PT_W;
-  parameter integer IDX_W  = AVP_IDX_W;
+  parameter integer KMAX = AVP_KMAX;
+  parameter integer INS = 6;  // insertions per cycle
+  parameter integer KEY_W = AVP_PT_W;
+  parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
 
-  localparam integer SRC   = 2 * INS + 1;  // old entries at shift 0..INS, then new items
+  localparam integer SRC = 2 * INS + 1;  // old entries at shift 0..INS, then new items
   localparam integer ORD_W = KEY_W + IDX_W;
 
-  input  wire                   clk;
-  input  wire                   rst_n;
-  input  wire [INS-1:0]         sa_in_v;
-  input  wire [INS*KEY_W-1:0]   sa_in_key;
-  input  wire [INS*IDX_W-1:0]   sa_in_idx;
-  input  wire [INS*DATA_W-1:0]  sa_in_word;
-  input  wire                   sa_clear;
-  output reg  [KMAX-1:0]        sa_arr_v;
-  output reg  [KMAX*DATA_W-1:0] sa_arr_word;
-  output wire                   sa_busy;
+  input wire clk;
+  input wire rst_n;
+  input wire [INS-1:0] sa_in_v;
+  input wire [INS*KEY_W-1:0] sa_in_key;
+  input wire [INS*IDX_W-1:0] sa_in_idx;
+  input wire [INS*DATA_W-1:0] sa_in_word;
+  input wire sa_clear;
+  output reg [KMAX-1:0] sa_arr_v;
+  output reg [KMAX*DATA_W-1:0] sa_arr_word;
+  output wire sa_busy;
 
   // ARRAY
-  reg  [KMAX*KEY_W-1:0]  sa_arr_key;
-  reg  [KMAX*IDX_W-1:0]  sa_arr_idx;
+  reg     [ KMAX*KEY_W-1:0] sa_arr_key;
+  reg     [ KMAX*IDX_W-1:0] sa_arr_idx;
 
   // BATCH BEING INSERTED
-  reg  [INS-1:0]         sa_v_s4;
-  reg  [INS*KEY_W-1:0]   sa_key_s4;
-  reg  [INS*IDX_W-1:0]   sa_idx_s4;
-  reg  [INS*DATA_W-1:0]  sa_word_s4;
+  reg     [        INS-1:0] sa_v_s4;
+  reg     [  INS*KEY_W-1:0] sa_key_s4;
+  reg     [  INS*IDX_W-1:0] sa_idx_s4;
+  reg     [ INS*DATA_W-1:0] sa_word_s4;
 
   // RAW COMPARE BITS AND LAST MOVE
-  reg  [KMAX*INS-1:0]    sa_cmp_arr_s4;  // [j*INS+k] item k beats the entry that was at j
-  reg  [INS*INS-1:0]     sa_cmp_new_s4;  // [m*INS+k] item k beats item m of the last batch
-  reg  [KMAX*SRC-1:0]    sa_move;        // source of each entry in the last update
+  reg     [   KMAX*INS-1:0] sa_cmp_arr_s4;  // [j*INS+k] item k beats the entry that was at j
+  reg     [    INS*INS-1:0] sa_cmp_new_s4;  // [m*INS+k] item k beats item m of the last batch
+  reg     [   KMAX*SRC-1:0] sa_move;  // source of each entry in the last update
 
-  reg  [KMAX*INS-1:0]    sa_cmp_arr;
-  reg  [INS*INS-1:0]     sa_cmp_new;
-  reg  [KMAX*INS-1:0]    sa_beat;
-  reg  [KMAX*SRC-1:0]    sa_take;
-  reg  [KMAX-1:0]        sa_next_v;
-  reg  [KMAX*KEY_W-1:0]  sa_next_key;
-  reg  [KMAX*IDX_W-1:0]  sa_next_idx;
-  reg  [KMAX*DATA_W-1:0] sa_next_word;
-  reg  [ORD_W-1:0]       sa_ord_a;
-  reg  [ORD_W-1:0]       sa_ord_b;
-  reg                    sa_hi;
-  reg                    sa_lo;
+  reg     [   KMAX*INS-1:0] sa_cmp_arr;
+  reg     [    INS*INS-1:0] sa_cmp_new;
+  reg     [   KMAX*INS-1:0] sa_beat;
+  reg     [   KMAX*SRC-1:0] sa_take;
+  reg     [       KMAX-1:0] sa_next_v;
+  reg     [ KMAX*KEY_W-1:0] sa_next_key;
+  reg     [ KMAX*IDX_W-1:0] sa_next_idx;
+  reg     [KMAX*DATA_W-1:0] sa_next_word;
+  reg     [      ORD_W-1:0] sa_ord_a;
+  reg     [      ORD_W-1:0] sa_ord_b;
+  reg                       sa_hi;
+  reg                       sa_lo;
 
-  integer j;
-  integer k;
-  integer m;
-  integer p;
+  integer                   j;
+  integer                   k;
+  integer                   m;
+  integer                   p;
 
   assign sa_busy = |sa_v_s4;
 
@@ -76,11 +76,11 @@ module avp_sort_array (
     for (k = 0; k < INS; k = k + 1) begin
       sa_ord_a = {sa_in_key[k*KEY_W+:KEY_W], ~sa_in_idx[k*IDX_W+:IDX_W]};
       for (j = 0; j < KMAX; j = j + 1) begin
-        sa_ord_b = {sa_arr_key[j*KEY_W+:KEY_W], ~sa_arr_idx[j*IDX_W+:IDX_W]};
+        sa_ord_b            = {sa_arr_key[j*KEY_W+:KEY_W], ~sa_arr_idx[j*IDX_W+:IDX_W]};
         sa_cmp_arr[j*INS+k] = sa_in_v[k] & (~sa_arr_v[j] | (sa_ord_a > sa_ord_b));
       end
       for (m = 0; m < INS; m = m + 1) begin
-        sa_ord_b = {sa_key_s4[m*KEY_W+:KEY_W], ~sa_idx_s4[m*IDX_W+:IDX_W]};
+        sa_ord_b            = {sa_key_s4[m*KEY_W+:KEY_W], ~sa_idx_s4[m*IDX_W+:IDX_W]};
         sa_cmp_new[m*INS+k] = sa_in_v[k] & (~sa_v_s4[m] | (sa_ord_a > sa_ord_b));
       end
     end
@@ -133,15 +133,15 @@ module avp_sort_array (
     for (p = 0; p < KMAX; p = p + 1) begin
       for (m = 0; m <= INS; m = m + 1) begin
         if (p >= m) begin
-          sa_hi = (m == 0) ? 1'b1 : sa_beat[(p-m)*INS+m-1];
-          sa_lo = (m == INS) ? 1'b0 : sa_beat[(p-m)*INS+m];
+          sa_hi            = (m == 0) ? 1'b1 : sa_beat[(p-m)*INS+m-1];
+          sa_lo            = (m == INS) ? 1'b0 : sa_beat[(p-m)*INS+m];
           sa_take[p*SRC+m] = sa_hi & ~sa_lo;
         end
       end
       for (k = 0; k < INS; k = k + 1) begin
         if (p >= k) begin
-          sa_hi = sa_beat[(p-k)*INS+k];
-          sa_lo = (p == k) ? 1'b0 : sa_beat[(p-k-1)*INS+k];
+          sa_hi                  = sa_beat[(p-k)*INS+k];
+          sa_lo                  = (p == k) ? 1'b0 : sa_beat[(p-k-1)*INS+k];
           sa_take[p*SRC+INS+1+k] = sa_hi & ~sa_lo;
         end
       end
@@ -150,28 +150,24 @@ module avp_sort_array (
 
   always @(*) begin
     sa_next_v    = {KMAX{1'b0}};
-    sa_next_key  = {KMAX*KEY_W{1'b0}};
-    sa_next_idx  = {KMAX*IDX_W{1'b0}};
-    sa_next_word = {KMAX*DATA_W{1'b0}};
+    sa_next_key  = {KMAX * KEY_W{1'b0}};
+    sa_next_idx  = {KMAX * IDX_W{1'b0}};
+    sa_next_word = {KMAX * DATA_W{1'b0}};
     for (p = 0; p < KMAX; p = p + 1) begin
       for (m = 0; m <= INS; m = m + 1) begin
         if (p >= m && sa_take[p*SRC+m]) begin
-          sa_next_v[p] = sa_next_v[p] | sa_arr_v[p-m];
-          sa_next_key[p*KEY_W+:KEY_W] = sa_next_key[p*KEY_W+:KEY_W] |
-            sa_arr_key[(p-m)*KEY_W+:KEY_W];
-          sa_next_idx[p*IDX_W+:IDX_W] = sa_next_idx[p*IDX_W+:IDX_W] |
-            sa_arr_idx[(p-m)*IDX_W+:IDX_W];
-          sa_next_word[p*DATA_W+:DATA_W] = sa_next_word[p*DATA_W+:DATA_W] |
-            sa_arr_word[(p-m)*DATA_W+:DATA_W];
+          sa_next_v[p]                   = sa_next_v[p] | sa_arr_v[p-m];
+          sa_next_key[p*KEY_W+:KEY_W]    = sa_next_key[p*KEY_W+:KEY_W] | sa_arr_key[(p-m)*KEY_W+:KEY_W];
+          sa_next_idx[p*IDX_W+:IDX_W]    = sa_next_idx[p*IDX_W+:IDX_W] | sa_arr_idx[(p-m)*IDX_W+:IDX_W];
+          sa_next_word[p*DATA_W+:DATA_W] = sa_next_word[p*DATA_W+:DATA_W] | sa_arr_word[(p-m)*DATA_W+:DATA_W];
         end
       end
       for (k = 0; k < INS; k = k + 1) begin
         if (sa_take[p*SRC+INS+1+k]) begin
-          sa_next_v[p] = sa_next_v[p] | sa_v_s4[k];
-          sa_next_key[p*KEY_W+:KEY_W] = sa_next_key[p*KEY_W+:KEY_W] | sa_key_s4[k*KEY_W+:KEY_W];
-          sa_next_idx[p*IDX_W+:IDX_W] = sa_next_idx[p*IDX_W+:IDX_W] | sa_idx_s4[k*IDX_W+:IDX_W];
-          sa_next_word[p*DATA_W+:DATA_W] = sa_next_word[p*DATA_W+:DATA_W] |
-            sa_word_s4[k*DATA_W+:DATA_W];
+          sa_next_v[p]                   = sa_next_v[p] | sa_v_s4[k];
+          sa_next_key[p*KEY_W+:KEY_W]    = sa_next_key[p*KEY_W+:KEY_W] | sa_key_s4[k*KEY_W+:KEY_W];
+          sa_next_idx[p*IDX_W+:IDX_W]    = sa_next_idx[p*IDX_W+:IDX_W] | sa_idx_s4[k*IDX_W+:IDX_W];
+          sa_next_word[p*DATA_W+:DATA_W] = sa_next_word[p*DATA_W+:DATA_W] | sa_word_s4[k*DATA_W+:DATA_W];
         end
       end
     end

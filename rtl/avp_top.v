@@ -52,67 +52,67 @@ module avp_top (
   `include "avp_rec.vh"
   `include "avp_regs.vh"
 
-  input  wire        clk;
-  input  wire        rst_n;
-  input  wire [63:0] s0_axis_tdata;
-  input  wire        s0_axis_tvalid;
-  output wire        s0_axis_tready;
-  input  wire        s0_axis_tlast;
-  input  wire [63:0] s1_axis_tdata;
-  input  wire        s1_axis_tvalid;
-  output wire        s1_axis_tready;
-  input  wire        s1_axis_tlast;
-  input  wire [63:0] s2_axis_tdata;
-  input  wire        s2_axis_tvalid;
-  output wire        s2_axis_tready;
-  input  wire        s2_axis_tlast;
-  input  wire [63:0] s3_axis_tdata;
-  input  wire        s3_axis_tvalid;
-  output wire        s3_axis_tready;
-  input  wire        s3_axis_tlast;
-  input  wire [63:0] s4_axis_tdata;
-  input  wire        s4_axis_tvalid;
-  output wire        s4_axis_tready;
-  input  wire        s4_axis_tlast;
-  input  wire [63:0] s5_axis_tdata;
-  input  wire        s5_axis_tvalid;
-  output wire        s5_axis_tready;
-  input  wire        s5_axis_tlast;
+  input wire clk;
+  input wire rst_n;
+  input wire [63:0] s0_axis_tdata;
+  input wire s0_axis_tvalid;
+  output wire s0_axis_tready;
+  input wire s0_axis_tlast;
+  input wire [63:0] s1_axis_tdata;
+  input wire s1_axis_tvalid;
+  output wire s1_axis_tready;
+  input wire s1_axis_tlast;
+  input wire [63:0] s2_axis_tdata;
+  input wire s2_axis_tvalid;
+  output wire s2_axis_tready;
+  input wire s2_axis_tlast;
+  input wire [63:0] s3_axis_tdata;
+  input wire s3_axis_tvalid;
+  output wire s3_axis_tready;
+  input wire s3_axis_tlast;
+  input wire [63:0] s4_axis_tdata;
+  input wire s4_axis_tvalid;
+  output wire s4_axis_tready;
+  input wire s4_axis_tlast;
+  input wire [63:0] s5_axis_tdata;
+  input wire s5_axis_tvalid;
+  output wire s5_axis_tready;
+  input wire s5_axis_tlast;
   output wire [63:0] m0_axis_tdata;
-  output wire        m0_axis_tvalid;
-  input  wire        m0_axis_tready;
-  output wire        m0_axis_tlast;
+  output wire m0_axis_tvalid;
+  input wire m0_axis_tready;
+  output wire m0_axis_tlast;
   output wire [63:0] m1_axis_tdata;
-  output wire        m1_axis_tvalid;
-  input  wire        m1_axis_tready;
-  output wire        m1_axis_tlast;
-  input  wire        apb_psel;
-  input  wire        apb_penable;
-  input  wire        apb_pwrite;
-  input  wire [12:0] apb_paddr;
-  input  wire [31:0] apb_pwdata;
-  input  wire [3:0]  apb_pstrb;
-  input  wire [2:0]  apb_pprot;
+  output wire m1_axis_tvalid;
+  input wire m1_axis_tready;
+  output wire m1_axis_tlast;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [12:0] apb_paddr;
+  input wire [31:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
   output wire [31:0] apb_prdata;
-  output wire        apb_pready;
-  output wire        apb_pslverr;
+  output wire apb_pready;
+  output wire apb_pslverr;
 
-  localparam integer LANES  = AVP_LANES;
+  localparam integer LANES = AVP_LANES;
   localparam integer OLANES = AVP_OUT_LANES;
-  localparam integer WORD   = AVP_WORD_W;
-  localparam integer DATA   = AVP_DATA_W;
-  localparam integer TAG    = AVP_TAG_W;
-  localparam integer TAGS   = AVP_TAGS;
-  localparam integer REC    = AVP_REC_W;
-  localparam integer STAT   = AVP_RST_W;
-  localparam integer ROWS   = AVP_ROWS;
-  localparam integer COLS   = AVP_COLS;
-  localparam integer IDX    = AVP_IDX_W;
-  localparam integer SUM    = AVP_SUM_W;
-  localparam integer ALPHA  = AVP_ALPHA_W;
-  localparam integer PT2    = AVP_PT2_W;
-  localparam integer IVAR   = AVP_IVAR_W;
-  localparam integer ZONES  = AVP_ZONES;
+  localparam integer WORD = AVP_WORD_W;
+  localparam integer DATA = AVP_DATA_W;
+  localparam integer TAG = AVP_TAG_W;
+  localparam integer TAGS = AVP_TAGS;
+  localparam integer REC = AVP_REC_W;
+  localparam integer STAT = AVP_RST_W;
+  localparam integer ROWS = AVP_ROWS;
+  localparam integer COLS = AVP_COLS;
+  localparam integer IDX = AVP_IDX_W;
+  localparam integer SUM = AVP_SUM_W;
+  localparam integer ALPHA = AVP_ALPHA_W;
+  localparam integer PT2 = AVP_PT2_W;
+  localparam integer IVAR = AVP_IVAR_W;
+  localparam integer ZONES = AVP_ZONES;
   localparam integer ZONE_W = AVP_ZONE_W;
 
   // RESET
@@ -130,18 +130,18 @@ module avp_top (
   assign dft_test_en = 1'b0;
 
   // LANE BUSES
-  wire [LANES*WORD-1:0] rx_tdata;
-  wire [LANES-1:0]      rx_tvalid;
-  wire [LANES-1:0]      rx_tready;
-  wire [LANES-1:0]      rx_tlast;
+  wire [ LANES*WORD-1:0] rx_tdata;
+  wire [      LANES-1:0] rx_tvalid;
+  wire [      LANES-1:0] rx_tready;
+  wire [      LANES-1:0] rx_tlast;
   wire [OLANES*WORD-1:0] pk_tdata;
-  wire [OLANES-1:0]     pk_tvalid;
-  wire [OLANES-1:0]     pk_tready;
-  wire [OLANES-1:0]     pk_tlast;
+  wire [     OLANES-1:0] pk_tvalid;
+  wire [     OLANES-1:0] pk_tready;
+  wire [     OLANES-1:0] pk_tlast;
 
-  assign rx_tdata  = {s5_axis_tdata, s4_axis_tdata, s3_axis_tdata, s2_axis_tdata, s1_axis_tdata, s0_axis_tdata};
+  assign rx_tdata = {s5_axis_tdata, s4_axis_tdata, s3_axis_tdata, s2_axis_tdata, s1_axis_tdata, s0_axis_tdata};
   assign rx_tvalid = {s5_axis_tvalid, s4_axis_tvalid, s3_axis_tvalid, s2_axis_tvalid, s1_axis_tvalid, s0_axis_tvalid};
-  assign rx_tlast  = {s5_axis_tlast, s4_axis_tlast, s3_axis_tlast, s2_axis_tlast, s1_axis_tlast, s0_axis_tlast};
+  assign rx_tlast = {s5_axis_tlast, s4_axis_tlast, s3_axis_tlast, s2_axis_tlast, s1_axis_tlast, s0_axis_tlast};
   assign s0_axis_tready = rx_tready[0];
   assign s1_axis_tready = rx_tready[1];
   assign s2_axis_tready = rx_tready[2];
@@ -149,187 +149,187 @@ module avp_top (
   assign s4_axis_tready = rx_tready[4];
   assign s5_axis_tready = rx_tready[5];
 
-  assign m0_axis_tdata  = pk_tdata[0 +: WORD];
-  assign m1_axis_tdata  = pk_tdata[WORD +: WORD];
+  assign m0_axis_tdata = pk_tdata[0+:WORD];
+  assign m1_axis_tdata = pk_tdata[WORD+:WORD];
   assign m0_axis_tvalid = pk_tvalid[0];
   assign m1_axis_tvalid = pk_tvalid[1];
-  assign m0_axis_tlast  = pk_tlast[0];
-  assign m1_axis_tlast  = pk_tlast[1];
-  assign pk_tready      = {m1_axis_tready, m0_axis_tready};
+  assign m0_axis_tlast = pk_tlast[0];
+  assign m1_axis_tlast = pk_tlast[1];
+  assign pk_tready = {m1_axis_tready, m0_axis_tready};
 
   // CONFIGURATION
-  wire [TAGS*REC-1:0]   cfg_rec_flat;
-  wire [LANES-1:0]      cfg_lane_mask;
-  wire [15:0]           cfg_wd_limit;
-  wire [15:0]           cfg_bp_limit;
-  wire                  cfg_cdf_we;
-  wire                  cfg_cdf_re;
-  wire                  cfg_cdf_bank;
-  wire [9:0]            cfg_cdf_addr;
-  wire [8:0]            cfg_cdf_wdata;
-  wire [8:0]            wt_cdf_rdata;
-  wire                  wt_cdf_rvalid;
-  wire [4:0]            cfg_cnt_idx;
-  wire                  cfg_cnt_clr;
-  wire [4:0]            cfg_cnt_clr_idx;
-  wire [31:0]           mon_cnt_rdata;
-  wire [31:0]           mon_last_occ;
+  wire [   TAGS*REC-1:0] cfg_rec_flat;
+  wire [      LANES-1:0] cfg_lane_mask;
+  wire [           15:0] cfg_wd_limit;
+  wire [           15:0] cfg_bp_limit;
+  wire                   cfg_cdf_we;
+  wire                   cfg_cdf_re;
+  wire                   cfg_cdf_bank;
+  wire [            9:0] cfg_cdf_addr;
+  wire [            8:0] cfg_cdf_wdata;
+  wire [            8:0] wt_cdf_rdata;
+  wire                   wt_cdf_rvalid;
+  wire [            4:0] cfg_cnt_idx;
+  wire                   cfg_cnt_clr;
+  wire [            4:0] cfg_cnt_clr_idx;
+  wire [           31:0] mon_cnt_rdata;
+  wire [           31:0] mon_last_occ;
 
   // RECEIVER
-  wire                  rx_open;
-  wire [TAG-1:0]        rx_open_tag;
-  wire                  rx_region_open;
-  wire                  rx_t0;
-  wire [TAG-1:0]        rx_t0_tag;
-  wire [LANES-1:0]      rx_st_we;
-  wire [LANES*8-1:0]    rx_st_addr;
-  wire [LANES*DATA-1:0] rx_st_data;
-  wire                  rx_st_bank;
-  wire [LANES-1:0]      rx_hist_we;
-  wire [LANES*8-1:0]    rx_hist_bin;
-  wire [LANES*12-1:0]   rx_hist_inc;
-  wire                  rx_hist_set;
-  wire                  rx_stat_valid;
-  wire [TAG-1:0]        rx_stat_tag;
-  wire [STAT-1:0]       rx_stat;
-  wire [LANES-1:0]      rx_ev_crc;
-  wire [LANES-1:0]      rx_ev_regnum;
-  wire [LANES-1:0]      rx_ev_discard;
-  wire                  rx_ev_watchdog;
-  wire [2:0]            rx_ev_ch_drop;
-  wire [2:0]            rx_ev_ne_drop;
+  wire                   rx_open;
+  wire [        TAG-1:0] rx_open_tag;
+  wire                   rx_region_open;
+  wire                   rx_t0;
+  wire [        TAG-1:0] rx_t0_tag;
+  wire [      LANES-1:0] rx_st_we;
+  wire [    LANES*8-1:0] rx_st_addr;
+  wire [ LANES*DATA-1:0] rx_st_data;
+  wire                   rx_st_bank;
+  wire [      LANES-1:0] rx_hist_we;
+  wire [    LANES*8-1:0] rx_hist_bin;
+  wire [   LANES*12-1:0] rx_hist_inc;
+  wire                   rx_hist_set;
+  wire                   rx_stat_valid;
+  wire [        TAG-1:0] rx_stat_tag;
+  wire [       STAT-1:0] rx_stat;
+  wire [      LANES-1:0] rx_ev_crc;
+  wire [      LANES-1:0] rx_ev_regnum;
+  wire [      LANES-1:0] rx_ev_discard;
+  wire                   rx_ev_watchdog;
+  wire [            2:0] rx_ev_ch_drop;
+  wire [            2:0] rx_ev_ne_drop;
 
   // SEQUENCER
-  wire [TAGS*STAT-1:0]  sq_stat_flat;
-  wire                  sq_vtx_v;
-  wire [TAG-1:0]        sq_vtx_tag;
-  wire                  sq_cls_v;
-  wire [TAG-1:0]        sq_cls_tag;
-  wire                  sq_bc_v;
-  wire [TAG-1:0]        sq_bc_tag;
-  wire                  sq_acc_v;
-  wire [TAG-1:0]        sq_acc_tag;
-  wire                  sq_alpha_v;
-  wire [TAG-1:0]        sq_alpha_tag;
-  wire                  sq_sort_v;
-  wire [TAG-1:0]        sq_sort_tag;
-  wire                  sq_drain_v;
-  wire [TAG-1:0]        sq_drain_tag;
-  wire                  sq_outrd_v;
-  wire [TAG-1:0]        sq_outrd_tag;
+  wire [  TAGS*STAT-1:0] sq_stat_flat;
+  wire                   sq_vtx_v;
+  wire [        TAG-1:0] sq_vtx_tag;
+  wire                   sq_cls_v;
+  wire [        TAG-1:0] sq_cls_tag;
+  wire                   sq_bc_v;
+  wire [        TAG-1:0] sq_bc_tag;
+  wire                   sq_acc_v;
+  wire [        TAG-1:0] sq_acc_tag;
+  wire                   sq_alpha_v;
+  wire [        TAG-1:0] sq_alpha_tag;
+  wire                   sq_sort_v;
+  wire [        TAG-1:0] sq_sort_tag;
+  wire                   sq_drain_v;
+  wire [        TAG-1:0] sq_drain_tag;
+  wire                   sq_outrd_v;
+  wire [        TAG-1:0] sq_outrd_tag;
 
   // VERTEX, STORE, CLASSIFIER
-  wire                  vx_valid;
-  wire [TAG-1:0]        vx_tag;
-  wire [7:0]            vx_bin;
-  wire                  cs_rd_en;
-  wire                  cs_rd_bank;
-  wire [3:0]            cs_rd_beat;
-  wire [COLS*DATA-1:0]  cs_rd_data;
-  wire                  ns_rd_en;
-  wire                  ns_rd_bank;
-  wire [2:0]            ns_rd_beat;
-  wire [COLS*DATA-1:0]  ns_rd_data;
-  wire                  cl_valid;
-  wire [TAG-1:0]        cl_tag;
-  wire [3:0]            cl_beat;
-  wire [COLS*DATA-1:0]  cl_word;
-  wire [COLS-1:0]       cl_kept;
-  wire [COLS-1:0]       cl_pv;
-  wire [COLS-1:0]       cl_pu;
-  wire [COLS-1:0]       cl_pass;
+  wire                   vx_valid;
+  wire [        TAG-1:0] vx_tag;
+  wire [            7:0] vx_bin;
+  wire                   cs_rd_en;
+  wire                   cs_rd_bank;
+  wire [            3:0] cs_rd_beat;
+  wire [  COLS*DATA-1:0] cs_rd_data;
+  wire                   ns_rd_en;
+  wire                   ns_rd_bank;
+  wire [            2:0] ns_rd_beat;
+  wire [  COLS*DATA-1:0] ns_rd_data;
+  wire                   cl_valid;
+  wire [        TAG-1:0] cl_tag;
+  wire [            3:0] cl_beat;
+  wire [  COLS*DATA-1:0] cl_word;
+  wire [       COLS-1:0] cl_kept;
+  wire [       COLS-1:0] cl_pv;
+  wire [       COLS-1:0] cl_pu;
+  wire [       COLS-1:0] cl_pass;
 
   // SCHEDULER
-  wire                  bc_beat_v;
-  wire [TAG-1:0]        bc_tag;
-  wire [1:0]            bc_group;
-  wire [3:0]            bc_beat;
-  wire                  bc_first;
-  wire                  bc_last;
-  wire [ROWS-1:0]       bc_row_v;
-  wire [ROWS*12-1:0]    bc_row_eta;
-  wire [ROWS*12-1:0]    bc_row_phi;
-  wire [ROWS*6-1:0]     bc_row_ebin;
-  wire [ROWS*4-1:0]     bc_row_pbin;
-  wire [ROWS*IDX-1:0]   bc_row_idx;
-  wire [COLS-1:0]       bc_col_v;
-  wire [COLS*12-1:0]    bc_col_eta;
-  wire [COLS*12-1:0]    bc_col_phi;
-  wire [COLS*6-1:0]     bc_col_ebin;
-  wire [COLS*4-1:0]     bc_col_pbin;
-  wire [COLS*IDX-1:0]   bc_col_idx;
-  wire [COLS*PT2-1:0]   bc_col_pt2;
-  wire [14:0]           bc_cone2;
-  wire [14:0]           bc_floor2;
-  wire                  bc_slot_v;
-  wire [TAG-1:0]        bc_slot_tag;
-  wire [2*2-1:0]        bc_slot_kind;
-  wire [2*DATA-1:0]     bc_slot_word;
-  wire [2*IDX-1:0]      bc_slot_idx;
-  wire [3:0]            bc_chg_n;
-  wire [TAG-1:0]        bc_chg_tag;
-  wire [COLS*DATA-1:0]  bc_chg_word;
-  wire [COLS*IDX-1:0]   bc_chg_idx;
-  wire                  bc_info_v;
-  wire [TAG-1:0]        bc_info_tag;
-  wire [6:0]            bc_nbr_n;
-  wire [6:0]            bc_pv_n;
-  wire [5:0]            bc_slot_n;
-  wire                  bc_capped;
+  wire                   bc_beat_v;
+  wire [        TAG-1:0] bc_tag;
+  wire [            1:0] bc_group;
+  wire [            3:0] bc_beat;
+  wire                   bc_first;
+  wire                   bc_last;
+  wire [       ROWS-1:0] bc_row_v;
+  wire [    ROWS*12-1:0] bc_row_eta;
+  wire [    ROWS*12-1:0] bc_row_phi;
+  wire [     ROWS*6-1:0] bc_row_ebin;
+  wire [     ROWS*4-1:0] bc_row_pbin;
+  wire [   ROWS*IDX-1:0] bc_row_idx;
+  wire [       COLS-1:0] bc_col_v;
+  wire [    COLS*12-1:0] bc_col_eta;
+  wire [    COLS*12-1:0] bc_col_phi;
+  wire [     COLS*6-1:0] bc_col_ebin;
+  wire [     COLS*4-1:0] bc_col_pbin;
+  wire [   COLS*IDX-1:0] bc_col_idx;
+  wire [   COLS*PT2-1:0] bc_col_pt2;
+  wire [           14:0] bc_cone2;
+  wire [           14:0] bc_floor2;
+  wire                   bc_slot_v;
+  wire [        TAG-1:0] bc_slot_tag;
+  wire [        2*2-1:0] bc_slot_kind;
+  wire [     2*DATA-1:0] bc_slot_word;
+  wire [      2*IDX-1:0] bc_slot_idx;
+  wire [            3:0] bc_chg_n;
+  wire [        TAG-1:0] bc_chg_tag;
+  wire [  COLS*DATA-1:0] bc_chg_word;
+  wire [   COLS*IDX-1:0] bc_chg_idx;
+  wire                   bc_info_v;
+  wire [        TAG-1:0] bc_info_tag;
+  wire [            6:0] bc_nbr_n;
+  wire [            6:0] bc_pv_n;
+  wire [            5:0] bc_slot_n;
+  wire                   bc_capped;
 
   // POWER
-  wire [ROWS-1:0]       pw_row_en;
-  wire                  pw_array_en;
-  wire [7:0]            pw_eng_inc;
-  wire                  pw_arr_inc;
+  wire [       ROWS-1:0] pw_row_en;
+  wire                   pw_array_en;
+  wire [            7:0] pw_eng_inc;
+  wire                   pw_arr_inc;
 
   // ARRAY, ACCUMULATORS, WEIGHTS
-  wire                  ar_v;
-  wire [TAG-1:0]        ar_tag;
-  wire [1:0]            ar_group;
-  wire                  ar_first;
-  wire                  ar_last;
-  wire [ROWS*SUM-1:0]   ar_row_sum;
-  wire [ROWS-1:0]       ar_row_incone;
-  wire                  al_v;
-  wire [TAG-1:0]        al_tag;
-  wire [2:0]            al_pair;
-  wire [1:0]            al_group;
-  wire [2*ALPHA-1:0]    al_alpha;
-  wire [1:0]            al_incone;
-  wire                  wt_v;
-  wire [TAG-1:0]        wt_tag;
-  wire [1:0]            wt_keep;
-  wire [2*16-1:0]       wt_key;
-  wire [2*IDX-1:0]      wt_idx;
-  wire [2*DATA-1:0]     wt_word;
+  wire                   ar_v;
+  wire [        TAG-1:0] ar_tag;
+  wire [            1:0] ar_group;
+  wire                   ar_first;
+  wire                   ar_last;
+  wire [   ROWS*SUM-1:0] ar_row_sum;
+  wire [       ROWS-1:0] ar_row_incone;
+  wire                   al_v;
+  wire [        TAG-1:0] al_tag;
+  wire [            2:0] al_pair;
+  wire [            1:0] al_group;
+  wire [    2*ALPHA-1:0] al_alpha;
+  wire [            1:0] al_incone;
+  wire                   wt_v;
+  wire [        TAG-1:0] wt_tag;
+  wire [            1:0] wt_keep;
+  wire [       2*16-1:0] wt_key;
+  wire [      2*IDX-1:0] wt_idx;
+  wire [     2*DATA-1:0] wt_word;
 
   // PILEUP ESTIMATOR
-  wire                  wt_pe_v;
-  wire [TAG-1:0]        wt_pe_tag;
-  wire [1:0]            wt_pe_take;
-  wire [2*ALPHA-1:0]    wt_pe_alpha;
-  wire [2*ZONE_W-1:0]   wt_pe_zone;
-  wire                  pe_run;
+  wire                   wt_pe_v;
+  wire [        TAG-1:0] wt_pe_tag;
+  wire [            1:0] wt_pe_take;
+  wire [    2*ALPHA-1:0] wt_pe_alpha;
+  wire [   2*ZONE_W-1:0] wt_pe_zone;
+  wire                   pe_run;
   wire [ZONES*ALPHA-1:0] pe_mean;
-  wire [ZONES*IVAR-1:0] pe_ivar;
+  wire [ ZONES*IVAR-1:0] pe_ivar;
   wire [ZONES*ALPHA-1:0] pe_rd_mean;
-  wire [ZONES*IVAR-1:0] pe_rd_ivar;
+  wire [ ZONES*IVAR-1:0] pe_rd_ivar;
 
   // SORTER, PACKER
-  wire                  so_dr_v;
-  wire [TAG-1:0]        so_dr_tag;
-  wire [4:0]            so_dr_pair;
-  wire                  so_dr_v0;
-  wire                  so_dr_v1;
-  wire [DATA-1:0]       so_dr_word0;
-  wire [DATA-1:0]       so_dr_word1;
-  wire [6:0]            so_dr_count;
-  wire [7:0]            so_dr_pass;
-  wire [OLANES-1:0]     pk_ev_drop;
-  wire [OLANES-1:0]     pk_ev_lost;
-  wire [OLANES-1:0]     pk_ev_bp;
-  wire [OLANES-1:0]     pk_bp_flag;
+  wire                   so_dr_v;
+  wire [        TAG-1:0] so_dr_tag;
+  wire [            4:0] so_dr_pair;
+  wire                   so_dr_v0;
+  wire                   so_dr_v1;
+  wire [       DATA-1:0] so_dr_word0;
+  wire [       DATA-1:0] so_dr_word1;
+  wire [            6:0] so_dr_count;
+  wire [            7:0] so_dr_pass;
+  wire [     OLANES-1:0] pk_ev_drop;
+  wire [     OLANES-1:0] pk_ev_lost;
+  wire [     OLANES-1:0] pk_ev_bp;
+  wire [     OLANES-1:0] pk_bp_flag;
 
   // UNITS
   avp_config u_config (
@@ -375,36 +375,36 @@ module avp_top (
   );
 
   avp_link_rx u_link_rx (
-    .clk            (clk),
-    .rst_n          (sys_rst_n),
-    .rx_tdata       (rx_tdata),
-    .rx_tvalid      (rx_tvalid),
-    .rx_tready      (rx_tready),
-    .rx_tlast       (rx_tlast),
-    .cfg_lane_mask  (cfg_lane_mask),
-    .cfg_wd_limit   (cfg_wd_limit),
-    .rx_open        (rx_open),
-    .rx_open_tag    (rx_open_tag),
-    .rx_region_open (rx_region_open),
-    .rx_t0          (rx_t0),
-    .rx_t0_tag      (rx_t0_tag),
-    .rx_st_we       (rx_st_we),
-    .rx_st_addr     (rx_st_addr),
-    .rx_st_data     (rx_st_data),
-    .rx_st_bank     (rx_st_bank),
-    .rx_hist_we     (rx_hist_we),
-    .rx_hist_bin    (rx_hist_bin),
-    .rx_hist_inc    (rx_hist_inc),
-    .rx_hist_set    (rx_hist_set),
-    .rx_stat_valid  (rx_stat_valid),
-    .rx_stat_tag    (rx_stat_tag),
-    .rx_stat        (rx_stat),
-    .rx_ev_crc      (rx_ev_crc),
-    .rx_ev_regnum   (rx_ev_regnum),
-    .rx_ev_discard  (rx_ev_discard),
-    .rx_ev_watchdog (rx_ev_watchdog),
-    .rx_ev_ch_drop  (rx_ev_ch_drop),
-    .rx_ev_ne_drop  (rx_ev_ne_drop)
+    .clk           (clk),
+    .rst_n         (sys_rst_n),
+    .rx_tdata      (rx_tdata),
+    .rx_tvalid     (rx_tvalid),
+    .rx_tready     (rx_tready),
+    .rx_tlast      (rx_tlast),
+    .cfg_lane_mask (cfg_lane_mask),
+    .cfg_wd_limit  (cfg_wd_limit),
+    .rx_open       (rx_open),
+    .rx_open_tag   (rx_open_tag),
+    .rx_region_open(rx_region_open),
+    .rx_t0         (rx_t0),
+    .rx_t0_tag     (rx_t0_tag),
+    .rx_st_we      (rx_st_we),
+    .rx_st_addr    (rx_st_addr),
+    .rx_st_data    (rx_st_data),
+    .rx_st_bank    (rx_st_bank),
+    .rx_hist_we    (rx_hist_we),
+    .rx_hist_bin   (rx_hist_bin),
+    .rx_hist_inc   (rx_hist_inc),
+    .rx_hist_set   (rx_hist_set),
+    .rx_stat_valid (rx_stat_valid),
+    .rx_stat_tag   (rx_stat_tag),
+    .rx_stat       (rx_stat),
+    .rx_ev_crc     (rx_ev_crc),
+    .rx_ev_regnum  (rx_ev_regnum),
+    .rx_ev_discard (rx_ev_discard),
+    .rx_ev_watchdog(rx_ev_watchdog),
+    .rx_ev_ch_drop (rx_ev_ch_drop),
+    .rx_ev_ne_drop (rx_ev_ne_drop)
   );
 
   avp_seq u_seq (

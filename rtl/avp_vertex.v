@@ -16,54 +16,54 @@ module avp_vertex (
   `include "avp_params.vh"
   `include "avp_sched.vh"
 
-  parameter integer LANES  = AVP_LANES;
-  parameter integer BINS   = AVP_BINS;
-  parameter integer BIN_W  = AVP_BIN_W;
+  parameter integer LANES = AVP_LANES;
+  parameter integer BINS = AVP_BINS;
+  parameter integer BIN_W = AVP_BIN_W;
   parameter integer RDBINS = AVP_RDBINS;
-  parameter integer TAG_W  = AVP_TAG_W;
+  parameter integer TAG_W = AVP_TAG_W;
 
-  localparam integer BIN_IDX_W  = $clog2(BINS);
-  localparam integer BEATS      = BINS / RDBINS;
-  localparam integer BEAT_W     = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam integer SLOT_W     = (RDBINS > 1) ? $clog2(RDBINS) : 1;
-  localparam integer PAIRS      = (LANES + 1) / 2;
-  localparam integer PAIR_W     = BIN_W + 1;
-  localparam integer SUM_W      = BIN_W + $clog2(LANES);
-  localparam integer WIN_W      = SUM_W + 2;
-  localparam integer RD_W       = (RDBINS + 1) * BIN_W;
-  localparam integer SIDE_W     = 2 + BEAT_W + TAG_W;
-  localparam integer ARG_LAT    = ($clog2(RDBINS) + 1) / 2;
-  localparam integer VTX_LAT    = AVP_SCH_VTX_VALID - AVP_SCH_VTX_RD;
+  localparam integer BIN_IDX_W = $clog2(BINS);
+  localparam integer BEATS = BINS / RDBINS;
+  localparam integer BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam integer SLOT_W = (RDBINS > 1) ? $clog2(RDBINS) : 1;
+  localparam integer PAIRS = (LANES + 1) / 2;
+  localparam integer PAIR_W = BIN_W + 1;
+  localparam integer SUM_W = BIN_W + $clog2(LANES);
+  localparam integer WIN_W = SUM_W + 2;
+  localparam integer RD_W = (RDBINS + 1) * BIN_W;
+  localparam integer SIDE_W = 2 + BEAT_W + TAG_W;
+  localparam integer ARG_LAT = ($clog2(RDBINS) + 1) / 2;
+  localparam integer VTX_LAT = AVP_SCH_VTX_VALID - AVP_SCH_VTX_RD;
   localparam integer OUT_STAGES = VTX_LAT - BEATS - 3 - ARG_LAT;
   localparam [BEAT_W-1:0] LAST_BEAT = BEATS[BEAT_W-1:0] - 1'b1;
 
-  input  wire                       clk;
-  input  wire                       rst_n;
-  input  wire [LANES-1:0]           rx_hist_we;
-  input  wire [LANES*BIN_IDX_W-1:0] rx_hist_bin;
-  input  wire [LANES*BIN_W-1:0]     rx_hist_inc;
-  input  wire                       rx_hist_set;
-  input  wire                       sq_vtx_v;
-  input  wire [TAG_W-1:0]           sq_vtx_tag;
-  output wire                       vx_valid;
-  output wire [TAG_W-1:0]           vx_tag;
-  output wire [BIN_IDX_W-1:0]       vx_bin;
+  input wire clk;
+  input wire rst_n;
+  input wire [LANES-1:0] rx_hist_we;
+  input wire [LANES*BIN_IDX_W-1:0] rx_hist_bin;
+  input wire [LANES*BIN_W-1:0] rx_hist_inc;
+  input wire rx_hist_set;
+  input wire sq_vtx_v;
+  input wire [TAG_W-1:0] sq_vtx_tag;
+  output wire vx_valid;
+  output wire [TAG_W-1:0] vx_tag;
+  output wire [BIN_IDX_W-1:0] vx_bin;
 
-  integer pair;
-  integer slot;
-  integer stage;
+  integer              pair;
+  integer              slot;
+  integer              stage;
 
   // READOUT SEQUENCE
-  reg              vx_rd_busy;
-  reg [BEAT_W-1:0] vx_rd_count;
-  reg              vx_rd_set_q;
-  reg [TAG_W-1:0]  vx_rd_tag_q;
+  reg                  vx_rd_busy;
+  reg     [BEAT_W-1:0] vx_rd_count;
+  reg                  vx_rd_set_q;
+  reg     [ TAG_W-1:0] vx_rd_tag_q;
 
-  wire              vx_rd_v    = sq_vtx_v | vx_rd_busy;
-  wire [BEAT_W-1:0] vx_rd_beat = sq_vtx_v ? {BEAT_W{1'b0}} : vx_rd_count;
-  wire              vx_rd_set  = sq_vtx_v ? sq_vtx_tag[0] : vx_rd_set_q;
-  wire [TAG_W-1:0]  vx_rd_tag  = sq_vtx_v ? sq_vtx_tag : vx_rd_tag_q;
-  wire              vx_rd_last = vx_rd_beat == LAST_BEAT;
+  wire                 vx_rd_v = sq_vtx_v | vx_rd_busy;
+  wire    [BEAT_W-1:0] vx_rd_beat = sq_vtx_v ? {BEAT_W{1'b0}} : vx_rd_count;
+  wire                 vx_rd_set = sq_vtx_v ? sq_vtx_tag[0] : vx_rd_set_q;
+  wire    [ TAG_W-1:0] vx_rd_tag = sq_vtx_v ? sq_vtx_tag : vx_rd_tag_q;
+  wire                 vx_rd_last = vx_rd_beat == LAST_BEAT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,12 +91,12 @@ module avp_vertex (
   end
 
   // HISTOGRAM BANKS
-  reg              vx_v_s1;
-  reg              vx_first_s1;
-  reg              vx_last_s1;
-  reg [BEAT_W-1:0] vx_beat_s1;
-  reg              vx_set_s1;
-  reg [TAG_W-1:0]  vx_tag_s1;
+  reg                   vx_v_s1;
+  reg                   vx_first_s1;
+  reg                   vx_last_s1;
+  reg  [    BEAT_W-1:0] vx_beat_s1;
+  reg                   vx_set_s1;
+  reg  [     TAG_W-1:0] vx_tag_s1;
 
   wire [LANES*RD_W-1:0] vx_rd_bins;
 
@@ -127,7 +127,7 @@ module avp_vertex (
   endgenerate
 
   // STAGE 1, LANE PAIR SUMS
-  reg [PAIR_W-1:0] vx_pair_s1 [0:PAIRS*(RDBINS+1)-1];
+  reg [PAIR_W-1:0] vx_pair_s1[0:PAIRS*(RDBINS+1)-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,8 +150,7 @@ module avp_vertex (
             {1'b0, vx_rd_bins[(2*pair)*RD_W+slot*BIN_W+:BIN_W]}
             + {1'b0, vx_rd_bins[(2*pair+1)*RD_W+slot*BIN_W+:BIN_W]};
         end else begin
-          vx_pair_s1[pair*(RDBINS+1)+slot] <=
-            {1'b0, vx_rd_bins[(2*pair)*RD_W+slot*BIN_W+:BIN_W]};
+          vx_pair_s1[pair*(RDBINS+1)+slot] <= {1'b0, vx_rd_bins[(2*pair)*RD_W+slot*BIN_W+:BIN_W]};
         end
       end
     end
@@ -162,17 +161,16 @@ module avp_vertex (
   reg              vx_first_s2;
   reg              vx_last_s2;
   reg [BEAT_W-1:0] vx_beat_s2;
-  reg [TAG_W-1:0]  vx_tag_s2;
-  reg [SUM_W-1:0]  vx_merge_s2 [0:RDBINS];
-  reg [SUM_W-1:0]  vx_below_s2;  // top bin of the previous beat
-  reg [SUM_W-1:0]  vx_merge_sum [0:RDBINS];
+  reg [ TAG_W-1:0] vx_tag_s2;
+  reg [ SUM_W-1:0] vx_merge_s2                                  [0:RDBINS];
+  reg [ SUM_W-1:0] vx_below_s2;  // top bin of the previous beat
+  reg [ SUM_W-1:0] vx_merge_sum                                 [0:RDBINS];
 
   always @(*) begin
     for (slot = 0; slot <= RDBINS; slot = slot + 1) begin
       vx_merge_sum[slot] = {SUM_W{1'b0}};
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-        vx_merge_sum[slot] = vx_merge_sum[slot]
-          + {{(SUM_W - PAIR_W) {1'b0}}, vx_pair_s1[pair*(RDBINS+1)+slot]};
+        vx_merge_sum[slot] = vx_merge_sum[slot] + {{(SUM_W - PAIR_W) {1'b0}}, vx_pair_s1[pair*(RDBINS+1)+slot]};
       end
     end
   end
@@ -198,7 +196,7 @@ module avp_vertex (
 
   // STAGE 3, THREE BIN WINDOW
   reg                    vx_v_s3;
-  reg [SIDE_W-1:0]       vx_side_s3;
+  reg [      SIDE_W-1:0] vx_side_s3;
   reg [RDBINS*WIN_W-1:0] vx_window_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -222,7 +220,7 @@ module avp_vertex (
   // BEAT ARGMAX
   wire              vx_arg_v;
   wire [SIDE_W-1:0] vx_arg_side;
-  wire [WIN_W-1:0]  vx_arg_val;
+  wire [ WIN_W-1:0] vx_arg_val;
   wire [SLOT_W-1:0] vx_arg_idx;
 
   avp_vertex_argmax #(
@@ -241,16 +239,16 @@ module avp_vertex (
     .vx_out_idx (vx_arg_idx)
   );
 
-  wire              vx_arg_first = vx_arg_side[SIDE_W-1];
-  wire              vx_arg_last  = vx_arg_side[SIDE_W-2];
-  wire [BEAT_W-1:0] vx_arg_beat  = vx_arg_side[TAG_W+:BEAT_W];
-  wire [TAG_W-1:0]  vx_arg_tag   = vx_arg_side[0+:TAG_W];
+  wire                 vx_arg_first = vx_arg_side[SIDE_W-1];
+  wire                 vx_arg_last = vx_arg_side[SIDE_W-2];
+  wire [   BEAT_W-1:0] vx_arg_beat = vx_arg_side[TAG_W+:BEAT_W];
+  wire [    TAG_W-1:0] vx_arg_tag = vx_arg_side[0+:TAG_W];
 
   // RUNNING MAXIMUM OVER BEATS
-  reg                 vx_done_s7;
-  reg [TAG_W-1:0]     vx_tag_s7;
-  reg [WIN_W-1:0]     vx_best_val_s7;
-  reg [BIN_IDX_W-1:0] vx_best_bin_s7;
+  reg                  vx_done_s7;
+  reg  [    TAG_W-1:0] vx_tag_s7;
+  reg  [    WIN_W-1:0] vx_best_val_s7;
+  reg  [BIN_IDX_W-1:0] vx_best_bin_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +269,8 @@ module avp_vertex (
 
   // OUTPUT ALIGNMENT
   reg [OUT_STAGES-1:0] vx_out_v;
-  reg [TAG_W-1:0]      vx_out_tag [0:OUT_STAGES-1];
-  reg [BIN_IDX_W-1:0]  vx_out_bin [0:OUT_STAGES-1];
+  reg [     TAG_W-1:0] vx_out_tag[0:OUT_STAGES-1];
+  reg [ BIN_IDX_W-1:0] vx_out_bin[0:OUT_STAGES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,23 +13,23 @@ module avp_vertex_argmax (
 
   `include "avp_params.vh"
 
-  parameter integer N      = AVP_RDBINS;
-  parameter integer VAL_W  = 17;
+  parameter integer N = AVP_RDBINS;
+  parameter integer VAL_W = 17;
   parameter integer SIDE_W = 1;
 
   localparam integer LEVELS = $clog2(N);
-  localparam integer IDX_W  = (LEVELS > 0) ? LEVELS : 1;
-  localparam integer LAT    = (LEVELS + 1) / 2;
+  localparam integer IDX_W = (LEVELS > 0) ? LEVELS : 1;
+  localparam integer LAT = (LEVELS + 1) / 2;
 
-  input  wire                clk;
-  input  wire                rst_n;
-  input  wire                vx_in_v;
-  input  wire [SIDE_W-1:0]   vx_in_side;
-  input  wire [N*VAL_W-1:0]  vx_in_val;
-  output wire                vx_out_v;
-  output wire [SIDE_W-1:0]   vx_out_side;
-  output wire [VAL_W-1:0]    vx_out_val;
-  output wire [IDX_W-1:0]    vx_out_idx;
+  input wire clk;
+  input wire rst_n;
+  input wire vx_in_v;
+  input wire [SIDE_W-1:0] vx_in_side;
+  input wire [N*VAL_W-1:0] vx_in_val;
+  output wire vx_out_v;
+  output wire [SIDE_W-1:0] vx_out_side;
+  output wire [VAL_W-1:0] vx_out_val;
+  output wire [IDX_W-1:0] vx_out_idx;
 
   // Stage s reduces over levels 2s and 2s + 1 of the tree
   function integer stage_out;
@@ -52,17 +52,17 @@ module avp_vertex_argmax (
 
   localparam integer SLOTS = stage_base(LAT);
 
-  reg [SLOTS*VAL_W-1:0] stage_val_q;
-  reg [SLOTS*IDX_W-1:0] stage_idx_q;
-  reg [SLOTS*VAL_W-1:0] stage_val;
-  reg [SLOTS*IDX_W-1:0] stage_idx;
+  reg     [SLOTS*VAL_W-1:0] stage_val_q;
+  reg     [SLOTS*IDX_W-1:0] stage_idx_q;
+  reg     [SLOTS*VAL_W-1:0] stage_val;
+  reg     [SLOTS*IDX_W-1:0] stage_idx;
 
-  reg [VAL_W-1:0] work_val [0:N-1];
-  reg [IDX_W-1:0] work_idx [0:N-1];
+  reg     [      VAL_W-1:0] work_val    [0:N-1];
+  reg     [      IDX_W-1:0] work_idx    [0:N-1];
 
-  integer stage;
-  integer level;
-  integer node;
+  integer                   stage;
+  integer                   level;
+  integer                   node;
 
   // COMPARE TREE
   always @(*) begin
@@ -109,8 +109,8 @@ module avp_vertex_argmax (
   assign vx_out_idx = stage_idx_q[(SLOTS-1)*IDX_W+:IDX_W];
 
   // SIDEBAND DELAY
-  reg [LAT-1:0]    side_v_q;
-  reg [SIDE_W-1:0] side_q [0:LAT-1];
+  reg [   LAT-1:0] side_v_q;
+  reg [SIDE_W-1:0] side_q   [0:LAT-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

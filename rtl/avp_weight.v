@@ -42,92 +42,92 @@ module avp_weight (
   `include "avp_num.vh"
   `include "avp_rec.vh"
 
-  parameter integer LANES   = AVP_OUT_LANES;
-  parameter integer TAGS    = AVP_TAGS;
-  parameter integer TAG_W   = AVP_TAG_W;
-  parameter integer REC_W   = AVP_REC_W;
-  parameter integer DATA_W  = AVP_DATA_W;
-  parameter integer IDX_W   = AVP_IDX_W;
+  parameter integer LANES = AVP_OUT_LANES;
+  parameter integer TAGS = AVP_TAGS;
+  parameter integer TAG_W = AVP_TAG_W;
+  parameter integer REC_W = AVP_REC_W;
+  parameter integer DATA_W = AVP_DATA_W;
+  parameter integer IDX_W = AVP_IDX_W;
   parameter integer ALPHA_W = AVP_ALPHA_W;
-  parameter integer DIFF_W  = AVP_DIFF_W;
-  parameter integer IVAR_W  = AVP_IVAR_W;
-  parameter integer CHI_W   = AVP_CHI_W;
-  parameter integer CDF_W   = AVP_CDF_IDX_W;
-  parameter integer WGT_W   = AVP_WGT_W;
-  parameter integer ZONES   = AVP_ZONES;
-  parameter integer ZONE_W  = AVP_ZONE_W;
+  parameter integer DIFF_W = AVP_DIFF_W;
+  parameter integer IVAR_W = AVP_IVAR_W;
+  parameter integer CHI_W = AVP_CHI_W;
+  parameter integer CDF_W = AVP_CDF_IDX_W;
+  parameter integer WGT_W = AVP_WGT_W;
+  parameter integer ZONES = AVP_ZONES;
+  parameter integer ZONE_W = AVP_ZONE_W;
   parameter integer GROUP_W = 2;
-  parameter integer PAIR_W  = 3;
-  parameter integer KIND_W  = 2;
+  parameter integer PAIR_W = 3;
+  parameter integer KIND_W = 2;
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
-  localparam integer BANKS     = 2;
-  localparam integer MAG_W     = DIFF_W - 1;
-  localparam integer SQ_W      = 2 * MAG_W;
-  localparam integer MAG_HALF  = MAG_W / 2;
-  localparam integer SQ_HALF   = SQ_W / 2;
+  localparam integer BANKS = 2;
+  localparam integer MAG_W = DIFF_W - 1;
+  localparam integer SQ_W = 2 * MAG_W;
+  localparam integer MAG_HALF = MAG_W / 2;
+  localparam integer SQ_HALF = SQ_W / 2;
   localparam integer IVAR_HALF = IVAR_W / 2;
-  localparam integer PART_W    = SQ_HALF + IVAR_HALF;
-  localparam integer WPROD_W   = AVP_PT_W + WGT_W - 1;  // pT * 256 + 128 still fits
-  localparam integer THR_W     = AVP_PT_W;
+  localparam integer PART_W = SQ_HALF + IVAR_HALF;
+  localparam integer WPROD_W = AVP_PT_W + WGT_W - 1;  // pT * 256 + 128 still fits
+  localparam integer THR_W = AVP_PT_W;
   localparam integer WPT_SHIFT = WGT_W - 1;  // log2 of AVP_WGT_ONE
 
   localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
-  localparam [KIND_W-1:0] KIND_PU      = 2'd2;
+  localparam [KIND_W-1:0] KIND_PU = 2'd2;
 
   localparam [WGT_W-1:0] WGT_ONE = AVP_WGT_ONE[WGT_W-1:0];
   localparam [WPROD_W-1:0] WPT_ROUND = AVP_WPT_ROUND[WPROD_W-1:0];
   localparam [AVP_CDF_EXP_W-1:0] EXP_SAT = {AVP_CDF_EXP_W{1'b1}};
   localparam [AVP_CDF_MANT_W-1:0] MANT_SAT = {AVP_CDF_MANT_W{1'b1}};
 
-  input  wire                      clk;
-  input  wire                      rst_n;
-  input  wire                      al_v;
-  input  wire [TAG_W-1:0]          al_tag;
-  input  wire [GROUP_W-1:0]        al_group;
-  input  wire [PAIR_W-1:0]         al_pair;
-  input  wire [LANES*ALPHA_W-1:0]  al_alpha;
-  input  wire [LANES-1:0]          al_incone;
-  input  wire                      bc_slot_v;
-  input  wire [TAG_W-1:0]          bc_slot_tag;
-  input  wire [LANES*KIND_W-1:0]   bc_slot_kind;
-  input  wire [LANES*DATA_W-1:0]   bc_slot_word;
-  input  wire [LANES*IDX_W-1:0]    bc_slot_idx;
-  input  wire [TAGS*REC_W-1:0]     cfg_rec_flat;
-  input  wire                      cfg_cdf_we;
-  input  wire                      cfg_cdf_re;
-  input  wire                      cfg_cdf_bank;
-  input  wire [CDF_W-1:0]          cfg_cdf_addr;
-  input  wire [WGT_W-1:0]          cfg_cdf_wdata;
-  output reg  [WGT_W-1:0]          wt_cdf_rdata;
-  output reg                       wt_cdf_rvalid;
-  output reg                       wt_v;
-  output reg  [TAG_W-1:0]          wt_tag;
-  output reg  [LANES-1:0]          wt_keep;
-  output reg  [LANES*AVP_PT_W-1:0] wt_key;
-  output reg  [LANES*IDX_W-1:0]    wt_idx;
-  output reg  [LANES*DATA_W-1:0]   wt_word;
-  output wire                      wt_pe_v;
-  output wire [TAG_W-1:0]          wt_pe_tag;
-  output wire [LANES-1:0]          wt_pe_take;
-  output wire [LANES*ALPHA_W-1:0]  wt_pe_alpha;
-  output wire [LANES*ZONE_W-1:0]   wt_pe_zone;
-  input  wire                      pe_run;
-  input  wire [ZONES*ALPHA_W-1:0]  pe_mean;
-  input  wire [ZONES*IVAR_W-1:0]   pe_ivar;
+  input wire clk;
+  input wire rst_n;
+  input wire al_v;
+  input wire [TAG_W-1:0] al_tag;
+  input wire [GROUP_W-1:0] al_group;
+  input wire [PAIR_W-1:0] al_pair;
+  input wire [LANES*ALPHA_W-1:0] al_alpha;
+  input wire [LANES-1:0] al_incone;
+  input wire bc_slot_v;
+  input wire [TAG_W-1:0] bc_slot_tag;
+  input wire [LANES*KIND_W-1:0] bc_slot_kind;
+  input wire [LANES*DATA_W-1:0] bc_slot_word;
+  input wire [LANES*IDX_W-1:0] bc_slot_idx;
+  input wire [TAGS*REC_W-1:0] cfg_rec_flat;
+  input wire cfg_cdf_we;
+  input wire cfg_cdf_re;
+  input wire cfg_cdf_bank;
+  input wire [CDF_W-1:0] cfg_cdf_addr;
+  input wire [WGT_W-1:0] cfg_cdf_wdata;
+  output reg [WGT_W-1:0] wt_cdf_rdata;
+  output reg wt_cdf_rvalid;
+  output reg wt_v;
+  output reg [TAG_W-1:0] wt_tag;
+  output reg [LANES-1:0] wt_keep;
+  output reg [LANES*AVP_PT_W-1:0] wt_key;
+  output reg [LANES*IDX_W-1:0] wt_idx;
+  output reg [LANES*DATA_W-1:0] wt_word;
+  output wire wt_pe_v;
+  output wire [TAG_W-1:0] wt_pe_tag;
+  output wire [LANES-1:0] wt_pe_take;
+  output wire [LANES*ALPHA_W-1:0] wt_pe_alpha;
+  output wire [LANES*ZONE_W-1:0] wt_pe_zone;
+  input wire pe_run;
+  input wire [ZONES*ALPHA_W-1:0] pe_mean;
+  input wire [ZONES*IVAR_W-1:0] pe_ivar;
 
   // Slot valid and tag are checked against al_v and al_tag by the bound checker
-  wire wt_unused = &{1'b0, al_group, al_pair, bc_slot_v, bc_slot_tag};
+  wire                              wt_unused = &{1'b0, al_group, al_pair, bc_slot_v, bc_slot_tag};
 
   // REGION RECORD
 
-  wire [REC_W-1:0]                      wt_rec;
-  wire                                  wt_rec_bypass;
-  wire                                  wt_rec_bank;
-  wire [(ZONES-1)*AVP_REC_ZB_W-1:0]     wt_rec_zb;
-  wire [ZONES*ALPHA_W-1:0]              wt_rec_mean;
-  wire [ZONES*IVAR_W-1:0]               wt_rec_ivar;
-  wire [ZONES*THR_W-1:0]                wt_rec_thr;
+  wire [                 REC_W-1:0] wt_rec;
+  wire                              wt_rec_bypass;
+  wire                              wt_rec_bank;
+  wire [(ZONES-1)*AVP_REC_ZB_W-1:0] wt_rec_zb;
+  wire [         ZONES*ALPHA_W-1:0] wt_rec_mean;
+  wire [          ZONES*IVAR_W-1:0] wt_rec_ivar;
+  wire [           ZONES*THR_W-1:0] wt_rec_thr;
 
   assign wt_rec        = cfg_rec_flat[al_tag*REC_W+:REC_W];
   assign wt_rec_bypass = wt_rec[AVP_REC_BYPASS];
@@ -140,9 +140,9 @@ module avp_weight (
   // CONTROL PIPELINE
 
   // Bit n of each pipe is the register stage n cycles after the input
-  reg [9:1]       wt_v_pipe;
-  reg [9:1]       wt_bypass_pipe;
-  reg [8:1]       wt_bank_pipe;
+  reg [      9:1] wt_v_pipe;
+  reg [      9:1] wt_bypass_pipe;
+  reg [      8:1] wt_bank_pipe;
   reg [TAG_W-1:0] wt_tag_s1;
   reg [TAG_W-1:0] wt_tag_s2;
   reg [TAG_W-1:0] wt_tag_s3;
@@ -198,8 +198,8 @@ module avp_weight (
 
   // Zone constants
   reg [ZONES*ALPHA_W-1:0] wt_mean_s1;
-  reg [ZONES*IVAR_W-1:0]  wt_ivar_s1;
-  reg [ZONES*THR_W-1:0]   wt_thr_s1;
+  reg [ ZONES*IVAR_W-1:0] wt_ivar_s1;
+  reg [  ZONES*THR_W-1:0] wt_thr_s1;
 
   always @(posedge clk) begin
     wt_mean_s1 <= wt_rec_mean;
@@ -209,8 +209,8 @@ module avp_weight (
 
   // CDF TABLE BANKS
 
-  wire [LANES-1:0]       wt_lane_rd;        // lane reads its copy in this cycle
-  wire [LANES*CDF_W-1:0] wt_lane_addr;
+  wire [            LANES-1:0] wt_lane_rd;  // lane reads its copy in this cycle
+  wire [      LANES*CDF_W-1:0] wt_lane_addr;
   wire [BANKS*LANES*WGT_W-1:0] wt_ram_rdata;
 
   genvar b;
@@ -232,14 +232,14 @@ module avp_weight (
         assign ram_addr = cfg_sel ? cfg_cdf_addr : wt_lane_addr[c*CDF_W+:CDF_W];
 
         avp_ram_1rw #(
-          .DEPTH(CDF_DEPTH),
-          .WIDTH(WGT_W),
+          .DEPTH (CDF_DEPTH),
+          .WIDTH (WGT_W),
           .ADDR_W(CDF_W)
         ) u_ram (
-          .clk(clk),
-          .en(ram_en),
-          .we(ram_we),
-          .addr(ram_addr),
+          .clk  (clk),
+          .en   (ram_en),
+          .we   (ram_we),
+          .addr (ram_addr),
           .wdata(cfg_cdf_wdata),
           .rdata(wt_ram_rdata[(b*LANES+c)*WGT_W+:WGT_W])
         );
@@ -275,89 +275,89 @@ module avp_weight (
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      wire [DATA_W-1:0]     word_in;
-      wire [AVP_ETA_W-1:0]  eta;
-      wire [AVP_ETA_W-1:0]  eta_abs;
-      wire [ZONE_W-1:0]     zone;
+      wire    [        DATA_W-1:0] word_in;
+      wire    [     AVP_ETA_W-1:0] eta;
+      wire    [     AVP_ETA_W-1:0] eta_abs;
+      wire    [        ZONE_W-1:0] zone;
 
-      reg  [ALPHA_W-1:0]    alpha_s1;
-      reg  [ZONE_W-1:0]     zone_s1;
-      reg  [KIND_W-1:0]     kind_s1;
-      reg                   incone_s1;
-      reg  [DATA_W-1:0]     word_s1;
-      reg  [IDX_W-1:0]      idx_s1;
+      reg     [       ALPHA_W-1:0] alpha_s1;
+      reg     [        ZONE_W-1:0] zone_s1;
+      reg     [        KIND_W-1:0] kind_s1;
+      reg                          incone_s1;
+      reg     [        DATA_W-1:0] word_s1;
+      reg     [         IDX_W-1:0] idx_s1;
 
-      wire [ALPHA_W-1:0]    mean_rec;
-      wire [ALPHA_W-1:0]    mean_pe;
-      wire [DIFF_W-1:0]     diff_rec;
-      wire [DIFF_W-1:0]     diff_pe;
-      reg  [DIFF_W-1:0]     diff_rec_s2;
-      reg  [DIFF_W-1:0]     diff_pe_s2;
-      reg                   run_s2;
-      wire [DIFF_W-1:0]     diff_s2;
-      wire                  neg_s2;
-      wire [MAG_W-1:0]      diff_neg;
-      wire [MAG_W-1:0]      mag;
-      reg  [IVAR_W-1:0]     ivar_s2;
-      reg  [THR_W-1:0]      thr_s2;
+      wire    [       ALPHA_W-1:0] mean_rec;
+      wire    [       ALPHA_W-1:0] mean_pe;
+      wire    [        DIFF_W-1:0] diff_rec;
+      wire    [        DIFF_W-1:0] diff_pe;
+      reg     [        DIFF_W-1:0] diff_rec_s2;
+      reg     [        DIFF_W-1:0] diff_pe_s2;
+      reg                          run_s2;
+      wire    [        DIFF_W-1:0] diff_s2;
+      wire                         neg_s2;
+      wire    [         MAG_W-1:0] diff_neg;
+      wire    [         MAG_W-1:0] mag;
+      reg     [        IVAR_W-1:0] ivar_s2;
+      reg     [         THR_W-1:0] thr_s2;
 
-      wire [MAG_HALF-1:0]   mag_hi;
-      wire [MAG_HALF-1:0]   mag_lo;
-      reg  [MAG_W-1:0]      sq_hh_s3;
-      reg  [MAG_W-1:0]      sq_hl_s3;
-      reg  [MAG_W-1:0]      sq_ll_s3;
-      reg                   neg_s3;
-      reg  [IVAR_W-1:0]     ivar_s3;
-      reg  [THR_W-1:0]      thr_s3;
+      wire    [      MAG_HALF-1:0] mag_hi;
+      wire    [      MAG_HALF-1:0] mag_lo;
+      reg     [         MAG_W-1:0] sq_hh_s3;
+      reg     [         MAG_W-1:0] sq_hl_s3;
+      reg     [         MAG_W-1:0] sq_ll_s3;
+      reg                          neg_s3;
+      reg     [        IVAR_W-1:0] ivar_s3;
+      reg     [         THR_W-1:0] thr_s3;
 
-      reg  [SQ_W-1:0]       sq_s4;
-      reg                   neg_s4;
-      (* keep *) reg [IVAR_HALF-1:0] ivar_hh_s4;
-      (* keep *) reg [IVAR_HALF-1:0] ivar_hl_s4;
-      (* keep *) reg [IVAR_HALF-1:0] ivar_lh_s4;
-      (* keep *) reg [IVAR_HALF-1:0] ivar_ll_s4;
-      reg  [THR_W-1:0]      thr_s4;
+      reg     [          SQ_W-1:0] sq_s4;
+      reg                          neg_s4;
+      (* keep *)reg     [     IVAR_HALF-1:0] ivar_hh_s4;
+      (* keep *)reg     [     IVAR_HALF-1:0] ivar_hl_s4;
+      (* keep *)reg     [     IVAR_HALF-1:0] ivar_lh_s4;
+      (* keep *)reg     [     IVAR_HALF-1:0] ivar_ll_s4;
+      reg     [         THR_W-1:0] thr_s4;
 
-      reg  [PART_W-1:0]     part_hh_s5;
-      reg  [PART_W-1:0]     part_hl_s5;
-      reg  [PART_W-1:0]     part_lh_s5;
-      reg  [PART_W-1:0]     part_ll_s5;
-      reg                   neg_s5;
-      reg  [THR_W-1:0]      thr_s5;
+      reg     [        PART_W-1:0] part_hh_s5;
+      reg     [        PART_W-1:0] part_hl_s5;
+      reg     [        PART_W-1:0] part_lh_s5;
+      reg     [        PART_W-1:0] part_ll_s5;
+      reg                          neg_s5;
+      reg     [         THR_W-1:0] thr_s5;
 
-      reg  [CHI_W-1:0]      chi_s6;
-      reg                   neg_s6;
-      reg  [THR_W-1:0]      thr_s6;
+      reg     [         CHI_W-1:0] chi_s6;
+      reg                          neg_s6;
+      reg     [         THR_W-1:0] thr_s6;
 
-      reg  [AVP_CDF_EXP_W-1:0]  cdf_exp;
-      reg  [AVP_CDF_MANT_W-1:0] cdf_mant;
-      integer               exp_pos;
-      reg  [CDF_W-1:0]      cdf_idx_s7;
-      reg  [THR_W-1:0]      thr_s7;
+      reg     [ AVP_CDF_EXP_W-1:0] cdf_exp;
+      reg     [AVP_CDF_MANT_W-1:0] cdf_mant;
+      integer                      exp_pos;
+      reg     [         CDF_W-1:0] cdf_idx_s7;
+      reg     [         THR_W-1:0] thr_s7;
 
-      reg                   rd_s8;
-      reg  [THR_W-1:0]      thr_s8;
+      reg                          rd_s8;
+      reg     [         THR_W-1:0] thr_s8;
 
-      wire [WGT_W-1:0]      ram_w;
-      wire [WGT_W-1:0]      weight;
-      reg  [WPROD_W-1:0]    wprod_s9;
-      reg  [WGT_W-1:0]      weight_s9;
-      reg  [THR_W-1:0]      thr_s9;
+      wire    [         WGT_W-1:0] ram_w;
+      wire    [         WGT_W-1:0] weight;
+      reg     [       WPROD_W-1:0] wprod_s9;
+      reg     [         WGT_W-1:0] weight_s9;
+      reg     [         THR_W-1:0] thr_s9;
 
-      wire [AVP_PT_W-1:0]   wpt;
-      wire                  unused_round;
-      wire [DATA_W-1:0]     word_out;
+      wire    [      AVP_PT_W-1:0] wpt;
+      wire                         unused_round;
+      wire    [        DATA_W-1:0] word_out;
 
       // Slot fields carried to the output
-      reg  [KIND_W-1:0]     kind_pipe[2:9];
-      reg                   incone_pipe[2:9];
-      reg  [DATA_W-1:0]     word_pipe[2:9];
-      reg  [IDX_W-1:0]      idx_pipe[2:9];
-      integer               stage;
+      reg     [        KIND_W-1:0] kind_pipe    [2:9];
+      reg                          incone_pipe  [2:9];
+      reg     [        DATA_W-1:0] word_pipe    [2:9];
+      reg     [         IDX_W-1:0] idx_pipe     [2:9];
+      integer                      stage;
 
       // Stage 1, zone from |eta|
       assign word_in = bc_slot_word[l*DATA_W+:DATA_W];
-      assign eta     = word_in[AVP_ETA_LSB+:AVP_ETA_W];
+      assign eta = word_in[AVP_ETA_LSB+:AVP_ETA_W];
       assign eta_abs = eta[AVP_ETA_W-1] ? (~eta + 1'b1) : eta;
       assign zone    = (eta_abs >= wt_rec_zb[0*AVP_REC_ZB_W+:AVP_REC_ZB_W])
                      + (eta_abs >= wt_rec_zb[1*AVP_REC_ZB_W+:AVP_REC_ZB_W])
@@ -373,18 +373,18 @@ module avp_weight (
       end
 
       // PILEUP ESTIMATOR TAP
-      assign wt_pe_take[l]                     = wt_v_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
-      assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W]   = alpha_s1;
-      assign wt_pe_zone[l*ZONE_W+:ZONE_W]      = zone_s1;
+      assign wt_pe_take[l]                   = wt_v_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
+      assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W] = alpha_s1;
+      assign wt_pe_zone[l*ZONE_W+:ZONE_W]    = zone_s1;
 
       // Stage 2, alpha - mean against the record and against the estimator
       // The estimator constants arrive from another unit in the cycle they are
       // used, so both differences are registered and pe_run, registered beside
       // them, picks one in stage 3.
-      assign mean_rec = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
-      assign mean_pe  = pe_mean[zone_s1*ALPHA_W+:ALPHA_W];
-      assign diff_rec = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_rec[ALPHA_W-1], mean_rec};
-      assign diff_pe  = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_pe[ALPHA_W-1], mean_pe};
+      assign mean_rec                        = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
+      assign mean_pe                         = pe_mean[zone_s1*ALPHA_W+:ALPHA_W];
+      assign diff_rec                        = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_rec[ALPHA_W-1], mean_rec};
+      assign diff_pe                         = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_pe[ALPHA_W-1], mean_pe};
 
       always @(posedge clk) begin
         diff_rec_s2 <= diff_rec;
@@ -418,12 +418,12 @@ module avp_weight (
       always @(posedge clk) begin
         sq_s4      <= {sq_hh_s3, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s3, {(MAG_HALF + 1) {1'b0}}}
                     + {{MAG_W{1'b0}}, sq_ll_s3};
-        neg_s4     <= neg_s3;
+        neg_s4 <= neg_s3;
         ivar_hh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
         ivar_hl_s4 <= ivar_s3[IVAR_HALF-1:0];
         ivar_lh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
         ivar_ll_s4 <= ivar_s3[IVAR_HALF-1:0];
-        thr_s4     <= thr_s3;
+        thr_s4 <= thr_s3;
       end
 
       // Stage 5, four partial products with the inverse variance
@@ -468,8 +468,7 @@ module avp_weight (
       end
 
       // Stage 8, table read
-      assign wt_lane_rd[l] = wt_v_pipe[7] && !wt_bypass_pipe[7]
-                           && (kind_pipe[7] == KIND_NEUTRAL) && incone_pipe[7];
+      assign wt_lane_rd[l] = wt_v_pipe[7] && !wt_bypass_pipe[7] && (kind_pipe[7] == KIND_NEUTRAL) && incone_pipe[7];
       assign wt_lane_addr[l*CDF_W+:CDF_W] = cdf_idx_s7;
 
       always @(posedge clk) begin
@@ -488,21 +487,22 @@ module avp_weight (
       end
 
       // Stage 10, threshold and output word
-      assign wpt          = wprod_s9[WPT_SHIFT+:AVP_PT_W];
+      assign wpt = wprod_s9[WPT_SHIFT+:AVP_PT_W];
       assign unused_round = &{1'b0, wprod_s9[WPT_SHIFT-1:0]};
 
-      assign word_out = {word_pipe[9][DATA_W-1:AVP_Z0_LSB+AVP_Z0_W],
-                         {(AVP_Z0_W - WGT_W) {1'b0}},
-                         weight_s9,
-                         word_pipe[9][AVP_Z0_LSB-1:AVP_PT_LSB+AVP_PT_W],
-                         wpt};
+      assign word_out = {
+        word_pipe[9][DATA_W-1:AVP_Z0_LSB+AVP_Z0_W],
+        {(AVP_Z0_W - WGT_W) {1'b0}},
+        weight_s9,
+        word_pipe[9][AVP_Z0_LSB-1:AVP_PT_LSB+AVP_PT_W],
+        wpt
+      };
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wt_keep[l] <= 1'b0;
         end else begin
-          wt_keep[l] <= wt_v_pipe[9] && (kind_pipe[9] == KIND_NEUTRAL)
-                      && (wt_bypass_pipe[9] || (wpt >= thr_s9));
+          wt_keep[l] <= wt_v_pipe[9] && (kind_pipe[9] == KIND_NEUTRAL) && (wt_bypass_pipe[9] || (wpt >= thr_s9));
         end
       end
 

@@ -1,77 +1,77 @@
 // Schedule, occupancy and buffer ownership checks of the broadcast scheduler
 module avp_bcast_chk #(
-  parameter int COLS = 8,
-  parameter int ROWS = 16,
-  parameter int BEATS = 12,
-  parameter int TAG_W = 3,
-  parameter int NBR_MAX = 96,
-  parameter int SLOTS = 48,
+  parameter int COLS     = 8,
+  parameter int ROWS     = 16,
+  parameter int BEATS    = 12,
+  parameter int TAG_W    = 3,
+  parameter int NBR_MAX  = 96,
+  parameter int SLOTS    = 48,
   parameter int INTERVAL = 36
 ) (
-  input wire clk,
-  input wire rst_n,
-  input wire sq_cls_v,
-  input wire sq_bc_v,
-  input wire [TAG_W-1:0] sq_bc_tag,
-  input wire sq_alpha_v,
-  input wire [TAG_W-1:0] sq_alpha_tag,
-  input wire ns_rd_en,
-  input wire [2:0] ns_rd_beat,
-  input wire bc_beat_v,
-  input wire [TAG_W-1:0] bc_tag,
-  input wire [1:0] bc_group,
-  input wire [3:0] bc_beat,
-  input wire bc_first,
-  input wire bc_last,
-  input wire [ROWS-1:0] bc_row_v,
-  input wire [COLS-1:0] bc_col_v,
-  input wire bc_info_v,
-  input wire [6:0] bc_nbr_n,
-  input wire [6:0] bc_pv_n,
-  input wire [5:0] bc_slot_n,
-  input wire bc_capped,
-  input wire [3:0] bc_chg_n,
-  input wire bc_slot_v,
-  input wire [TAG_W-1:0] bc_slot_tag,
-  input wire [3:0] bc_slot_kind,
-  input wire nbr_in_v,
-  input wire build_nbuf,
-  input wire nbr_rd_buf,
-  input wire ne_wr_v,
-  input wire [COLS-1:0] pu_we_s1,
-  input wire [1:0] build_sbuf,
-  input wire [1:0] beat_sbuf,
-  input wire [1:0] slot_sbuf,
-  input wire [TAG_W-1:0]             sq_cls_tag,
-  input wire [COLS-1:0]              nbr_we,        // third stage of the list pipeline
+  input wire                                 clk,
+  input wire                                 rst_n,
+  input wire                                 sq_cls_v,
+  input wire                                 sq_bc_v,
+  input wire [                    TAG_W-1:0] sq_bc_tag,
+  input wire                                 sq_alpha_v,
+  input wire [                    TAG_W-1:0] sq_alpha_tag,
+  input wire                                 ns_rd_en,
+  input wire [                          2:0] ns_rd_beat,
+  input wire                                 bc_beat_v,
+  input wire [                    TAG_W-1:0] bc_tag,
+  input wire [                          1:0] bc_group,
+  input wire [                          3:0] bc_beat,
+  input wire                                 bc_first,
+  input wire                                 bc_last,
+  input wire [                     ROWS-1:0] bc_row_v,
+  input wire [                     COLS-1:0] bc_col_v,
+  input wire                                 bc_info_v,
+  input wire [                          6:0] bc_nbr_n,
+  input wire [                          6:0] bc_pv_n,
+  input wire [                          5:0] bc_slot_n,
+  input wire                                 bc_capped,
+  input wire [                          3:0] bc_chg_n,
+  input wire                                 bc_slot_v,
+  input wire [                    TAG_W-1:0] bc_slot_tag,
+  input wire [                          3:0] bc_slot_kind,
+  input wire                                 nbr_in_v,
+  input wire                                 build_nbuf,
+  input wire                                 nbr_rd_buf,
+  input wire                                 ne_wr_v,
+  input wire [                     COLS-1:0] pu_we_s1,
+  input wire [                          1:0] build_sbuf,
+  input wire [                          1:0] beat_sbuf,
+  input wire [                          1:0] slot_sbuf,
+  input wire [                    TAG_W-1:0] sq_cls_tag,
+  input wire [                     COLS-1:0] nbr_we,        // third stage of the list pipeline
   input wire [COLS*$clog2(NBR_MAX/COLS)-1:0] nbr_we_row,
-  input wire                         nbr_we_buf,
-  input wire [$clog2(NBR_MAX/COLS)-1:0] nbr_rd_row,
-  input wire                         ne_we,
-  input wire [1:0]                   ne_buf,
-  input wire [$clog2(SLOTS/COLS)-1:0] ne_row,
-  input wire [COLS-1:0]              ne_mask,
-  input wire [COLS-1:0]              pu_we,
-  input wire [1:0]                   pu_buf,
-  input wire [COLS*$clog2(SLOTS/COLS)-1:0] pu_row,
-  input wire                         p1_v,
-  input wire [TAG_W-1:0]             p1_tag,
-  input wire [COLS-1:0]              col_used,
-  input wire                         group_start,
-  input wire [TAG_W-1:0]             beat_tag,
-  input wire [1:0]                   grp_buf,
-  input wire [1:0]                   grp,
-  input wire [ROWS-1:0]              row_used,
-  input wire                         slot_read,
-  input wire [TAG_W-1:0]             slot_tag,
-  input wire [1:0]                   pair_buf,
-  input wire [$clog2(SLOTS/2)-1:0]   pair,
-  input wire [3:0]                   pair_kind,
-  input wire                         append_v,
-  input wire [TAG_W-1:0]             build_tag,
-  input wire [1:0]                   row_buf,
-  input wire [$clog2(SLOTS/COLS)-1:0] row,
-  input wire [COLS-1:0]              append_used
+  input wire                                 nbr_we_buf,
+  input wire [     $clog2(NBR_MAX/COLS)-1:0] nbr_rd_row,
+  input wire                                 ne_we,
+  input wire [                          1:0] ne_buf,
+  input wire [       $clog2(SLOTS/COLS)-1:0] ne_row,
+  input wire [                     COLS-1:0] ne_mask,
+  input wire [                     COLS-1:0] pu_we,
+  input wire [                          1:0] pu_buf,
+  input wire [  COLS*$clog2(SLOTS/COLS)-1:0] pu_row,
+  input wire                                 p1_v,
+  input wire [                    TAG_W-1:0] p1_tag,
+  input wire [                     COLS-1:0] col_used,
+  input wire                                 group_start,
+  input wire [                    TAG_W-1:0] beat_tag,
+  input wire [                          1:0] grp_buf,
+  input wire [                          1:0] grp,
+  input wire [                     ROWS-1:0] row_used,
+  input wire                                 slot_read,
+  input wire [                    TAG_W-1:0] slot_tag,
+  input wire [                          1:0] pair_buf,
+  input wire [          $clog2(SLOTS/2)-1:0] pair,
+  input wire [                          3:0] pair_kind,
+  input wire                                 append_v,
+  input wire [                    TAG_W-1:0] build_tag,
+  input wire [                          1:0] row_buf,
+  input wire [       $clog2(SLOTS/COLS)-1:0] row,
+  input wire [                     COLS-1:0] append_used
 );
 
   // REGION SPACING
@@ -99,8 +99,7 @@ module avp_bcast_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bc_beat_v && bc_first && (bc_group == 2'd0) |-> sq_bc_v);
 
   a_alpha_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_alpha_v |-> bc_slot_v && (bc_slot_tag == sq_alpha_tag));
+  assert property (@(posedge clk) disable iff (!rst_n) sq_alpha_v |-> bc_slot_v && (bc_slot_tag == sq_alpha_tag));
 
   // BEAT SEQUENCE
   a_first_last :
@@ -108,13 +107,19 @@ module avp_bcast_chk #(
     bc_beat_v |-> (bc_first == (bc_beat == 4'd0)) && (bc_last == (bc_beat == 4'(BEATS - 1))));
 
   a_beat_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bc_beat_v && !bc_last |=> bc_beat_v && (bc_beat == $past(bc_beat) + 4'd1) && (bc_group == $past(bc_group)) &&
-                              (bc_tag == $past(bc_tag)));
+  assert property (@(posedge clk) disable iff (!rst_n) bc_beat_v && !bc_last |=> bc_beat_v && (bc_beat == $past(
+    bc_beat
+  ) + 4'd1) && (bc_group == $past(
+    bc_group
+  )) && (bc_tag == $past(
+    bc_tag
+  )));
 
   a_group_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bc_beat_v && bc_last && (bc_group != 2'd2) |=> bc_beat_v && bc_first && (bc_group == $past(bc_group) + 2'd1));
+    bc_beat_v && bc_last && (bc_group != 2'd2) |=> bc_beat_v && bc_first && (bc_group == $past(
+    bc_group
+  ) + 2'd1));
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !bc_beat_v |-> (bc_row_v == '0) && (bc_col_v == '0));
@@ -157,16 +162,16 @@ module avp_bcast_chk #(
 
   // ENTRY OWNERSHIP
   localparam int NBR_ROWS = NBR_MAX / COLS;
-  localparam int ROW_W    = $clog2(NBR_ROWS);
-  localparam int SROW_W   = $clog2(SLOTS / COLS);
+  localparam int ROW_W = $clog2(NBR_ROWS);
+  localparam int SROW_W = $clog2(SLOTS / COLS);
 
   // Each region gets a serial number at its cls strobe. Every buffer entry
   // keeps the serial of its last writer.
   int serial;
-  int tag_serial [1 << TAG_W];
-  int nbr_owner  [2*NBR_MAX];
-  int slot_owner [3*SLOTS];
-  int writer_q   [3];
+  int tag_serial[1 << TAG_W];
+  int nbr_owner [ 2*NBR_MAX];
+  int slot_owner[   3*SLOTS];
+  int writer_q  [         3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,19 +182,19 @@ module avp_bcast_chk #(
       for (int stage = 0; stage < 3; stage++) writer_q[stage] <= -1;
     end else begin
       if (sq_cls_v) begin
-        serial <= serial + 1;
+        serial                 <= serial + 1;
         tag_serial[sq_cls_tag] <= serial + 1;
       end
       writer_q <= '{serial, writer_q[0], writer_q[1]};
       for (int col = 0; col < COLS; col++) begin
         if (nbr_we[col]) begin
-          nbr_owner[(int'(nbr_we_buf) * NBR_ROWS + int'(nbr_we_row[col*ROW_W+:ROW_W])) * COLS + col] <= writer_q[2];
+          nbr_owner[(int'(nbr_we_buf)*NBR_ROWS+int'(nbr_we_row[col*ROW_W+:ROW_W]))*COLS+col] <= writer_q[2];
         end
         if (ne_we && ne_mask[col] && ne_buf < 2'd3) begin
-          slot_owner[int'(ne_buf) * SLOTS + int'(ne_row) * COLS + col] <= serial;
+          slot_owner[int'(ne_buf)*SLOTS+int'(ne_row)*COLS+col] <= serial;
         end
         if (pu_we[col] && pu_buf < 2'd3) begin
-          slot_owner[int'(pu_buf) * SLOTS + int'(pu_row[col*SROW_W+:SROW_W]) * COLS + col] <= serial;
+          slot_owner[int'(pu_buf)*SLOTS+int'(pu_row[col*SROW_W+:SROW_W])*COLS+col] <= serial;
         end
       end
     end
@@ -198,7 +203,7 @@ module avp_bcast_chk #(
   // ENTRY READS
   logic [COLS-1:0] nbr_bad;
   logic [ROWS-1:0] grp_bad;
-  logic [1:0]      pair_bad;
+  logic [     1:0] pair_bad;
   logic [COLS-1:0] append_bad;
 
   always_comb begin
@@ -237,12 +242,12 @@ module avp_bcast_chk #(
 endmodule
 
 bind avp_bcast avp_bcast_chk #(
-  .COLS(COLS),
-  .ROWS(ROWS),
-  .BEATS(BEATS),
-  .TAG_W(TAG_W),
+  .COLS   (COLS),
+  .ROWS   (ROWS),
+  .BEATS  (BEATS),
+  .TAG_W  (TAG_W),
   .NBR_MAX(NBR_MAX),
-  .SLOTS(SLOTS)
+  .SLOTS  (SLOTS)
 ) u_chk (
   .nbr_we     (u_nbr.we_s3),
   .nbr_we_row (u_nbr.row_s3),

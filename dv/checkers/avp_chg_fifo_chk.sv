@@ -10,39 +10,41 @@ module avp_chg_fifo_chk #(
 ) (
   input logic             clk,
   input logic             rst_n,
-  input logic [PN_W-1:0]  cf_push_n,
-  input logic [QN_W-1:0]  cf_pop_n,
-  input logic [POP-1:0]   cf_pop_v,
+  input logic [ PN_W-1:0] cf_push_n,
+  input logic [ QN_W-1:0] cf_pop_n,
+  input logic [  POP-1:0] cf_pop_v,
   input logic             cf_pop_en,
   input logic [CNT_W-1:0] cf_count,
-  input logic [ROWS-1:0]  cf_row_en
+  input logic [ ROWS-1:0] cf_row_en
 );
 
   // OCCUPANCY
-  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
-    32'(cf_count) + 32'(cf_push_n) - 32'(cf_pop_n) <= DEPTH)
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cf_count) + 32'(cf_push_n) - 32'(cf_pop_n) <= DEPTH)
   else $error("holding FIFO overflow: count %0d push %0d pop %0d", cf_count, cf_push_n, cf_pop_n);
 
-  a_push_width : assert property (@(posedge clk) disable iff (!rst_n) 32'(cf_push_n) <= PUSH);
+  a_push_width :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cf_push_n) <= PUSH);
 
-  a_pop_within_count : assert property (@(posedge clk) disable iff (!rst_n) CNT_W'(cf_pop_n) <= cf_count);
+  a_pop_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n) CNT_W'(cf_pop_n) <= cf_count);
 
-  a_count_holds : assert property (@(posedge clk) disable iff (!rst_n)
-    cf_push_n == 0 && cf_pop_n == 0 |=> $stable(cf_count));
+  a_count_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_push_n == 0 && cf_pop_n == 0 |=> $stable(cf_count));
 
   // POPS
-  a_pop_dense : assert property (@(posedge clk) disable iff (!rst_n)
-    (cf_pop_v & (cf_pop_v + 1'b1)) == '0);
+  a_pop_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) (cf_pop_v & (cf_pop_v + 1'b1)) == '0);
 
-  a_pop_only_enabled : assert property (@(posedge clk) disable iff (!rst_n)
-    !cf_pop_en |-> cf_pop_v == '0);
+  a_pop_only_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cf_pop_en |-> cf_pop_v == '0);
 
   // STORAGE GATES
-  a_gate_on_write : assert property (@(posedge clk) disable iff (!rst_n)
-    cf_row_en != '0 |-> cf_push_n != 0);
+  a_gate_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_row_en != '0 |-> cf_push_n != 0);
 
-  a_gate_rows : assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(cf_row_en) <= 2);
+  a_gate_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(cf_row_en) <= 2);
 
 endmodule
 

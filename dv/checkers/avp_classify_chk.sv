@@ -9,39 +9,43 @@ module avp_classify_chk #(
   input logic              clk,
   input logic              rst_n,
   input logic              sq_cls_v,
-  input logic [TAG_W-1:0]  sq_cls_tag,
+  input logic [ TAG_W-1:0] sq_cls_tag,
   input logic              vx_valid,
-  input logic [TAG_W-1:0]  vx_tag,
+  input logic [ TAG_W-1:0] vx_tag,
   input logic              cl_rd_busy,
   input logic              cs_rd_en,
   input logic [BEAT_W-1:0] cs_rd_beat,
   input logic              cl_valid,
-  input logic [TAG_W-1:0]  cl_tag,
+  input logic [ TAG_W-1:0] cl_tag,
   input logic [BEAT_W-1:0] cl_beat,
-  input logic [WORDS-1:0]  cl_kept,
-  input logic [WORDS-1:0]  cl_pv,
-  input logic [WORDS-1:0]  cl_pu,
-  input logic [WORDS-1:0]  cl_pass
+  input logic [ WORDS-1:0] cl_kept,
+  input logic [ WORDS-1:0] cl_pv,
+  input logic [ WORDS-1:0] cl_pu,
+  input logic [ WORDS-1:0] cl_pass
 );
 
   // STROBES
   a_vertex_before_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_cls_v |-> $past(vx_valid) && $past(vx_tag) == sq_cls_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) sq_cls_v |-> $past(vx_valid) && $past(vx_tag) == sq_cls_tag);
 
   a_strobe_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_cls_v |-> !cl_rd_busy && cs_rd_en && cs_rd_beat == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) sq_cls_v |-> !cl_rd_busy && cs_rd_en && cs_rd_beat == 0);
 
   // OUTPUT BEATS
   a_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sq_cls_v |-> ##CLS_LAT (cl_valid && cl_beat == 0 && cl_tag == $past(sq_cls_tag, CLS_LAT)));
+    sq_cls_v |-> ##CLS_LAT (cl_valid && cl_beat == 0 && cl_tag == $past(
+    sq_cls_tag, CLS_LAT
+  )));
 
   a_next_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cl_valid && int'(cl_beat) != CH_BEATS - 1)
-    |=> cl_valid && cl_beat == $past(cl_beat) + 1 && $stable(cl_tag));
+    |=> cl_valid && cl_beat == $past(
+    cl_beat
+  ) + 1 && $stable(
+    cl_tag
+  ));
 
   a_beat_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,20 +53,16 @@ module avp_classify_chk #(
 
   // FLAG CONSISTENCY
   a_flags_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !cl_valid |-> (cl_kept | cl_pv | cl_pu | cl_pass) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !cl_valid |-> (cl_kept | cl_pv | cl_pu | cl_pass) == '0);
 
   a_pv_pu_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (cl_pv & cl_pu) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (cl_pv & cl_pu) == '0);
 
   a_flags_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((cl_pv | cl_pu | cl_pass) & ~cl_kept) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ((cl_pv | cl_pu | cl_pass) & ~cl_kept) == '0);
 
   a_pv_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (cl_pv & ~cl_pass) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (cl_pv & ~cl_pass) == '0);
 
 endmodule
 
@@ -72,6 +72,4 @@ bind avp_classify avp_classify_chk #(
   .BEAT_W  (BEAT_W),
   .CH_BEATS(CH_BEATS),
   .CLS_LAT (AVP_SCH_CLS_OUT - AVP_SCH_CH_RD)
-) u_chk (
-  .*
-);
+) u_chk (.*);

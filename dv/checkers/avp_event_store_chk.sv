@@ -11,20 +11,20 @@ module avp_event_store_chk #(
   parameter int WORDS     = 8,
   parameter int DATA_W    = 58
 ) (
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic [LANES-1:0]       rx_st_we,
-  input logic [LANES*IDX_W-1:0] rx_st_addr,
-  input logic                   rx_st_bank,
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [       LANES-1:0] rx_st_we,
+  input logic [ LANES*IDX_W-1:0] rx_st_addr,
+  input logic                    rx_st_bank,
   input logic [LANES*DATA_W-1:0] rx_st_data,
-  input logic [LANES-1:0]       st_we_s1,
-  input logic                   st_bank_s1,
-  input logic                   cs_rd_en,
-  input logic                   cs_rd_bank,
-  input logic [CS_BEAT_W-1:0]   cs_rd_beat,
-  input logic                   ns_rd_en,
-  input logic                   ns_rd_bank,
-  input logic [NS_BEAT_W-1:0]   ns_rd_beat,
+  input logic [       LANES-1:0] st_we_s1,
+  input logic                    st_bank_s1,
+  input logic                    cs_rd_en,
+  input logic                    cs_rd_bank,
+  input logic [   CS_BEAT_W-1:0] cs_rd_beat,
+  input logic                    ns_rd_en,
+  input logic                    ns_rd_bank,
+  input logic [   NS_BEAT_W-1:0] ns_rd_beat,
   input logic [WORDS*DATA_W-1:0] cs_rd_data,
   input logic [WORDS*DATA_W-1:0] ns_rd_data
 );
@@ -45,12 +45,10 @@ module avp_event_store_chk #(
 
   // READ BEATS
   a_cs_beat_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cs_rd_en |-> int'(cs_rd_beat) < CH_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) cs_rd_en |-> int'(cs_rd_beat) < CH_BEATS);
 
   a_ns_beat_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ns_rd_en |-> int'(ns_rd_beat) < NE_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) ns_rd_en |-> int'(ns_rd_beat) < NE_BEATS);
 
   // BANK OWNERSHIP
   a_cs_no_write :
@@ -66,10 +64,10 @@ module avp_event_store_chk #(
   // READ-BACK
   // A shadow of both banks is written one cycle after the write port, as
   // the store does, and entries never written since reset are not compared.
-  logic [DATA_W-1:0]       shadow[2][NCAND];
-  logic [NCAND-1:0]        written[2];
-  logic [LANES-1:0]        we_q;
-  logic [LANES*IDX_W-1:0]  addr_q;
+  logic [      DATA_W-1:0] shadow [2] [NCAND];
+  logic [       NCAND-1:0] written[2];
+  logic [       LANES-1:0] we_q;
+  logic [ LANES*IDX_W-1:0] addr_q;
   logic [LANES*DATA_W-1:0] data_q;
   logic                    bank_q;
 
@@ -86,7 +84,7 @@ module avp_event_store_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      we_q <= '0;
+      we_q       <= '0;
       written[0] <= '0;
       written[1] <= '0;
     end else begin
@@ -103,10 +101,10 @@ module avp_event_store_chk #(
   logic                    ns_check_q;
   logic [WORDS*DATA_W-1:0] cs_expect_q;
   logic [WORDS*DATA_W-1:0] ns_expect_q;
-  logic [WORDS-1:0]        cs_known_q;
-  logic [WORDS-1:0]        ns_known_q;
-  logic [WORDS-1:0]        cs_bad;
-  logic [WORDS-1:0]        ns_bad;
+  logic [       WORDS-1:0] cs_known_q;
+  logic [       WORDS-1:0] ns_known_q;
+  logic [       WORDS-1:0] cs_bad;
+  logic [       WORDS-1:0] ns_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,11 +124,11 @@ module avp_event_store_chk #(
       ns_entry = NCH + int'(ns_rd_beat) * WORDS + word;
       if (cs_entry < NCAND) begin
         cs_expect_q[word*DATA_W+:DATA_W] <= shadow[cs_rd_bank][cs_entry];
-        cs_known_q[word] <= written[cs_rd_bank][cs_entry];
+        cs_known_q[word]                 <= written[cs_rd_bank][cs_entry];
       end
       if (ns_entry < NCAND) begin
         ns_expect_q[word*DATA_W+:DATA_W] <= shadow[ns_rd_bank][ns_entry];
-        ns_known_q[word] <= written[ns_rd_bank][ns_entry];
+        ns_known_q[word]                 <= written[ns_rd_bank][ns_entry];
       end
     end
   end
@@ -165,6 +163,4 @@ bind avp_event_store avp_event_store_chk #(
   .NCH      (NCH),
   .WORDS    (WORDS),
   .DATA_W   (DATA_W)
-) u_chk (
-  .*
-);
+) u_chk (.*);

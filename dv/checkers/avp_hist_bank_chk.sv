@@ -4,19 +4,19 @@ module avp_hist_bank_chk #(
   parameter int BIN_W  = 12,
   parameter int RDBINS = 32
 ) (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          wr_en_s1,
-  input logic                          wr_set_s1,
-  input logic [$clog2(BINS)-1:0]       wr_bin_s1,
-  input logic [BIN_W-1:0]              wr_inc_s1,
-  input logic                          vx_rd_set,
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic                           wr_en_s1,
+  input logic                           wr_set_s1,
+  input logic [       $clog2(BINS)-1:0] wr_bin_s1,
+  input logic [              BIN_W-1:0] wr_inc_s1,
+  input logic                           vx_rd_set,
   input logic [$clog2(BINS/RDBINS)-1:0] vx_rd_beat,
-  input logic [(RDBINS+1)*BIN_W-1:0]   vx_rd_bins,
-  input logic                          vx_clr_en,
-  input logic                          vx_clr_set,
-  input logic                          vx_clr_all,
-  input logic [1:0]                    gate_open  // latched enable of each set gate
+  input logic [   (RDBINS+1)*BIN_W-1:0] vx_rd_bins,
+  input logic                           vx_clr_en,
+  input logic                           vx_clr_set,
+  input logic                           vx_clr_all,
+  input logic [                    1:0] gate_open    // latched enable of each set gate
 );
 
   localparam int BEATS = BINS / RDBINS;
@@ -25,9 +25,7 @@ module avp_hist_bank_chk #(
 
   always_comb begin
     for (int set = 0; set < 2; set++) begin
-      gate_need[set] = (wr_en_s1 && 32'(wr_set_s1) == set)
-                    || (vx_clr_en && 32'(vx_clr_set) == set)
-                    || vx_clr_all;
+      gate_need[set] = (wr_en_s1 && 32'(wr_set_s1) == set) || (vx_clr_en && 32'(vx_clr_set) == set) || vx_clr_all;
     end
   end
 
@@ -42,15 +40,19 @@ module avp_hist_bank_chk #(
   a_no_write_in_readout :
   assert property (@(posedge clk) disable iff (!rst_n)
     vx_clr_en && !vx_clr_all |-> !(wr_en_s1 && wr_set_s1 == vx_clr_set)
-                                 && !($past(wr_en_s1) && $past(wr_set_s1) == vx_clr_set))
+                                 && !($past(
+    wr_en_s1
+  ) && $past(
+    wr_set_s1
+  ) == vx_clr_set))
   else $error("histogram set %0d updated during its readout", vx_clr_set);
 
   // BIN MODEL
   // Bins saturate and return to zero once they are read out.
-  logic [BIN_W-1:0]            model [2*BINS];
+  logic [           BIN_W-1:0] model       [2*BINS];
   logic [(RDBINS+1)*BIN_W-1:0] model_rd;
   logic                        model_known;
-  logic [BIN_W:0]              model_sum;
+  logic [             BIN_W:0] model_sum;
 
   assign model_sum = {1'b0, model[{wr_set_s1, wr_bin_s1}]} + {1'b0, wr_inc_s1};
 
@@ -66,7 +68,7 @@ module avp_hist_bank_chk #(
       end
       if (vx_clr_en) begin
         for (int slot = 0; slot < RDBINS; slot++) begin
-          model[{vx_clr_set, $clog2(BINS)'(int'($past(vx_rd_beat)) * RDBINS + slot)}] <= '0;
+          model[{vx_clr_set, $clog2(BINS)'(int'($past(vx_rd_beat))*RDBINS+slot)}] <= '0;
         end
       end
     end
@@ -75,16 +77,19 @@ module avp_hist_bank_chk #(
   always_comb begin
     model_rd = '0;
     for (int slot = 0; slot < RDBINS; slot++) begin
-      model_rd[slot*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'(int'(vx_rd_beat) * RDBINS + slot)}];
+      model_rd[slot*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'(int'(vx_rd_beat)*RDBINS+slot)}];
     end
     if (int'(vx_rd_beat) < BEATS - 1) begin
-      model_rd[RDBINS*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'((int'(vx_rd_beat) + 1) * RDBINS)}];
+      model_rd[RDBINS*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'((int'(vx_rd_beat)+1)*RDBINS)}];
     end
   end
 
   a_readout_model :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vx_clr_en && !vx_clr_all && model_known |-> $past(vx_rd_bins) == $past(model_rd))
+  assert property (@(posedge clk) disable iff (!rst_n) vx_clr_en && !vx_clr_all && model_known |-> $past(
+    vx_rd_bins
+  ) == $past(
+    model_rd
+  ))
   else $error("histogram readout of set %0d differs from the bin model", vx_clr_set);
 
 endmodule

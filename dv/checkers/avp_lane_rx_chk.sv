@@ -18,14 +18,11 @@ module avp_lane_rx_chk #(
 
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
-  a_reset_frame : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
+  a_reset_frame :
+  assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     !clean_q && !crc_err_q && !ln_hdr_seen && ln_hdr_num == '0)
   else $error("lane frame state not reset (header number %0d)", ln_hdr_num);
 
 endmodule
 
-bind avp_lane_rx avp_lane_rx_chk #(
-  .REGNUM_W(REGNUM_W)
-) u_chk (
-  .*
-);
+bind avp_lane_rx avp_lane_rx_chk #(.REGNUM_W(REGNUM_W)) u_chk (.*);

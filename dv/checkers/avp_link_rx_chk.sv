@@ -73,10 +73,10 @@ module avp_link_rx_chk (
   // AXI4-STREAM PER LANE
   // Lane conditions are folded into vectors first. Verilator shared the state
   // of one |=> among the copies of a generate loop, so no assertion sits in one.
-  logic [LANES-1:0] stall_q;
+  logic [       LANES-1:0] stall_q;
   logic [LANES*WORD_W-1:0] data_q;
-  logic [LANES-1:0] last_q;
-  logic [LANES-1:0] word_changed;
+  logic [       LANES-1:0] last_q;
+  logic [       LANES-1:0] word_changed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) stall_q <= '0;
@@ -117,8 +117,7 @@ module avp_link_rx_chk (
   else $error("region closed without a T0");
 
   a_region_starts_at_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rx_region_open || rx_t0 |=> rx_open == rx_region_open)
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_region_open || rx_t0 |=> rx_open == rx_region_open)
   else $error("rx_open does not match the start of rx_region_open");
 
   a_open_once :
@@ -126,8 +125,7 @@ module avp_link_rx_chk (
   else $error("rx_open inside an open region");
 
   a_t0_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rx_open && rx_t0 |-> rx_t0_tag == rx_open_tag)
+  assert property (@(posedge clk) disable iff (!rst_n) rx_open && rx_t0 |-> rx_t0_tag == rx_open_tag)
   else $error("T0 tag differs from the open tag in a one-cycle region");
 
   a_stat_at_h :
@@ -135,8 +133,11 @@ module avp_link_rx_chk (
   else $error("no status at T0 + %0d", D_RX);
 
   a_stat_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rx_stat_valid |-> $past(rx_t0, D_RX) && rx_stat_tag == $past(rx_t0_tag, D_RX))
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> $past(
+    rx_t0, D_RX
+  ) && rx_stat_tag == $past(
+    rx_t0_tag, D_RX
+  ))
   else $error("status without a T0 %0d cycles before", D_RX);
 
   // INTERVAL BETWEEN T0
@@ -164,13 +165,12 @@ module avp_link_rx_chk (
   logic [LANES-1:0] addr_shared;
 
   always_comb begin
-    addr_bad = '0;
+    addr_bad    = '0;
     addr_shared = '0;
     for (int a = 0; a < LANES; a++) begin
       if (rx_st_we[a] && 32'(rx_st_addr[a*IDX_W+:IDX_W]) >= NCH + NNE) addr_bad[a] = 1'b1;
       for (int b = a + 1; b < LANES; b++) begin
-        if (rx_st_we[a] && rx_st_we[b] &&
-            rx_st_addr[a*IDX_W+:IDX_W] == rx_st_addr[b*IDX_W+:IDX_W]) begin
+        if (rx_st_we[a] && rx_st_we[b] && rx_st_addr[a*IDX_W+:IDX_W] == rx_st_addr[b*IDX_W+:IDX_W]) begin
           addr_shared[a] = 1'b1;
           addr_shared[b] = 1'b1;
         end
@@ -203,8 +203,7 @@ module avp_link_rx_chk (
   end
 
   a_store_before_h :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |rx_st_we && rx_stat_valid |-> rx_st_bank != rx_stat_tag[0])
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_st_we && rx_stat_valid |-> rx_st_bank != rx_stat_tag[0])
   else $error("store write to bank %0d at its H", rx_st_bank);
 
   a_store_owned :
@@ -226,8 +225,8 @@ module avp_link_rx_chk (
   // COMPUTE SIDE HOLD
   // The compute side reads a bank from H to H + INTERVAL - 1 whatever the
   // next regions do, so this window is checked apart from the reopen rule.
-  int unsigned hold_left[2];
-  logic [1:0]  bank_held;
+  int unsigned       hold_left [2];
+  logic        [1:0] bank_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,17 +261,16 @@ module avp_link_rx_chk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q <= '0;
+      tail_q      <= '0;
       tail_bank_q <= '0;
     end else begin
-      tail_q <= {tail_q[1:0], rx_t0};
+      tail_q      <= {tail_q[1:0], rx_t0};
       tail_bank_q <= {tail_bank_q[1:0], rx_t0_tag[0]};
     end
   end
 
   a_tail_store_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |tail_q && |rx_st_we |-> rx_st_bank == |(tail_q & tail_bank_q))
+  assert property (@(posedge clk) disable iff (!rst_n) |tail_q && |rx_st_we |-> rx_st_bank == |(tail_q & tail_bank_q))
   else $error("store write after T0 not in the bank of the closed region");
 
   a_tail_hist_set :
@@ -329,10 +327,13 @@ module avp_link_rx_chk (
   // drop counts add up to the unwritten candidates, also in the first cycle
   // after reset.
   a_drop_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(rx_ev_ch_drop) + 32'(rx_ev_ne_drop) == $countones(cand_q & ~rx_st_we))
-  else $error("drop counts %0d + %0d for %0d unwritten candidates",
-              rx_ev_ch_drop, rx_ev_ne_drop, $countones(cand_q & ~rx_st_we));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rx_ev_ch_drop) + 32'(rx_ev_ne_drop) == $countones(
+    cand_q & ~rx_st_we
+  ))
+  else
+    $error(
+      "drop counts %0d + %0d for %0d unwritten candidates", rx_ev_ch_drop, rx_ev_ne_drop, $countones(cand_q & ~rx_st_we)
+    );
 
 endmodule
 

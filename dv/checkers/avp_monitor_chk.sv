@@ -8,11 +8,11 @@ module avp_monitor_chk #(
   input logic                     clk,
   input logic                     rst_n,
   input logic                     cfg_cnt_clr,
-  input logic [IDX_W-1:0]         cfg_cnt_clr_idx,
-  input logic [IDX_W-1:0]         cfg_cnt_idx,
-  input logic [CNT_W-1:0]         mon_cnt_rdata,
+  input logic [        IDX_W-1:0] cfg_cnt_clr_idx,
+  input logic [        IDX_W-1:0] cfg_cnt_idx,
+  input logic [        CNT_W-1:0] mon_cnt_rdata,
   input logic [CNT_NUM*INC_W-1:0] mon_inc_s1,
-  input logic [CNT_NUM-1:0]       mon_clr_s1,
+  input logic [      CNT_NUM-1:0] mon_clr_s1,
   input logic [CNT_NUM*CNT_W-1:0] mon_count_flat
 );
 
@@ -24,44 +24,47 @@ module avp_monitor_chk #(
 
   always_ff @(posedge clk) begin
     count_prev <= mon_count_flat;
-    inc_prev <= mon_inc_s1;
+    inc_prev   <= mon_inc_s1;
   end
 
   for (genvar c = 0; c < CNT_NUM; c++) begin : g_counter
-    a_never_wraps : assert property (@(posedge clk) disable iff (!rst_n)
+    a_never_wraps :
+    assert property (@(posedge clk) disable iff (!rst_n)
       !mon_clr_s1[c] |=> mon_count_flat[c*CNT_W+:CNT_W] >= count_prev[c*CNT_W+:CNT_W]);
 
-    a_saturates : assert property (@(posedge clk) disable iff (!rst_n)
+    a_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n)
       !mon_clr_s1[c] && mon_count_flat[c*CNT_W+:CNT_W] == '1 |=> mon_count_flat[c*CNT_W+:CNT_W] == '1);
 
-    a_clear_keeps_event : assert property (@(posedge clk) disable iff (!rst_n)
+    a_clear_keeps_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
       mon_clr_s1[c] |=> mon_count_flat[c*CNT_W+:CNT_W] == CNT_W'(inc_prev[c*INC_W+:INC_W]));
 
-    a_clear_one_cycle : assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_cnt_clr && cfg_cnt_clr_idx == c |=> mon_clr_s1[c]);
+    a_clear_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clr && cfg_cnt_clr_idx == c |=> mon_clr_s1[c]);
   end
 
-  a_clear_one_hot : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(mon_clr_s1));
+  a_clear_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mon_clr_s1));
 
-  a_unmapped_reads_zero : assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_cnt_idx >= IDX_W'(CNT_NUM) |-> mon_cnt_rdata == '0);
+  a_unmapped_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_idx >= IDX_W'(CNT_NUM) |-> mon_cnt_rdata == '0);
 
 endmodule
 
 bind avp_monitor avp_monitor_chk #(
   .CNT_NUM(CNT_NUM),
-  .CNT_W(CNT_W),
-  .INC_W(INC_W),
-  .IDX_W(CNT_IDX_W)
+  .CNT_W  (CNT_W),
+  .INC_W  (INC_W),
+  .IDX_W  (CNT_IDX_W)
 ) u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .cfg_cnt_clr(cfg_cnt_clr),
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .cfg_cnt_clr    (cfg_cnt_clr),
   .cfg_cnt_clr_idx(cfg_cnt_clr_idx),
-  .cfg_cnt_idx(cfg_cnt_idx),
-  .mon_cnt_rdata(mon_cnt_rdata),
-  .mon_inc_s1(mon_inc_s1),
-  .mon_clr_s1(mon_clr_s1),
-  .mon_count_flat(mon_count_flat)
+  .cfg_cnt_idx    (cfg_cnt_idx),
+  .mon_cnt_rdata  (mon_cnt_rdata),
+  .mon_inc_s1     (mon_inc_s1),
+  .mon_clr_s1     (mon_clr_s1),
+  .mon_count_flat (mon_count_flat)
 );

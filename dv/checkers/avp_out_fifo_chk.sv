@@ -15,15 +15,20 @@ module avp_out_fifo_chk #(
 );
 
   // OCCUPANCY
-  a_no_write_full : assert property (@(posedge clk) disable iff (!rst_n)
-    of_wr_en |-> 32'(of_count) < DEPTH)
+  a_no_write_full :
+  assert property (@(posedge clk) disable iff (!rst_n) of_wr_en |-> 32'(of_count) < DEPTH)
   else $error("output FIFO written while full");
 
-  a_count_range : assert property (@(posedge clk) disable iff (!rst_n) 32'(of_count) <= DEPTH);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(of_count) <= DEPTH);
 
   // STREAM
-  a_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    of_tvalid && !of_tready |=> of_tvalid && $stable(of_tdata) && $stable(of_tlast))
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) of_tvalid && !of_tready |=> of_tvalid && $stable(
+    of_tdata
+  ) && $stable(
+    of_tlast
+  ))
   else $error("output word changed before it was taken");
 
   // Judged only after the first rising edge, because registers power up random
@@ -34,7 +39,8 @@ module avp_out_fifo_chk #(
 
   always @(posedge clk) chk_clocked <= 1'b1;
 
-  a_quiet_in_reset : assert property (@(negedge clk) chk_clocked && !rst_n |-> !of_tvalid);
+  a_quiet_in_reset :
+  assert property (@(negedge clk) chk_clocked && !rst_n |-> !of_tvalid);
 
 endmodule
 

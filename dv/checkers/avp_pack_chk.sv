@@ -1,46 +1,46 @@
 // Packer checks: frames do not overlap, buffer slots, output word format
 module avp_pack_chk #(
-  parameter int LANES  = 2,
-  parameter int WORD_W = 64,
-  parameter int DATA_W = 58,
-  parameter int TAG_W  = 3,
-  parameter int SLOT_W = 2,
-  parameter int PAIR_W = 5,
+  parameter int LANES    = 2,
+  parameter int WORD_W   = 64,
+  parameter int DATA_W   = 58,
+  parameter int TAG_W    = 3,
+  parameter int SLOT_W   = 2,
+  parameter int PAIR_W   = 5,
   parameter int FLAG_END = 42
 ) (
-  input logic                    clk,
-  input logic                    rst_n,
-  input logic                    so_dr_v,
-  input logic [TAG_W-1:0]        so_dr_tag,
-  input logic [PAIR_W-1:0]       so_dr_pair,
-  input logic                    so_dr_v0,
-  input logic                    so_dr_v1,
-  input logic                    sq_outrd_v,
-  input logic [TAG_W-1:0]        sq_outrd_tag,
-  input logic [LANES-1:0]        pk_rd_en,   // delay buffer read of each lane
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     so_dr_v,
+  input logic [        TAG_W-1:0] so_dr_tag,
+  input logic [       PAIR_W-1:0] so_dr_pair,
+  input logic                     so_dr_v0,
+  input logic                     so_dr_v1,
+  input logic                     sq_outrd_v,
+  input logic [        TAG_W-1:0] sq_outrd_tag,
+  input logic [        LANES-1:0] pk_rd_en,      // delay buffer read of each lane
   input logic [SLOT_W+PAIR_W-1:0] pk_raddr,
-  input logic                    pk_rd_run,
-  input logic                    pk_wr_run,
-  input logic [SLOT_W-1:0]       pk_slot_s1,
-  input logic [LANES*WORD_W-1:0] m_tdata,
-  input logic [LANES-1:0]        m_tvalid,
-  input logic [LANES-1:0]        m_tready,
-  input logic [LANES-1:0]        m_tlast,
-  input logic [LANES-1:0]        pk_bp_flag,
-  input logic [LANES-1:0]        pk_ev_bp,
-  input logic [LANES-1:0]        pk_ev_drop,
-  input logic [LANES-1:0]        pk_ev_lost
+  input logic                     pk_rd_run,
+  input logic                     pk_wr_run,
+  input logic [       SLOT_W-1:0] pk_slot_s1,
+  input logic [ LANES*WORD_W-1:0] m_tdata,
+  input logic [        LANES-1:0] m_tvalid,
+  input logic [        LANES-1:0] m_tready,
+  input logic [        LANES-1:0] m_tlast,
+  input logic [        LANES-1:0] pk_bp_flag,
+  input logic [        LANES-1:0] pk_ev_bp,
+  input logic [        LANES-1:0] pk_ev_drop,
+  input logic [        LANES-1:0] pk_ev_lost
 );
 
   `include "avp_frame.vh"
 
   // FRAMES
-  a_frames_apart : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_outrd_v |-> !pk_rd_run && !pk_wr_run)
+  a_frames_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_outrd_v |-> !pk_rd_run && !pk_wr_run)
   else $error("output frame started while the previous one runs");
 
-  a_slot_free : assert property (@(posedge clk) disable iff (!rst_n)
-    so_dr_v && pk_rd_run |-> so_dr_tag[SLOT_W-1:0] != pk_slot_s1)
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) so_dr_v && pk_rd_run |-> so_dr_tag[SLOT_W-1:0] != pk_slot_s1)
   else $error("drain writes the delay buffer slot being read");
 
   // DELAY BUFFER OWNERSHIP
@@ -49,9 +49,9 @@ module avp_pack_chk #(
   localparam int ENTRIES = 1 << (SLOT_W + PAIR_W);
 
   logic [LANES*ENTRIES-1:0] own_v;
-  logic [TAG_W-1:0]         own_tag [LANES*ENTRIES];
-  logic [TAG_W-1:0]         frame_tag;
-  logic [LANES-1:0]         read_bad;
+  logic [        TAG_W-1:0] own_tag   [LANES*ENTRIES];
+  logic [        TAG_W-1:0] frame_tag;
+  logic [        LANES-1:0] read_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +84,8 @@ module avp_pack_chk #(
     end
   end
 
-  a_read_owned : assert property (@(posedge clk) disable iff (!rst_n) read_bad == '0)
+  a_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) read_bad == '0)
   else $error("delay buffer read of a word not written by the drain of its region on lanes %b", read_bad);
 
   // Judged only after the first rising edge, because registers power up random
@@ -95,31 +96,36 @@ module avp_pack_chk #(
 
   always @(posedge clk) chk_clocked <= 1'b1;
 
-  a_quiet_in_reset : assert property (@(negedge clk) chk_clocked && !rst_n |-> m_tvalid == '0);
+  a_quiet_in_reset :
+  assert property (@(negedge clk) chk_clocked && !rst_n |-> m_tvalid == '0);
 
   // PER LANE
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    a_candidate_format : assert property (@(posedge clk) disable iff (!rst_n)
+    a_candidate_format :
+    assert property (@(posedge clk) disable iff (!rst_n)
       m_tvalid[lane] && !m_tlast[lane] |-> m_tdata[lane*WORD_W+DATA_W+:WORD_W-DATA_W] == '0);
 
-    a_trailer_format : assert property (@(posedge clk) disable iff (!rst_n)
+    a_trailer_format :
+    assert property (@(posedge clk) disable iff (!rst_n)
       m_tvalid[lane] && m_tlast[lane] |-> m_tdata[lane*WORD_W+FLAG_END+:WORD_W-FLAG_END] == '0);
 
-    a_bp_event : assert property (@(posedge clk) disable iff (!rst_n)
-      pk_ev_bp[lane] |-> pk_bp_flag[lane] && !$past(pk_bp_flag[lane]));
+    a_bp_event :
+    assert property (@(posedge clk) disable iff (!rst_n) pk_ev_bp[lane] |-> pk_bp_flag[lane] && !$past(
+      pk_bp_flag[lane]
+    ));
 
-    a_bp_rise_counted : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(pk_bp_flag[lane]) |-> pk_ev_bp[lane]);
+    a_bp_rise_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(pk_bp_flag[lane]) |-> pk_ev_bp[lane]);
 
-    a_drop_or_lost : assert property (@(posedge clk) disable iff (!rst_n)
-      !(pk_ev_drop[lane] && pk_ev_lost[lane]));
+    a_drop_or_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) !(pk_ev_drop[lane] && pk_ev_lost[lane]));
   end
 
   // FIRST WORD
   // A lane whose FIFO is empty three cycles after outrd shows the frame's
   // first word in the next cycle.
-  a_first_word : assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sq_outrd_v, 4) |-> (m_tvalid | $past(m_tvalid)) == '1)
+  a_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sq_outrd_v, 4) |-> (m_tvalid | $past(m_tvalid)) == '1)
   else $error("no word on lanes %b four cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
 
   // A lane that was never held since reset shows the first word of every
@@ -131,16 +137,18 @@ module avp_pack_chk #(
     else never_held <= never_held & m_tready;
   end
 
-  a_first_word_unheld : assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sq_outrd_v, 4) |-> (m_tvalid | ~(never_held & m_tready)) == '1)
+  a_first_word_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+    sq_outrd_v, 4
+  ) |-> (m_tvalid | ~(never_held & m_tready)) == '1)
   else $error("lanes %b never held but without a word four cycles after outrd", ~m_tvalid & never_held);
 
   // WORDS AGAINST THE TRAILER
   // Candidate words that left since the previous trailer must match the
   // trailer count, and a count short of the lane share must carry the flag.
   logic [LANES*8-1:0] words_out;
-  logic [LANES-1:0]   count_bad;
-  logic [LANES-1:0]   flag_bad;
+  logic [  LANES-1:0] count_bad;
+  logic [  LANES-1:0] flag_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,20 +167,21 @@ module avp_pack_chk #(
       logic [7:0] sent;
       logic [7:0] total;
       logic [7:0] share;
-      sent  = m_tdata[lane*WORD_W+AVP_OTR_LCNT_LSB+:8];
+      sent = m_tdata[lane*WORD_W+AVP_OTR_LCNT_LSB+:8];
       total = m_tdata[lane*WORD_W+AVP_OTR_RCNT_LSB+:8];
       share = (lane % 2 == 0) ? 8'((total + 8'd1) >> 1) : 8'(total >> 1);
-      count_bad[lane] = m_tvalid[lane] && m_tready[lane] && m_tlast[lane] &&
-          sent != words_out[lane*8+:8];
+      count_bad[lane] = m_tvalid[lane] && m_tready[lane] && m_tlast[lane] && sent != words_out[lane*8+:8];
       flag_bad[lane] = m_tvalid[lane] && m_tready[lane] && m_tlast[lane] &&
           m_tdata[lane*WORD_W+AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED] != (sent != share);
     end
   end
 
-  a_trailer_count : assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0)
+  a_trailer_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0)
   else $error("trailer word count differs from the words sent on lanes %b", count_bad);
 
-  a_drop_flag : assert property (@(posedge clk) disable iff (!rst_n) flag_bad == '0)
+  a_drop_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_bad == '0)
   else $error("dropped flag does not match a short count on lanes %b", flag_bad);
 
 endmodule

@@ -1,30 +1,30 @@
 // Latency and gating checks of the pair array
 module avp_pair_array_chk #(
-  parameter int ROWS = 16,
-  parameter int COLS = 8,
-  parameter int TAG_W = 3,
+  parameter int ROWS    = 16,
+  parameter int COLS    = 8,
+  parameter int TAG_W   = 3,
   parameter int GROUP_W = 2,
-  parameter int SUM_W = 40,
+  parameter int SUM_W   = 40,
   parameter int LATENCY = 14
 ) (
-  input wire clk,
-  input wire rst_n,
-  input wire bc_beat_v,
-  input wire [TAG_W-1:0] bc_tag,
-  input wire [GROUP_W-1:0] bc_group,
-  input wire bc_first,
-  input wire bc_last,
-  input wire [ROWS-1:0] bc_row_v,
-  input wire [COLS-1:0] bc_col_v,
-  input wire [ROWS-1:0] pw_row_en,
-  input wire pw_array_en,
-  input wire ar_v,
-  input wire [TAG_W-1:0] ar_tag,
-  input wire [GROUP_W-1:0] ar_group,
-  input wire ar_first,
-  input wire ar_last,
+  input wire                  clk,
+  input wire                  rst_n,
+  input wire                  bc_beat_v,
+  input wire [     TAG_W-1:0] bc_tag,
+  input wire [   GROUP_W-1:0] bc_group,
+  input wire                  bc_first,
+  input wire                  bc_last,
+  input wire [      ROWS-1:0] bc_row_v,
+  input wire [      COLS-1:0] bc_col_v,
+  input wire [      ROWS-1:0] pw_row_en,
+  input wire                  pw_array_en,
+  input wire                  ar_v,
+  input wire [     TAG_W-1:0] ar_tag,
+  input wire [   GROUP_W-1:0] ar_group,
+  input wire                  ar_first,
+  input wire                  ar_last,
   input wire [ROWS*SUM_W-1:0] ar_row_sum,
-  input wire [ROWS-1:0] ar_row_incone
+  input wire [      ROWS-1:0] ar_row_incone
 );
 
   // BEAT HISTORY
@@ -54,9 +54,9 @@ module avp_pair_array_chk #(
     end
   end
 
-  wire ready = (settled == LATENCY);
+  wire              ready = (settled == LATENCY);
   wire [META_W-1:0] meta_then = meta_hist[LATENCY-1];
-  wire [ROWS-1:0] part_then = part_hist[LATENCY-1];
+  wire [  ROWS-1:0] part_then = part_hist[LATENCY-1];
 
   // FIXED LATENCY
   a_latency :
@@ -79,12 +79,10 @@ module avp_pair_array_chk #(
 endmodule
 
 bind avp_pair_array avp_pair_array_chk #(
-  .ROWS(ROWS),
-  .COLS(COLS),
-  .TAG_W(TAG_W),
+  .ROWS   (ROWS),
+  .COLS   (COLS),
+  .TAG_W  (TAG_W),
   .GROUP_W(GROUP_W),
-  .SUM_W(SUM_W),
+  .SUM_W  (SUM_W),
   .LATENCY(LATENCY)
-) u_chk (
-  .*
-);
+) u_chk (.*);

@@ -5,9 +5,9 @@ module avp_power_chk #(
   parameter int INC_W = 8
 ) (
   input logic             bc_beat_v,
-  input logic [ROWS-1:0]  bc_row_v,
-  input logic [COLS-1:0]  bc_col_v,
-  input logic [ROWS-1:0]  pw_row_en,
+  input logic [ ROWS-1:0] bc_row_v,
+  input logic [ COLS-1:0] bc_col_v,
+  input logic [ ROWS-1:0] pw_row_en,
   input logic             pw_array_en,
   input logic [INC_W-1:0] pw_eng_inc,
   input logic             pw_arr_inc
@@ -26,15 +26,15 @@ module avp_power_chk #(
 endmodule
 
 bind avp_power avp_power_chk #(
-  .ROWS(ROWS),
-  .COLS(COLS),
+  .ROWS (ROWS),
+  .COLS (COLS),
   .INC_W(INC_W)
 ) u_chk (
-  .bc_beat_v(bc_beat_v),
-  .bc_row_v(bc_row_v),
-  .bc_col_v(bc_col_v),
-  .pw_row_en(pw_row_en),
+  .bc_beat_v  (bc_beat_v),
+  .bc_row_v   (bc_row_v),
+  .bc_col_v   (bc_col_v),
+  .pw_row_en  (pw_row_en),
   .pw_array_en(pw_array_en),
-  .pw_eng_inc(pw_eng_inc),
-  .pw_arr_inc(pw_arr_inc)
+  .pw_eng_inc (pw_eng_inc),
+  .pw_arr_inc (pw_arr_inc)
 );

@@ -1,73 +1,74 @@
 // Fold slot timing, region order, use rule and reset values of the pileup estimator
 module avp_pu_estimator_chk #(
-  parameter int ZONES      = 4,
-  parameter int TAGS       = 8,
-  parameter int TAG_W      = 3,
-  parameter int REC_W      = 313,
-  parameter int ALPHA_W    = 16,
-  parameter int IVAR_W     = 16,
-  parameter int M_W        = 34,
-  parameter int Q_W        = 48,
-  parameter int FOLD_LAST  = 23,
+  parameter int ZONES          = 4,
+  parameter int TAGS           = 8,
+  parameter int TAG_W          = 3,
+  parameter int REC_W          = 313,
+  parameter int ALPHA_W        = 16,
+  parameter int IVAR_W         = 16,
+  parameter int M_W            = 34,
+  parameter int Q_W            = 48,
+  parameter int FOLD_LAST      = 23,
   parameter int ALPHA_TO_DRAIN = 46,
-  parameter int REC_BYPASS = 0,
-  parameter int REC_PUMODE = 2
+  parameter int REC_BYPASS     = 0,
+  parameter int REC_PUMODE     = 2
 ) (
   input logic                     clk,
   input logic                     rst_n,
   input logic                     sq_alpha_v,
-  input logic [TAG_W-1:0]         sq_alpha_tag,
+  input logic [        TAG_W-1:0] sq_alpha_tag,
   input logic                     sq_drain_v,
-  input logic [TAG_W-1:0]         sq_drain_tag,
-  input logic [TAGS*REC_W-1:0]    cfg_rec_flat,
+  input logic [        TAG_W-1:0] sq_drain_tag,
+  input logic [   TAGS*REC_W-1:0] cfg_rec_flat,
   input logic                     pe_run,
   input logic [ZONES*ALPHA_W-1:0] pe_mean,
-  input logic [ZONES*IVAR_W-1:0]  pe_ivar,
+  input logic [ ZONES*IVAR_W-1:0] pe_ivar,
   input logic                     fold_busy,
   input logic                     commit,
-  input logic [TAG_W-1:0]         ctx_tag,
+  input logic [        TAG_W-1:0] ctx_tag,
   input logic                     ctx_run,
   input logic                     ctx_first,
   input logic                     ctx_bad,
   input logic [ZONES*ALPHA_W-1:0] ctx_pu_mean,
-  input logic [ZONES*IVAR_W-1:0]  ctx_pu_ivar,
-  input logic [ZONES*M_W-1:0]     state_m,
-  input logic [ZONES*Q_W-1:0]     state_q,
+  input logic [ ZONES*IVAR_W-1:0] ctx_pu_ivar,
+  input logic [    ZONES*M_W-1:0] state_m,
+  input logic [    ZONES*Q_W-1:0] state_q,
   input logic [ZONES*ALPHA_W-1:0] state_mean,
-  input logic [ZONES*IVAR_W-1:0]  state_ivar,
+  input logic [ ZONES*IVAR_W-1:0] state_ivar,
   input logic [ZONES*ALPHA_W-1:0] prev_mean,
-  input logic [ZONES*IVAR_W-1:0]  prev_ivar
+  input logic [ ZONES*IVAR_W-1:0] prev_ivar
 );
 
-  wire [ZONES*(M_W+Q_W+ALPHA_W+IVAR_W)-1:0] state = {state_m, state_q, state_mean, state_ivar};
-  wire [ZONES*(ALPHA_W+IVAR_W)-1:0]         copies = {prev_mean, prev_ivar};
+  wire         [ZONES*(M_W+Q_W+ALPHA_W+IVAR_W)-1:0] state = {state_m, state_q, state_mean, state_ivar};
+  wire         [        ZONES*(ALPHA_W+IVAR_W)-1:0] copies = {prev_mean, prev_ivar};
 
-  wire [REC_W-1:0] alpha_rec = cfg_rec_flat[sq_alpha_tag*REC_W+:REC_W];
-  wire             alpha_run = alpha_rec[REC_PUMODE] && !alpha_rec[REC_BYPASS];
+  wire         [                         REC_W-1:0] alpha_rec = cfg_rec_flat[sq_alpha_tag*REC_W+:REC_W];
+  wire                                              alpha_run = alpha_rec[REC_PUMODE] && !alpha_rec[REC_BYPASS];
 
   // RESET VALUES
   // Counted here, so that only a release after two clocks in reset is checked
   /* verilator lint_off PROCASSINIT */
-  int unsigned reset_edges = 0;
+  int unsigned                                      reset_edges = 0;
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
-  a_reset_state : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
+  a_reset_state :
+  assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     state_m == '0 && state_q == '0 && state_mean == '0 && state_ivar == '1
     && prev_mean == '0 && prev_ivar == '1)
   else $error("estimator state not at its reset values when reset ends");
 
-  a_reset_outputs : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
-    !pe_run && pe_mean == '0 && pe_ivar == '1 && !fold_busy)
+  a_reset_outputs :
+  assert property (@(posedge clk) rst_n && reset_edges >= 2 |-> !pe_run && pe_mean == '0 && pe_ivar == '1 && !fold_busy)
   else $error("estimator outputs not at their reset values when reset ends");
 
   // FOLD SLOT TIMING
   // Cycles are counted here, because long $past delays are slow in Verilator
-  logic [31:0]      cycle;
-  logic [31:0]      drain_cycle;
-  logic [31:0]      alpha_cycle [TAGS];
-  logic [TAGS-1:0]  alpha_open;
+  logic [    31:0] cycle;
+  logic [    31:0] drain_cycle;
+  logic [    31:0] alpha_cycle [TAGS];
+  logic [TAGS-1:0] alpha_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,20 +93,20 @@ module avp_pu_estimator_chk #(
     end
   end
 
-  a_commit_time : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_drain_v |-> ##FOLD_LAST commit)
+  a_commit_time :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> ##FOLD_LAST commit)
   else $error("no state commit in the last cycle of a fold slot");
 
-  a_commit_origin : assert property (@(posedge clk) disable iff (!rst_n)
-    commit |-> cycle - drain_cycle == FOLD_LAST)
+  a_commit_origin :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> cycle - drain_cycle == FOLD_LAST)
   else $error("state commit outside the last cycle of a fold slot");
 
-  a_state_only_at_commit : assert property (@(posedge clk) disable iff (!rst_n)
-    !$stable(state) || !$stable(copies) |-> $past(commit))
+  a_state_only_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(state) || !$stable(copies) |-> $past(commit))
   else $error("estimator state changed outside the last cycle of a fold slot");
 
-  a_no_overlap : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_drain_v |-> !fold_busy)
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> !fold_busy)
   else $error("fold slot opened while another one is open");
 
   // REGION ORDER
@@ -122,26 +123,34 @@ module avp_pu_estimator_chk #(
     end
   end
 
-  a_region_order : assert property (@(posedge clk) disable iff (!rst_n)
+  a_region_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sq_drain_v && drain_seen |-> sq_drain_tag == TAG_W'(last_drain_tag + 1'b1))
   else $error("fold slots out of region order");
 
-  a_samples_before_fold : assert property (@(posedge clk) disable iff (!rst_n)
+  a_samples_before_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sq_drain_v |-> alpha_open[sq_drain_tag] && cycle - alpha_cycle[sq_drain_tag] == ALPHA_TO_DRAIN)
   else $error("fold slot of a region that took no samples");
 
   // NO FOLD FOR A BAD OR NON-RUNNING REGION
   // A bad first running region still restarts from its record
-  a_no_fold : assert property (@(posedge clk) disable iff (!rst_n)
-    commit && !(ctx_run && !ctx_bad) && !ctx_first |=> $stable(state))
+  a_no_fold :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && !(ctx_run && !ctx_bad) && !ctx_first |=> $stable(
+    state
+  ))
   else $error("estimator state changed for a bad or non-running region");
 
-  a_bad_restart : assert property (@(posedge clk) disable iff (!rst_n)
-    commit && ctx_first && ctx_bad |=> state_mean == $past(ctx_pu_mean) && state_ivar == $past(ctx_pu_ivar))
+  a_bad_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && ctx_first && ctx_bad |=> state_mean == $past(
+    ctx_pu_mean
+  ) && state_ivar == $past(
+    ctx_pu_ivar
+  ))
   else $error("bad first running region did not restart from its record");
 
-  a_first_is_running : assert property (@(posedge clk) disable iff (!rst_n)
-    commit && ctx_first |-> ctx_run)
+  a_first_is_running :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && ctx_first |-> ctx_run)
   else $error("restart in a region that is not running");
 
   // USE RULE
@@ -151,11 +160,11 @@ module avp_pu_estimator_chk #(
   logic                     run_2;
   logic                     want_run;
   logic [ZONES*ALPHA_W-1:0] want_mean;
-  logic [ZONES*IVAR_W-1:0]  want_ivar;
-  logic [ZONES*ALPHA_W-1:0] pub_mean [TAGS];
-  logic [ZONES*IVAR_W-1:0]  pub_ivar [TAGS];
+  logic [ ZONES*IVAR_W-1:0] want_ivar;
+  logic [ZONES*ALPHA_W-1:0] pub_mean     [TAGS];
+  logic [ ZONES*IVAR_W-1:0] pub_ivar     [TAGS];
   logic                     commit_d;
-  logic [TAG_W-1:0]         commit_tag_d;
+  logic [        TAG_W-1:0] commit_tag_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,61 +190,69 @@ module avp_pu_estimator_chk #(
       pub_ivar[commit_tag_d] <= state_ivar;
     end
     if (sq_alpha_v) begin
-      want_mean <= pub_mean[TAG_W'(sq_alpha_tag - 2'd2)];
-      want_ivar <= pub_ivar[TAG_W'(sq_alpha_tag - 2'd2)];
+      want_mean <= pub_mean[TAG_W'(sq_alpha_tag-2'd2)];
+      want_ivar <= pub_ivar[TAG_W'(sq_alpha_tag-2'd2)];
     end
   end
 
-  a_run_rule : assert property (@(posedge clk) disable iff (!rst_n)
-    pe_run == want_run)
+  a_run_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_run == want_run)
   else $error("pe_run does not follow the running flags of the region and the two before it");
 
-  a_run_values : assert property (@(posedge clk) disable iff (!rst_n)
-    pe_run |-> pe_mean == want_mean && pe_ivar == want_ivar)
+  a_run_values :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_run |-> pe_mean == want_mean && pe_ivar == want_ivar)
   else $error("estimate handed to a region is not the one of the fold slot two regions before");
 
-  a_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    !$past(sq_alpha_v) |-> $stable(pe_run) && $stable(pe_mean) && $stable(pe_ivar))
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+    sq_alpha_v
+  ) |-> $stable(
+    pe_run
+  ) && $stable(
+    pe_mean
+  ) && $stable(
+    pe_ivar
+  ))
   else $error("estimator outputs changed between alpha strobes");
 
 endmodule
 
 bind avp_pu_estimator avp_pu_estimator_chk #(
-  .ZONES(ZONES),
-  .TAGS(TAGS),
-  .TAG_W(TAG_W),
-  .REC_W(REC_W),
-  .ALPHA_W(ALPHA_W),
-  .IVAR_W(IVAR_W),
-  .M_W(M_W),
-  .Q_W(Q_W),
-  .FOLD_LAST(FOLD_LAST),
+  .ZONES         (ZONES),
+  .TAGS          (TAGS),
+  .TAG_W         (TAG_W),
+  .REC_W         (REC_W),
+  .ALPHA_W       (ALPHA_W),
+  .IVAR_W        (IVAR_W),
+  .M_W           (M_W),
+  .Q_W           (Q_W),
+  .FOLD_LAST     (FOLD_LAST),
   .ALPHA_TO_DRAIN(AVP_SCH_DRAIN - AVP_SCH_ALPHA),
-  .REC_BYPASS(AVP_REC_BYPASS),
-  .REC_PUMODE(AVP_REC_PUMODE)
+  .REC_BYPASS    (AVP_REC_BYPASS),
+  .REC_PUMODE    (AVP_REC_PUMODE)
 ) u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .sq_alpha_v(sq_alpha_v),
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .sq_alpha_v  (sq_alpha_v),
   .sq_alpha_tag(sq_alpha_tag),
-  .sq_drain_v(sq_drain_v),
+  .sq_drain_v  (sq_drain_v),
   .sq_drain_tag(sq_drain_tag),
   .cfg_rec_flat(cfg_rec_flat),
-  .pe_run(pe_run),
-  .pe_mean(pe_mean),
-  .pe_ivar(pe_ivar),
-  .fold_busy(pe_fold_busy),
-  .commit(pe_commit),
-  .ctx_tag(pe_ctx_tag),
-  .ctx_run(pe_ctx_run),
-  .ctx_first(pe_ctx_first),
-  .ctx_bad(pe_ctx_bad),
-  .ctx_pu_mean(pe_ctx_pu_mean),
-  .ctx_pu_ivar(pe_ctx_pu_ivar),
-  .state_m(pe_m_eff),
-  .state_q(pe_q_eff),
-  .state_mean(pe_mean_eff),
-  .state_ivar(pe_ivar_eff),
-  .prev_mean(pe_prev_mean_eff),
-  .prev_ivar(pe_prev_ivar_eff)
+  .pe_run      (pe_run),
+  .pe_mean     (pe_mean),
+  .pe_ivar     (pe_ivar),
+  .fold_busy   (pe_fold_busy),
+  .commit      (pe_commit),
+  .ctx_tag     (pe_ctx_tag),
+  .ctx_run     (pe_ctx_run),
+  .ctx_first   (pe_ctx_first),
+  .ctx_bad     (pe_ctx_bad),
+  .ctx_pu_mean (pe_ctx_pu_mean),
+  .ctx_pu_ivar (pe_ctx_pu_ivar),
+  .state_m     (pe_m_eff),
+  .state_q     (pe_q_eff),
+  .state_mean  (pe_mean_eff),
+  .state_ivar  (pe_ivar_eff),
+  .prev_mean   (pe_prev_mean_eff),
+  .prev_ivar   (pe_prev_ivar_eff)
 );

@@ -8,8 +8,8 @@ module avp_pu_fold_chk #(
 );
 
   // Restart reads the table in stage 2 and the fold in stage 12
-  a_table_shared : assert property (@(posedge clk) disable iff (!rst_n)
-    !(pf_v_pipe[2] && pf_v_pipe[12]))
+  a_table_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pf_v_pipe[2] && pf_v_pipe[12]))
   else $error("restart and fold read the reciprocal table in the same cycle");
 
 endmodule
@@ -17,7 +17,7 @@ endmodule
 bind avp_pu_fold avp_pu_fold_chk #(
   .LAST(LAST)
 ) u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
+  .clk      (clk),
+  .rst_n    (rst_n),
   .pf_v_pipe(pf_v_pipe)
 );

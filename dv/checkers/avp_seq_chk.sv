@@ -39,39 +39,60 @@ module avp_seq_chk #(
 
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
-  a_reset_strobes : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
+  a_reset_strobes :
+  assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     {sq_vtx_v, sq_cls_v, sq_bc_v, sq_acc_v, sq_alpha_v, sq_sort_v, sq_drain_v, sq_outrd_v} == '0)
   else $error("sequencer strobe high when reset ends");
 
-  a_reset_tags : assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
+  a_reset_tags :
+  assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     {sq_vtx_tag, sq_cls_tag, sq_bc_tag, sq_acc_tag, sq_alpha_tag, sq_sort_tag, sq_drain_tag, sq_outrd_tag} == '0)
   else $error("sequencer tag not reset when reset ends");
 
   // STROBE OFFSETS
   /* verilator lint_off TICKCOUNT */
-  a_vtx_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##1 sq_vtx_v && sq_vtx_tag == $past(rx_stat_tag, 1));
+  a_vtx_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##1 sq_vtx_v && sq_vtx_tag == $past(
+    rx_stat_tag, 1
+  ));
 
-  a_cls_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_CLS sq_cls_v && sq_cls_tag == $past(rx_stat_tag, OFS_CLS));
+  a_cls_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_CLS sq_cls_v && sq_cls_tag == $past(
+    rx_stat_tag, OFS_CLS
+  ));
 
-  a_bc_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_BC sq_bc_v && sq_bc_tag == $past(rx_stat_tag, OFS_BC));
+  a_bc_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_BC sq_bc_v && sq_bc_tag == $past(
+    rx_stat_tag, OFS_BC
+  ));
 
-  a_acc_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_ACC sq_acc_v && sq_acc_tag == $past(rx_stat_tag, OFS_ACC));
+  a_acc_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_ACC sq_acc_v && sq_acc_tag == $past(
+    rx_stat_tag, OFS_ACC
+  ));
 
-  a_alpha_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_ALPHA sq_alpha_v && sq_alpha_tag == $past(rx_stat_tag, OFS_ALPHA));
+  a_alpha_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_ALPHA sq_alpha_v && sq_alpha_tag == $past(
+    rx_stat_tag, OFS_ALPHA
+  ));
 
-  a_sort_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_SORT sq_sort_v && sq_sort_tag == $past(rx_stat_tag, OFS_SORT));
+  a_sort_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_SORT sq_sort_v && sq_sort_tag == $past(
+    rx_stat_tag, OFS_SORT
+  ));
 
-  a_drain_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_DRAIN sq_drain_v && sq_drain_tag == $past(rx_stat_tag, OFS_DRAIN));
+  a_drain_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_DRAIN sq_drain_v && sq_drain_tag == $past(
+    rx_stat_tag, OFS_DRAIN
+  ));
 
-  a_outrd_offset : assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_OUTRD sq_outrd_v && sq_outrd_tag == $past(rx_stat_tag, OFS_OUTRD));
+  a_outrd_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_OUTRD sq_outrd_v && sq_outrd_tag == $past(
+    rx_stat_tag, OFS_OUTRD
+  ));
   /* verilator lint_on TICKCOUNT */
 
 endmodule
@@ -85,6 +106,4 @@ bind avp_seq avp_seq_chk #(
   .OFS_SORT (OFS_SORT),
   .OFS_DRAIN(OFS_DRAIN),
   .OFS_OUTRD(OFS_OUTRD)
-) u_chk (
-  .*
-);
+) u_chk (.*);

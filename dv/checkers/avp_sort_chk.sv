@@ -13,61 +13,70 @@ module avp_sort_chk #(
   input logic               clk,
   input logic               rst_n,
   input logic               sq_sort_v,
-  input logic [TAG_W-1:0]   sq_sort_tag,
+  input logic [  TAG_W-1:0] sq_sort_tag,
   input logic               sq_drain_v,
-  input logic [TAG_W-1:0]   sq_drain_tag,
-  input logic [TAG_W-1:0]   so_win_tag,
+  input logic [  TAG_W-1:0] sq_drain_tag,
+  input logic [  TAG_W-1:0] so_win_tag,
   input logic               wt_v,
-  input logic [TAG_W-1:0]   wt_tag,
-  input logic [NE_IN-1:0]   wt_keep,
+  input logic [  TAG_W-1:0] wt_tag,
+  input logic [  NE_IN-1:0] wt_keep,
   input logic               so_accept,
-  input logic [TAG_W-1:0]   so_tag_now,
-  input logic [INS-1:0]     so_v_s1,
-  input logic [INS-1:0]     so_v_s2,
+  input logic [  TAG_W-1:0] so_tag_now,
+  input logic [    INS-1:0] so_v_s1,
+  input logic [    INS-1:0] so_v_s2,
   input logic               so_dr_v,
-  input logic [TAG_W-1:0]   so_dr_tag,
-  input logic [PAIR_W-1:0]  so_dr_pair,
+  input logic [  TAG_W-1:0] so_dr_tag,
+  input logic [ PAIR_W-1:0] so_dr_pair,
   input logic               so_dr_v0,
   input logic               so_dr_v1,
   input logic [COUNT_W-1:0] so_dr_count,
-  input logic [PASS_W-1:0]  so_dr_pass
+  input logic [ PASS_W-1:0] so_dr_pass
 );
 
   localparam int PAIRS = KMAX / 2;
 
   // WINDOW
-  a_drain_after_window : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_sort_v |-> ##WIN_LEN sq_drain_v)
+  a_drain_after_window :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_sort_v |-> ##WIN_LEN sq_drain_v)
   else $error("drain strobe not %0d cycles after the window opened", WIN_LEN);
 
-  a_drain_tag : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_drain_v |-> so_win_tag == sq_drain_tag);
+  a_drain_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> so_win_tag == sq_drain_tag);
 
-  a_weight_in_window : assert property (@(posedge clk) disable iff (!rst_n)
-    wt_v && wt_keep != '0 |-> so_accept && wt_tag == so_tag_now)
+  a_weight_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_v && wt_keep != '0 |-> so_accept && wt_tag == so_tag_now)
   else $error("weight outside its sort window");
 
-  a_stages_empty_at_drain : assert property (@(posedge clk) disable iff (!rst_n)
-    sq_drain_v |-> so_v_s1 == '0 && so_v_s2 == '0);
+  a_stages_empty_at_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> so_v_s1 == '0 && so_v_s2 == '0);
 
   // DRAIN
-  a_drain_length : assert property (@(posedge clk) disable iff (!rst_n)
+  a_drain_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sq_drain_v |-> ##(PAIRS-1) so_dr_v && so_dr_pair == PAIR_W'(PAIRS - 1));
 
-  a_drain_steps : assert property (@(posedge clk) disable iff (!rst_n)
+  a_drain_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
     so_dr_v && so_dr_pair != PAIR_W'(PAIRS - 1) |=>
-      so_dr_v && so_dr_pair == $past(so_dr_pair) + 1'b1 && $stable(so_dr_tag));
+      so_dr_v && so_dr_pair == $past(
+    so_dr_pair
+  ) + 1'b1 && $stable(
+    so_dr_tag
+  ));
 
-  a_drain_starts : assert property (@(posedge clk) disable iff (!rst_n)
+  a_drain_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
     so_dr_v && so_dr_pair == '0 |-> sq_drain_v && so_dr_tag == sq_drain_tag);
 
-  a_ranks_dense : assert property (@(posedge clk) disable iff (!rst_n)
-    so_dr_v && so_dr_v1 |-> so_dr_v0);
+  a_ranks_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) so_dr_v && so_dr_v1 |-> so_dr_v0);
 
-  a_ranks_end : assert property (@(posedge clk) disable iff (!rst_n)
+  a_ranks_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
     so_dr_v && !so_dr_v1 && so_dr_pair != PAIR_W'(PAIRS - 1) |=> !so_dr_v0);
 
-  a_count_pair0 : assert property (@(posedge clk) disable iff (!rst_n)
+  a_count_pair0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
     so_dr_v && so_dr_pair == '0 |->
       32'(so_dr_count) <= KMAX && 32'(so_dr_pass) <= NCAND &&
       so_dr_v0 == (so_dr_count != '0) && so_dr_v1 == (so_dr_count > 1));

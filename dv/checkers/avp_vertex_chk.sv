@@ -20,26 +20,27 @@ module avp_vertex_chk #(
   // VERTEX OFFSET
   /* verilator lint_off TICKCOUNT */
   a_valid_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_vtx_v |-> ##VTX_LAT (vx_valid && vx_tag == $past(sq_vtx_tag, VTX_LAT)));
+  assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> ##VTX_LAT(vx_valid && vx_tag == $past(
+    sq_vtx_tag, VTX_LAT
+  )));
 
   a_valid_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vx_valid |-> $past(sq_vtx_v, VTX_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) vx_valid |-> $past(sq_vtx_v, VTX_LAT));
   /* verilator lint_on TICKCOUNT */
 
   a_strobe_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_vtx_v |-> !vx_rd_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> !vx_rd_busy);
 
   // SET OWNERSHIP
   a_write_before_readout :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sq_vtx_v |-> !($past(|rx_hist_we) && $past(rx_hist_set) == sq_vtx_tag[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> !($past(
+    |rx_hist_we
+  ) && $past(
+    rx_hist_set
+  ) == sq_vtx_tag[0]));
 
   a_no_write_in_readout :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vx_rd_v |-> !((|rx_hist_we) && rx_hist_set == vx_rd_set));
+  assert property (@(posedge clk) disable iff (!rst_n) vx_rd_v |-> !((|rx_hist_we) && rx_hist_set == vx_rd_set));
 
 endmodule
 
@@ -47,6 +48,4 @@ bind avp_vertex avp_vertex_chk #(
   .LANES  (LANES),
   .TAG_W  (TAG_W),
   .VTX_LAT(VTX_LAT)
-) u_chk (
-  .*
-);
+) u_chk (.*);

@@ -1,82 +1,82 @@
 // Latency, table port and output checks of the weight unit
 module avp_weight_chk #(
-  parameter int LANES   = 2,
-  parameter int TAGS    = 8,
-  parameter int TAG_W   = 3,
-  parameter int REC_W   = 313,
-  parameter int DATA_W  = 58,
-  parameter int IDX_W   = 8,
-  parameter int ALPHA_W = 16,
-  parameter int CDF_W   = 10,
-  parameter int WGT_W   = 9,
-  parameter int GROUP_W = 2,
-  parameter int PAIR_W  = 3,
-  parameter int KIND_W  = 2,
-  parameter int PT_W    = 16,
-  parameter int Z0_LSB  = 40,
+  parameter int LANES      = 2,
+  parameter int TAGS       = 8,
+  parameter int TAG_W      = 3,
+  parameter int REC_W      = 313,
+  parameter int DATA_W     = 58,
+  parameter int IDX_W      = 8,
+  parameter int ALPHA_W    = 16,
+  parameter int CDF_W      = 10,
+  parameter int WGT_W      = 9,
+  parameter int GROUP_W    = 2,
+  parameter int PAIR_W     = 3,
+  parameter int KIND_W     = 2,
+  parameter int PT_W       = 16,
+  parameter int Z0_LSB     = 40,
   parameter int REC_BYPASS = 0
 ) (
   input logic                     clk,
   input logic                     rst_n,
   input logic                     al_v,
-  input logic [TAG_W-1:0]         al_tag,
-  input logic [GROUP_W-1:0]       al_group,
-  input logic [PAIR_W-1:0]        al_pair,
+  input logic [        TAG_W-1:0] al_tag,
+  input logic [      GROUP_W-1:0] al_group,
+  input logic [       PAIR_W-1:0] al_pair,
   input logic [LANES*ALPHA_W-1:0] al_alpha,
-  input logic [LANES-1:0]         al_incone,
+  input logic [        LANES-1:0] al_incone,
   input logic                     bc_slot_v,
-  input logic [TAG_W-1:0]         bc_slot_tag,
-  input logic [LANES*KIND_W-1:0]  bc_slot_kind,
-  input logic [LANES*DATA_W-1:0]  bc_slot_word,
-  input logic [LANES*IDX_W-1:0]   bc_slot_idx,
-  input logic [TAGS*REC_W-1:0]    cfg_rec_flat,
+  input logic [        TAG_W-1:0] bc_slot_tag,
+  input logic [ LANES*KIND_W-1:0] bc_slot_kind,
+  input logic [ LANES*DATA_W-1:0] bc_slot_word,
+  input logic [  LANES*IDX_W-1:0] bc_slot_idx,
+  input logic [   TAGS*REC_W-1:0] cfg_rec_flat,
   input logic                     cfg_cdf_we,
   input logic                     cfg_cdf_re,
   input logic                     cfg_cdf_bank,
-  input logic [CDF_W-1:0]         cfg_cdf_addr,
-  input logic [WGT_W-1:0]         cfg_cdf_wdata,
-  input logic [WGT_W-1:0]         wt_cdf_rdata,
+  input logic [        CDF_W-1:0] cfg_cdf_addr,
+  input logic [        WGT_W-1:0] cfg_cdf_wdata,
+  input logic [        WGT_W-1:0] wt_cdf_rdata,
   input logic                     wt_cdf_rvalid,
   input logic                     wt_v,
-  input logic [TAG_W-1:0]         wt_tag,
-  input logic [LANES-1:0]         wt_keep,
-  input logic [LANES*PT_W-1:0]    wt_key,
-  input logic [LANES*IDX_W-1:0]   wt_idx,
-  input logic [LANES*DATA_W-1:0]  wt_word,
-  input logic [LANES-1:0]         lane_rd,
+  input logic [        TAG_W-1:0] wt_tag,
+  input logic [        LANES-1:0] wt_keep,
+  input logic [   LANES*PT_W-1:0] wt_key,
+  input logic [  LANES*IDX_W-1:0] wt_idx,
+  input logic [ LANES*DATA_W-1:0] wt_word,
+  input logic [        LANES-1:0] lane_rd,
   input logic                     lane_rd_bank
 );
 
   localparam int LATENCY = 10;
-  localparam int RB_LAT  = 2;
+  localparam int RB_LAT = 2;
   localparam logic [KIND_W-1:0] KIND_NEUTRAL = 1;
-  localparam logic [WGT_W-1:0]  WGT_ONE = 1 << (WGT_W - 1);
+  localparam logic [WGT_W-1:0] WGT_ONE = 1 << (WGT_W - 1);
 
   wire cfg_access = cfg_cdf_we || cfg_cdf_re;
   wire out_bypass = cfg_rec_flat[wt_tag*REC_W+REC_BYPASS];
 
   // SLOT INPUT
 
-  a_slot_valid : assert property (@(posedge clk) disable iff (!rst_n)
-    al_v == bc_slot_v);
+  a_slot_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) al_v == bc_slot_v);
 
-  a_slot_tag : assert property (@(posedge clk) disable iff (!rst_n)
-    al_v |-> bc_slot_tag == al_tag);
+  a_slot_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) al_v |-> bc_slot_tag == al_tag);
 
   // FIXED LATENCY
 
-  a_latency : assert property (@(posedge clk) disable iff (!rst_n)
-    al_v |-> ##LATENCY wt_v && wt_tag == $past(al_tag, LATENCY));
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) al_v |-> ##LATENCY wt_v && wt_tag == $past(al_tag, LATENCY));
 
-  a_no_extra : assert property (@(posedge clk) disable iff (!rst_n)
-    wt_v |-> $past(al_v, LATENCY));
+  a_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_v |-> $past(al_v, LATENCY));
 
-  a_keep_valid : assert property (@(posedge clk) disable iff (!rst_n)
-    wt_keep != '0 |-> wt_v);
+  a_keep_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_keep != '0 |-> wt_v);
 
   // OUTPUT FIELDS
 
-  logic [LANES*KIND_W-1:0] kind_delay [LATENCY];
+  logic [LANES*KIND_W-1:0] kind_delay[LATENCY];
 
   always @(posedge clk) begin
     kind_delay[0] <= bc_slot_kind;
@@ -92,86 +92,95 @@ module avp_weight_chk #(
     wire [WGT_W:0] weight_one = {1'b0, WGT_ONE};
     wire           out_filled = kind_delay[LATENCY-1][l*KIND_W+:KIND_W] != '0;
 
-    a_idx : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v && out_filled |-> wt_idx[l*IDX_W+:IDX_W] == $past(bc_slot_idx[l*IDX_W+:IDX_W], LATENCY));
+    a_idx :
+    assert property (@(posedge clk) disable iff (!rst_n) wt_v && out_filled |-> wt_idx[l*IDX_W+:IDX_W] == $past(
+      bc_slot_idx[l*IDX_W+:IDX_W], LATENCY
+    ));
 
-    a_keep_neutral : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_keep[l] |-> $past(bc_slot_kind[l*KIND_W+:KIND_W], LATENCY) == KIND_NEUTRAL);
+    a_keep_neutral :
+    assert property (@(posedge clk) disable iff (!rst_n) wt_keep[l] |-> $past(
+      bc_slot_kind[l*KIND_W+:KIND_W], LATENCY
+    ) == KIND_NEUTRAL);
 
-    a_weight_range : assert property (@(posedge clk) disable iff (!rst_n)
+    a_weight_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wt_v && !out_bypass && out_filled |-> out_weight <= weight_one);
 
-    a_key_is_pt : assert property (@(posedge clk) disable iff (!rst_n)
+    a_key_is_pt :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wt_v && out_filled |-> wt_key[l*PT_W+:PT_W] == wt_word[l*DATA_W+:PT_W]);
 
-    a_bypass_word : assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v && out_bypass && out_filled |-> wt_word[l*DATA_W+:DATA_W] == $past(bc_slot_word[l*DATA_W+:DATA_W], LATENCY));
+    a_bypass_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wt_v && out_bypass && out_filled |-> wt_word[l*DATA_W+:DATA_W] == $past(
+      bc_slot_word[l*DATA_W+:DATA_W], LATENCY
+    ));
   end
 
   // CDF TABLE PORT
 
-  a_cfg_we_re : assert property (@(posedge clk) disable iff (!rst_n)
-    !(cfg_cdf_we && cfg_cdf_re));
+  a_cfg_we_re :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_cdf_we && cfg_cdf_re));
 
-  a_cfg_wdata : assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_cdf_we |-> cfg_cdf_wdata <= WGT_ONE);
+  a_cfg_wdata :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cdf_we |-> cfg_cdf_wdata <= WGT_ONE);
 
   // Config must never touch the bank that an in-flight region reads
-  a_bank_collision : assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_access && lane_rd != '0 |-> cfg_cdf_bank != lane_rd_bank);
+  a_bank_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_access && lane_rd != '0 |-> cfg_cdf_bank != lane_rd_bank);
 
-  a_readback : assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_cdf_re && !cfg_cdf_we |-> ##RB_LAT wt_cdf_rvalid);
+  a_readback :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cdf_re && !cfg_cdf_we |-> ##RB_LAT wt_cdf_rvalid);
 
-  a_readback_origin : assert property (@(posedge clk) disable iff (!rst_n)
-    wt_cdf_rvalid |-> $past(cfg_cdf_re && !cfg_cdf_we, RB_LAT));
+  a_readback_origin :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_cdf_rvalid |-> $past(cfg_cdf_re && !cfg_cdf_we, RB_LAT));
 
 endmodule
 
 bind avp_weight avp_weight_chk #(
-  .LANES(LANES),
-  .TAGS(TAGS),
-  .TAG_W(TAG_W),
-  .REC_W(REC_W),
-  .DATA_W(DATA_W),
-  .IDX_W(IDX_W),
-  .ALPHA_W(ALPHA_W),
-  .CDF_W(CDF_W),
-  .WGT_W(WGT_W),
-  .GROUP_W(GROUP_W),
-  .PAIR_W(PAIR_W),
-  .KIND_W(KIND_W),
-  .PT_W(AVP_PT_W),
-  .Z0_LSB(AVP_Z0_LSB),
+  .LANES     (LANES),
+  .TAGS      (TAGS),
+  .TAG_W     (TAG_W),
+  .REC_W     (REC_W),
+  .DATA_W    (DATA_W),
+  .IDX_W     (IDX_W),
+  .ALPHA_W   (ALPHA_W),
+  .CDF_W     (CDF_W),
+  .WGT_W     (WGT_W),
+  .GROUP_W   (GROUP_W),
+  .PAIR_W    (PAIR_W),
+  .KIND_W    (KIND_W),
+  .PT_W      (AVP_PT_W),
+  .Z0_LSB    (AVP_Z0_LSB),
   .REC_BYPASS(AVP_REC_BYPASS)
 ) u_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .al_v(al_v),
-  .al_tag(al_tag),
-  .al_group(al_group),
-  .al_pair(al_pair),
-  .al_alpha(al_alpha),
-  .al_incone(al_incone),
-  .bc_slot_v(bc_slot_v),
-  .bc_slot_tag(bc_slot_tag),
-  .bc_slot_kind(bc_slot_kind),
-  .bc_slot_word(bc_slot_word),
-  .bc_slot_idx(bc_slot_idx),
-  .cfg_rec_flat(cfg_rec_flat),
-  .cfg_cdf_we(cfg_cdf_we),
-  .cfg_cdf_re(cfg_cdf_re),
-  .cfg_cdf_bank(cfg_cdf_bank),
-  .cfg_cdf_addr(cfg_cdf_addr),
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .al_v         (al_v),
+  .al_tag       (al_tag),
+  .al_group     (al_group),
+  .al_pair      (al_pair),
+  .al_alpha     (al_alpha),
+  .al_incone    (al_incone),
+  .bc_slot_v    (bc_slot_v),
+  .bc_slot_tag  (bc_slot_tag),
+  .bc_slot_kind (bc_slot_kind),
+  .bc_slot_word (bc_slot_word),
+  .bc_slot_idx  (bc_slot_idx),
+  .cfg_rec_flat (cfg_rec_flat),
+  .cfg_cdf_we   (cfg_cdf_we),
+  .cfg_cdf_re   (cfg_cdf_re),
+  .cfg_cdf_bank (cfg_cdf_bank),
+  .cfg_cdf_addr (cfg_cdf_addr),
   .cfg_cdf_wdata(cfg_cdf_wdata),
-  .wt_cdf_rdata(wt_cdf_rdata),
+  .wt_cdf_rdata (wt_cdf_rdata),
   .wt_cdf_rvalid(wt_cdf_rvalid),
-  .wt_v(wt_v),
-  .wt_tag(wt_tag),
-  .wt_keep(wt_keep),
-  .wt_key(wt_key),
-  .wt_idx(wt_idx),
-  .wt_word(wt_word),
-  .lane_rd(wt_lane_rd),
-  .lane_rd_bank(wt_bank_pipe[7])
+  .wt_v         (wt_v),
+  .wt_tag       (wt_tag),
+  .wt_keep      (wt_keep),
+  .wt_key       (wt_key),
+  .wt_idx       (wt_idx),
+  .wt_word      (wt_word),
+  .lane_rd      (wt_lane_rd),
+  .lane_rd_bank (wt_bank_pipe[7])
 );

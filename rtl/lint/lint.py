@@ -11,6 +11,8 @@ CHECKER_DIR = REPO_ROOT / "dv" / "checkers"
 CHECKER_LIST = CHECKER_DIR / "checkers.f"
 FULL_DESIGN = REPO_ROOT / "rtl" / "avp_top.f"
 INCLUDE = "rtl/include"
+FORMAT_FLAGS = LINT_DIR / "verible.flags"
+FORMATTER = "verible-verilog-format"
 
 
 def relative(path):
@@ -77,6 +79,24 @@ def run(name, command, log_dir):
     return status == 0
 
 
+def format_check(log_dir):
+    """Every RTL file and checker must be left unchanged by the formatter with the committed flags."""
+    files = sorted((REPO_ROOT / "rtl").glob("*.v")) + sorted(CHECKER_DIR.glob("*.sv"))
+    unformatted = []
+    with open(log_dir / "format.log", "w") as handle:
+        for path in files:
+            command = [FORMATTER, f"--flagfile={relative(FORMAT_FLAGS)}", "--verify", relative(path)]
+            result = subprocess.run(command, cwd=REPO_ROOT, capture_output=True, text=True)
+            handle.write(" ".join(command) + f"\nexit {result.returncode}\n{result.stdout}{result.stderr}")
+            if result.returncode != 0:
+                unformatted.append(relative(path))
+    state = "PASS" if files and not unformatted else "FAIL"
+    print(f"{state} format: {len(files)} files, {len(unformatted)} not formatted")
+    for name in unformatted:
+        print(f"    {name}")
+    return bool(files) and not unformatted
+
+
 def main():
     parser = argparse.ArgumentParser(description="Lint every shipped build and the bound checkers.")
     parser.add_argument("--build", default=str(REPO_ROOT / "build" / "lint"))
@@ -85,13 +105,19 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
 
     failures = []
-    for tool in ("verilator", "slang"):
+    for tool in ("verilator", "slang", FORMATTER):
         if shutil.which(tool) is None:
             failures.append(f"{tool} is not on PATH")
     if failures:
         for text in failures:
             print(f"FAIL {text}")
         return 1
+
+    # FORMAT
+    if not FORMAT_FLAGS.is_file():
+        failures.append(f"{relative(FORMAT_FLAGS)} is missing")
+    elif not format_check(log_dir):
+        failures.append("files not formatted, run the formatter with the committed flags")
 
     # BUILDS TO LINT
     if FULL_DESIGN.is_file():
