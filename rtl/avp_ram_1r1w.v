@@ -34,13 +34,37 @@ module avp_ram_1r1w (
       wire [WIDTH-1:0] macro_rdata;
       reg              read_done;                    // read in the previous cycle
       reg  [WIDTH-1:0] held;
+      wire             read_gclk;
+      wire             write_gclk;
+      wire             held_gclk;
+
+      // PORT CLOCK GATES
+      // The macro library charges every clock edge, enabled or not, so each
+      // port is clocked only in cycles that use it. The gates have no reset
+      // because the wrapper has none, and their latches follow the enables
+      // in every low phase of the clock.
+      avp_clock_gate u_gate_read (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(re),
+        .test_en(1'b0),
+        .gclk(read_gclk)
+      );
+
+      avp_clock_gate u_gate_write (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(we),
+        .test_en(1'b0),
+        .gclk(write_gclk)
+      );
 
       fakeregfile_128x64 u_macro (
-        .rclk     (clk),
+        .rclk     (read_gclk),
         .ren_in   (re),
         .raddr_in (raddr),
         .rdata_out(macro_rdata),
-        .wclk     (clk),
+        .wclk     (write_gclk),
         .wen_in   (we),
         .waddr_in (waddr),
         .wdata_in (wdata),
@@ -52,7 +76,19 @@ module avp_ram_1r1w (
       // word is kept here to give the same data as the behavioral array.
       always @(posedge clk) begin
         read_done <= re;
-        held      <= rdata;
+      end
+
+      // Held word clock gate
+      avp_clock_gate u_gate_held (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(read_done),
+        .test_en(1'b0),
+        .gclk(held_gclk)
+      );
+
+      always @(posedge held_gclk) begin
+        held <= rdata;
       end
 
       assign rdata = read_done ? macro_rdata : held;

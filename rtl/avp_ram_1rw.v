@@ -35,12 +35,30 @@ module avp_ram_1rw (
       reg  [1:0]          read_bank;                 // bank of the last read
       reg                 read_done;                 // read in the previous cycle
       reg  [WIDTH-1:0]    held;
+      wire                held_gclk;
 
       genvar k;
       for (k = 0; k < BANKS; k = k + 1) begin : g_bank
+        wire bank_en;
+        wire bank_gclk;
+
+        assign bank_en = en && (addr[9:8] == k);
+
+        // The macro library charges every clock edge, enabled or not, so
+        // each macro is clocked only in cycles that access it. The gate has
+        // no reset because the wrapper has none, and its latch follows the
+        // enable in every low phase of the clock.
+        avp_clock_gate u_gate (
+          .clk(clk),
+          .rst_n(1'b1),
+          .en(bank_en),
+          .test_en(1'b0),
+          .gclk(bank_gclk)
+        );
+
         fakeram7_256x32 u_macro (
-          .clk    (clk),
-          .ce_in  (en && (addr[9:8] == k)),
+          .clk    (bank_gclk),
+          .ce_in  (bank_en),
           .we_in  (we),
           .addr_in(addr[7:0]),
           .wd_in  ({{(32 - WIDTH) {1'b0}}, wdata}),
@@ -56,6 +74,18 @@ module avp_ram_1rw (
         if (en && !we) begin
           read_bank <= addr[9:8];
         end
+      end
+
+      // Held word clock gate
+      avp_clock_gate u_gate_held (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(read_done),
+        .test_en(1'b0),
+        .gclk(held_gclk)
+      );
+
+      always @(posedge held_gclk) begin
         held <= rdata;
       end
 
