@@ -113,7 +113,7 @@ module avp_config (
   output wire [CNT_IDX_W-1:0]    cfg_cnt_idx;
   output wire                    cfg_cnt_clr;
   output reg  [CNT_IDX_W-1:0]    cfg_cnt_clr_idx;
-  output reg  [TAGS*REC_W-1:0]   cfg_rec_flat;
+  output wire [TAGS*REC_W-1:0]   cfg_rec_flat;
   output reg  [LANES-1:0]        cfg_lane_mask;
   output reg  [LIMIT_W-1:0]      cfg_wd_limit;
   output reg  [LIMIT_W-1:0]      cfg_bp_limit;
@@ -615,19 +615,49 @@ module avp_config (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_inflight <= {TAGS{1'b0}};
-      for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        cfg_rec_flat[tag*REC_W+:REC_W] <= cfg_reset_rec;
-      end
     end else begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
           cfg_inflight[tag] <= 1'b1;
-          cfg_rec_flat[tag*REC_W+:REC_W] <= cfg_live_rec;
         end else if (sq_drain_v && sq_drain_tag == tag[TAG_W-1:0]) begin
           cfg_inflight[tag] <= 1'b0;
         end
       end
     end
   end
+
+  // A record is written once per region, so each has its own clock gate,
+  // open only when its region opens. The gate is also open during reset,
+  // because a simulation that starts with rst_n already low sees no falling
+  // edge and applies the reset value only at a clock edge. The unit has no
+  // scan input, so the test enable is tied low.
+  genvar record;
+  generate
+    for (record = 0; record < TAGS; record = record + 1) begin : g_record
+      wire             rec_en;
+      wire             rec_gclk;
+      reg  [REC_W-1:0] rec_q;
+
+      assign rec_en = !rst_n || (rx_open && (rx_open_tag == record[TAG_W-1:0]));
+
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (rec_en),
+        .test_en(1'b0),
+        .gclk   (rec_gclk)
+      );
+
+      always @(posedge rec_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_q <= cfg_reset_rec;
+        end else begin
+          rec_q <= cfg_live_rec;
+        end
+      end
+
+      assign cfg_rec_flat[record*REC_W+:REC_W] = rec_q;
+    end
+  endgenerate
 
 endmodule
