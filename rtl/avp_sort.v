@@ -325,6 +325,7 @@ module avp_sort (
   ) u_array (
     .clk        (clk),
     .rst_n      (rst_n),
+    .test_en    (test_en),
     .sa_in_v    (so_v_s3),
     .sa_in_key  (so_key_s3),
     .sa_in_idx  (so_idx_s3),

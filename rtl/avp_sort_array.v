@@ -2,6 +2,7 @@
 module avp_sort_array (
   clk,
   rst_n,
+  test_en,
   sa_in_v,
   sa_in_key,
   sa_in_idx,
@@ -26,6 +27,7 @@ module avp_sort_array (
 
   input  wire                   clk;
   input  wire                   rst_n;
+  input  wire                   test_en;
   input  wire [INS-1:0]         sa_in_v;
   input  wire [INS*KEY_W-1:0]   sa_in_key;
   input  wire [INS*IDX_W-1:0]   sa_in_idx;
@@ -57,6 +59,8 @@ module avp_sort_array (
   reg  [KMAX-1:0]        sa_next_v;
   reg  [KMAX*KEY_W-1:0]  sa_next_key;
   reg  [KMAX*IDX_W-1:0]  sa_next_idx;
+  wire                   sa_batch_gclk;
+  wire                   sa_arr_gclk;
   reg  [KMAX*DATA_W-1:0] sa_next_word;
   reg  [ORD_W-1:0]       sa_ord_a;
   reg  [ORD_W-1:0]       sa_ord_b;
@@ -94,7 +98,18 @@ module avp_sort_array (
     end
   end
 
-  always @(posedge clk) begin
+  // The batch registers load only with a valid item. Items of a batch with
+  // sa_v_s4 low are masked out of every compare and select, so what they hold
+  // is never used.
+  avp_clock_gate u_gate_batch (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|sa_in_v),
+    .test_en(test_en),
+    .gclk   (sa_batch_gclk)
+  );
+
+  always @(posedge sa_batch_gclk) begin
     sa_key_s4     <= sa_in_key;
     sa_idx_s4     <= sa_in_idx;
     sa_word_s4    <= sa_in_word;
@@ -194,7 +209,17 @@ module avp_sort_array (
     end
   end
 
-  always @(posedge clk) begin
+  // Without a valid item in the batch every entry selects itself, so the
+  // entries are clocked only while a batch is inserted.
+  avp_clock_gate u_gate_array (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (sa_busy),
+    .test_en(test_en),
+    .gclk   (sa_arr_gclk)
+  );
+
+  always @(posedge sa_arr_gclk) begin
     sa_arr_key  <= sa_next_key;
     sa_arr_idx  <= sa_next_idx;
     sa_arr_word <= sa_next_word;
