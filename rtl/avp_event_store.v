@@ -146,7 +146,18 @@ module avp_event_store (
     end
   end
 
-  always @(posedge clk) begin
+  // Read word clock gate
+  wire cs_rd_gclk;
+
+  avp_clock_gate u_gate_cs_rd (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (cs_rd_en),
+    .test_en(1'b0),
+    .gclk   (cs_rd_gclk)
+  );
+
+  always @(posedge cs_rd_gclk) begin
     if (cs_rd_en) begin
       cs_rd_data <= cs_rd_word;
     end
@@ -169,7 +180,18 @@ module avp_event_store (
     end
   end
 
-  always @(posedge clk) begin
+  // Read word clock gate
+  wire ns_rd_gclk;
+
+  avp_clock_gate u_gate_ns_rd (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (ns_rd_en),
+    .test_en(1'b0),
+    .gclk   (ns_rd_gclk)
+  );
+
+  always @(posedge ns_rd_gclk) begin
     if (ns_rd_en) begin
       ns_rd_data <= ns_rd_word;
     end
