@@ -340,7 +340,18 @@ module avp_bcast (
     end
   end
 
-  always @(posedge clk) begin
+  // Placed pileup clock gate
+  wire pu_place_gclk;
+
+  avp_clock_gate u_gate_pu_place (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (pu_col_we != {COLS{1'b0}}),
+    .test_en(test_en),
+    .gclk   (pu_place_gclk)
+  );
+
+  always @(posedge pu_place_gclk) begin
     if (pu_col_we != {COLS{1'b0}}) begin
       pu_row_s1  <= pu_col_row;
       pu_data_s1 <= pu_placed;
@@ -523,9 +534,20 @@ module avp_bcast (
     end
   end
 
+  // Charged word clock gate
+  wire chg_word_gclk;
+
+  avp_clock_gate u_gate_chg_word (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (cl_valid),
+    .test_en(test_en),
+    .gclk   (chg_word_gclk)
+  );
+
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_chg_lane
-      always @(posedge clk) begin
+      always @(posedge chg_word_gclk) begin
         if (cl_valid) begin
           bc_chg_word[lane*DATA_W+:DATA_W] <= chg_placed[lane*SLOT_ENTRY_W+:DATA_W];
           bc_chg_idx[lane*IDX_W+:IDX_W] <= chg_placed[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
