@@ -153,9 +153,9 @@ def main():
             results[occupancy] = read_report(occupancy, build, written_records(build, occupancy))
         return summarize(results, build)
 
-    # The timer of one occupancy runs while the next one is simulated, so at
-    # most two jobs run at a time.
-    with ThreadPoolExecutor(max_workers=1) as timer:
+    # The runs are simulated one after the other, and the timer of each starts
+    # as soon as its activity is written, so the two timers run side by side.
+    with ThreadPoolExecutor(max_workers=len(OCCUPANCIES)) as timer:
         pending = {}
         for occupancy in [args.only] if args.only else OCCUPANCIES:
             written = simulate(occupancy, netlist, build, args.threads)
