@@ -96,7 +96,7 @@ requirements' figures.
 | Weights within 2/256 of the floating-point model | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
 | Alpha within 0.04 of the floating-point model | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | not measured | none yet |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 46.1% (22.96 of 49.83 mW), not met | `make power` |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | met by 5 ps by the layout estimate of synthesis; -188.2 ps with an ideal clock | `make synth` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for ten units, four of them at reduced sizes | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 99.9% of lines, 99.6% of branches | `make test`, `make coverage-report` |
@@ -119,9 +119,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   specified (the design review rows on the running estimate), the weight unit
   keeps a place for it in its pipeline, and until it is built the block uses
   the fixed per-zone constants in that mode.
-- The gate-level power comparison of quarter and full occupancy has not been
-  run, so the 40% target is unmeasured. The storage and engine-row clock gates
-  it relies on are built and checked in simulation.
+- Gate-level dynamic power at quarter occupancy is 46.1% of full occupancy,
+  against the 40% target (`make power`, which fails while the target is
+  missed). The RAM macros now clock only when accessed, and register power
+  (17.1 against 28.3 mW) is the share that stays. Synthesis and layout
+  (section Power) lists the groups that still clock at any occupancy.
 - The full design misses 450 MHz with an ideal clock in synthesis, worst
   -188.2 ps over 19 endpoints. Every failing endpoint is on the unbuffered
   partial-product fan-out of `ivar_s4` in the weight unit. The receiver,
