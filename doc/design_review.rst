@@ -58,8 +58,9 @@ test that runs in CI yet.
      - Medium
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
-     - Idle-gate assertion on the histogram sets in the vertex checker; the
-       gate-level power run is not yet covered
+     - Idle-gate assertion on the histogram sets in the vertex checker;
+       ``make power`` at quarter and full occupancy, which gives 46.1% against
+       the 40% target (a known issue of the README)
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.

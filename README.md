@@ -29,7 +29,12 @@ word. The target clock is 450 MHz on ASAP7.
                    +--------------+   +-----------+    |          +------v------+
  m0, m1 <----------| pack         |<--| sort      |<---+----------| weight      |
   AXI4-Stream      | delay, FIFOs |   | top 64    |               | chi2, CDF   |
-                   +--------------+   +-----------+               +-------------+
+                   +--------------+   +-----------+               +---^------+--+
+                                                                      |      |
+                                                                  +---+------v--+
+                                                                  | pu_estimator|
+                                                                  | mean, ivar  |
+                                                                  +-------------+
 ```
 
 ## Features
@@ -48,8 +53,12 @@ word. The target clock is 450 MHz on ASAP7.
 - APB4 register port with shadow registers and commit at region boundaries
 - Clock gates per engine row and per storage group, monitors for occupancy,
   errors and gating duty
+- Running pileup estimate: the alphas of the pileup charged update a
+  per-zone mean and inverse variance once per region, by a moving average of
+  the mean and mean square, readable over APB
 - Run-time modes: cone radius, Delta-R floor and zone map; alpha over PV
-  charged or over charged plus neutrals; output K; bypass
+  charged or over charged plus neutrals; fixed per-zone pileup constants or
+  the running estimate; output K; bypass
 
 ## Documents
 
@@ -73,16 +82,23 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on the whole design and the bound
-checkers), `make test` (the model tests, every unit test and the top-level
-tests on both simulators, on fixed seeds, with line coverage on Verilator),
-`make elab` (synthesis reads the design and reports no unintended latch,
-loop, or undriven or multiply driven net), `make formal` (SymbiYosys proofs
-at small sizes), `make coverage-report` and `make mutants` (every row of the
-mutant table whose test passes on the unchanged tree). `.ci/run` installs the Python
-packages, pinned there, and runs it. SciPy 1.18.1 is not served for Python
-3.11, so 1.17.1 is used. `make synth` and `make pnr` run outside
-`make ci`. Which tool runs each step is given in the Tools note in `tools/`.
+It runs `make lint` (the Verible format check, then Verilator and slang on
+the whole design and the bound checkers), `make test` (the model tests, every
+unit test and the directed top-level tests on both simulators, and the
+1,000-region random regression on the simulator named in the Tools note, on
+fixed seeds, with line coverage on Verilator), `make elab` (synthesis reads
+the design and reports no unintended latch, loop, or undriven or multiply
+driven net), `make formal` (SymbiYosys proofs at small sizes),
+`make coverage-report` (line and branch coverage from lcov, and the cover
+points of the verification plan) and `make mutants` (every row of the mutant
+table whose test passes on the unchanged tree). `.ci/run` installs the Debian
+and Python packages, pinned there, and runs it. SciPy 1.18.1 is not served
+for Python 3.11, so 1.17.1 is used.
+
+`make synth`, `make pnr`, `make gate` (the synthesized netlist against the
+model, and reset from unknown state) and `make power` (gate-level dynamic
+power at quarter and full occupancy) run outside `make ci`. Which tool runs
+each step is given in the Tools note in `tools/`.
 
 ## Measured results
 
@@ -91,62 +107,73 @@ requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every region of the 20 top-level tests, on both simulators | `make test` |
+| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the 34 directed top-level tests on both simulators and of the random regression | `make test` |
 | Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`) |
-| Weights within 2/256 of the floating-point model | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
-| Alpha within 0.04 of the floating-point model | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
+| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
+| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of 514 neutrals with neighbors | `make test` (`Accuracy`) |
+| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of 1,179 neutrals, worst 1.31/256 | `make test` (`RunningLongRun`) |
+| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of 970 neutrals with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | not measured | none yet |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | missed by 1 ps by the layout estimate of synthesis; -76.1 ps with an ideal clock | `make synth` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 46.1% (22.96 mW against 49.83 mW) after the second attempt; 68.2% at the first | `make power` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions and 1,088 words equal, no unknown control output or output word bit, on the netlist of the second power measurement | `make gate` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | -135.1 ps with an ideal clock and -11 ps by the layout estimate of synthesis on the final RTL; -76.1 ps in the best run | `make synth` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 99.9% of lines, 99.6% of branches | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | five proofs, all unbounded by k-induction | `make formal` |
-| Mutants | 30 caught or closed | 33 killed, 1 proved equivalent, none waived | `make mutants` (rows 31 to 34 by `dv/mutants/run.py --ids`) |
+| Line and branch coverage of the RTL | 90% | 98.4% of lines (2,397 of 2,437), 99.3% of branches (1,016 of 1,023), from lcov | `make test`, `make coverage-report` |
+| Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
+| Formal proofs at small sizes | proven | 16 tasks in 8 jobs, all unbounded by k-induction | `make formal` |
+| Mutants | every row caught or closed | 33 of 34 killed, 1 proved equivalent, none waived | `make mutants` |
+| CI time on 2 cores | well inside 120 minutes | CI_FIGURE | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
-(section Unit layout), the proofs in Formal proofs (section Results) and the
-mutants in Mutants.
-The full design is over 40,000 cells, so it is synthesized and timed whole
-and laid out unit by unit from one configuration in `syn/layout/`. The pair
-array, the vertex finder, the sorter and the event store are laid out at
-reduced sizes set through their parameters.
+(section Unit layout), the power and gate-level runs in the same note
+(section Power and gate-level simulation), the proofs in Formal proofs
+(section Results) and the mutants in Mutants. The full design is over 40,000
+cells, so it is synthesized and timed whole and laid out unit by unit from
+one configuration in `syn/layout/`. The pair array, the vertex finder, the
+sorter and the event store are laid out at reduced sizes set through their
+parameters.
 
 ## Known issues
 
 Each line is an open item with its reason. None of them fails `make ci`.
 
-- The running pileup estimate (`CTRL.PUMODE` = 1) is not built. The rules are
-  specified (the design review rows on the running estimate), the weight unit
-  keeps a place for it in its pipeline, and until it is built the block uses
-  the fixed per-zone constants in that mode.
-- The gate-level power comparison of quarter and full occupancy has not been
-  run, so the 40% target is unmeasured. The storage and engine-row clock gates
-  it relies on are built and checked in simulation.
-- The full design misses 450 MHz with an ideal clock in synthesis, worst
-  -76.1 ps over 7 endpoints, and the layout estimate of synthesis misses it
-  by 1 ps. The failing endpoints are in the pileup estimator (the partial
-  squares of the running mean and two wide differences of the fold) and in
-  the weight unit (the weighted pT product behind the CDF table read). Both
-  units meet the clock with an ideal clock when synthesized alone. A second
-  attempt on these paths moved the miss to other paths, because the slack of
-  a path moves from run to run. The runs and mends are listed in Synthesis
-  and layout (section Failing paths).
+- The full design misses 450 MHz with an ideal clock in synthesis after two
+  attempts on the failing paths: -76.1 ps at best (7 endpoints in the
+  estimator fold and the weight unit), and -135.1 ps over 26 endpoints on the
+  final RTL, which adds the power clock gates (weight unit, receiver input
+  paths and estimator fold). The layout estimate of synthesis misses by
+  11 ps. Every unit meets the clock when synthesized and laid out alone, and
+  the slack of unchanged units moves by up to about 100 ps between full runs.
+  The runs are listed in Synthesis and layout (section Failing paths).
+- Gate-level dynamic power at quarter occupancy is 46.1% of full occupancy,
+  against the 40% target, after two attempts (68.2% at the first). The
+  second attempt gated the clocks of the RAM macros, the region records, the
+  sorter array and the store and scheduler word registers. The registers that
+  remain on the free-running clock (the sorter drain register, whole
+  histogram sets on each write and clear, and the pipelines that load every
+  cycle) now hold the ratio above the target. About 333,000 nets are unknown
+  for part of the quarter-occupancy window and count as quiet. The runs are
+  in Synthesis and layout (section Power).
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter and event store only at reduced sizes, so
   paths between units and the real clock and reset trees are timed only in
-  synthesis.
-- The top-level tests collect nine functional cover points under their own
-  names, which do not map one to one onto the fourteen cover points of the
-  verification plan. The report prints both lists side by side.
-- Two lines and three branches of the RTL are not hit: an APB master that drops
-  PSEL during a table access, a back-to-back APB transfer without an idle
-  cycle, and the receiver watchdog counter holding at all ones.
+  synthesis. The layouts of the units that gained clock gates for power were
+  not run again.
 - The sorter's holding FIFO is proven to lose and duplicate nothing, but that
   it never overflows rests on a simulation assertion, because the proof would
-  need the scheduler and the sorter together over three regions.
-- Verible formatting is not applied, because it reflows the non-ANSI port
-  declarations that the include-file parameters need. Files are aligned by
-  hand.
-- In four-state simulation the row and column operand buses and the unused
-  slot words carry unknown values for entries that were never written. Their
-  valid bits are always known, and the checkers compare only filled slots.
+  need the scheduler and the sorter together over three regions at full size.
+- The fixed latency is shown by separate proofs of the receiver, sequencer
+  and packer and a written argument that composes them (Formal proofs,
+  section Fixed latency), not by one proof over the chain.
+- After a watchdog close, a lane that had no frame in flight discards its
+  next frame. With sources that hold a lane's next frame until every lane has
+  finished the current one, as one testbench source model did, that lane then
+  misses every following region and each is closed by the watchdog. Sources
+  that stream each lane on its own recover within two regions through the
+  region number check.
+- A CRC-clean header whose region number is far ahead makes every lane
+  discard its frames until it reaches that number, which can take up to 127
+  regions. This follows from the realignment rule of the interface note.
+- The interface note does not give the cycle in which a completed region is
+  counted. The design counts it about eight cycles after T0 and the model at
+  T0, so the tests read the counters only after the regions have drained.
