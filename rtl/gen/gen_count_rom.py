@@ -4,6 +4,8 @@
 import argparse
 import pathlib
 
+from rom_text import case_items
+
 COUNT_W = 6
 VALUE_W = 17
 ONE_SHIFT = 16
@@ -14,12 +16,6 @@ def count_recip(count):
     if count == 0:
         return 0
     return ((1 << (ONE_SHIFT + 1)) + count) // (2 * count)
-
-
-def case_items(items):
-    """Case arms with their statements aligned in one column, as the formatter leaves them."""
-    width = max(len(label) for label, _ in items) + 2
-    return [f"      {(label + ':').ljust(width)}{statement}" for label, statement in items]
 
 
 def render():

@@ -4,6 +4,8 @@
 import math
 import pathlib
 
+from rom_text import case_items
+
 LOG_IDX_W = 10
 LOG_MSB_W = 6
 SUM_W = 40
@@ -31,12 +33,6 @@ def ptab(msb):
 
 def hex_word(value):
     return f"{ALPHA_W}'h{value & ((1 << ALPHA_W) - 1):04X}"
-
-
-def case_items(items):
-    """Case arms with their statements aligned in one column, as the formatter leaves them."""
-    width = max(len(label) for label, _ in items) + 2
-    return [f"      {(label + ':').ljust(width)}{statement}" for label, statement in items]
 
 
 def write_rom(name, sentence, in_port, out_port, in_width_name, in_width, entries):

@@ -4,6 +4,8 @@
 import argparse
 import pathlib
 
+from rom_text import case_items
+
 INDEX_W = 10
 VALUE_W = 16
 ONE_SHIFT = 26
@@ -14,12 +16,6 @@ def recip(index):
     den = (1 << INDEX_W) + index
     value = ((1 << (ONE_SHIFT + 1)) + den) // (2 * den)
     return min(value, (1 << VALUE_W) - 1)
-
-
-def case_items(items):
-    """Case arms with their statements aligned in one column, as the formatter leaves them."""
-    width = max(len(label) for label, _ in items) + 2
-    return [f"      {(label + ':').ljust(width)}{statement}" for label, statement in items]
 
 
 def render():
