@@ -374,4 +374,12 @@ Four unit suites (``clock_gate``, ``config``, ``sort`` and
 ``store_classify``) took 154 s of wall time and 240 s of CPU on both
 simulators under the same conditions. Their models are unchanged. The other
 unit suites, lint, elab, formal, the coverage report and the mutants were
-not timed here, and the whole ``.ci/run`` on 2 cores has not been timed.
+not timed here.
+
+The whole ``.ci/run`` was then timed on a fresh clone, pinned to 2 cores of
+the 8-core machine (``taskset -c 0,1``, so ``nproc`` gives 2 and the run uses
+2 jobs) while other work ran on the remaining cores. It passed in 47 minutes
+of wall time (46:59), with 420 tests, 16 formal tasks and 34 mutant rows, at
+187% of one core on average. This includes the installation of the Debian
+and Python packages. It ran on the tree before the last power clock gates
+and documents, which add no tests.

@@ -122,7 +122,7 @@ requirements' figures.
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 16 tasks in 8 jobs, all unbounded by k-induction | `make formal` |
 | Mutants | every row caught or closed | 33 of 34 killed, 1 proved equivalent, none waived | `make mutants` |
-| CI time on 2 cores | well inside 120 minutes | CI_FIGURE | `.ci/run` |
+| CI time on 2 cores | well inside 120 minutes | 47 minutes on 2 cores (46:59, on the tree before the last power clock gates) | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
 (section Unit layout), the power and gate-level runs in the same note
