@@ -66,7 +66,7 @@ def find_suites():
         suites.append(Suite(f"unit/{script.parent.name}", script))
     top = TEST_ROOT / "top" / "run.py"
     for shard in range(1, TOP_SHARDS + 1):
-        suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="test_top"))
+        suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="directed"))
     for shard in range(1, RANDOM_SHARDS + 1):
         suites.append(Suite(f"top_random/{shard}", top, f"{shard}/{RANDOM_SHARDS}", module="test_random",
                             random=True))

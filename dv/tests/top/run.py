@@ -25,11 +25,11 @@ def main():
     parser = argparse.ArgumentParser(description="Top-level cocotb tests of the block.")
     parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "test_top"),
-                        help="test module, test_top or test_random")
+    parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "directed"),
+                        help="one test module, or directed for every module but the random regression")
     args = parser.parse_args()
     directed = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py") if path.stem != RANDOM)
-    modules = directed if args.module == "test_top" else [args.module]
+    modules = directed if args.module == "directed" else [args.module]
 
     # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
