@@ -217,19 +217,41 @@ CRC. It opens a region like a header, counts as its lane's trailer under the
 Regions
 -------
 
-A region opens with the first input word that is accepted and not discarded,
-and it completes when every lane enabled in ``LANE_MASK`` has delivered its
-trailer. T0 is the cycle in which that last trailer is accepted. A lane that
-has delivered its trailer is held (tready low) until the region completes, so
-only one region fills at a time. Headers and candidates of the next region flow
-as soon as a lane is released.
+Each input lane has an input buffer of two words at the port. ``tready`` is
+driven from a register and is high while the buffer has a free entry, so a
+source can send one word per cycle. The receiver takes the words of a lane
+from its buffer in order. A word accepted at the port in cycle c is taken in
+cycle c + 1, unless the receiver holds the lane (a lane waiting for its region
+to complete, a trailer waiting for the 36-cycle rule, or a held header, see
+Errors and recovery). The rules of this note that speak of a word being
+taken, discarded or held apply to words leaving the buffer.
 
-No trailer is accepted on any lane earlier than 36 cycles after the previous
-T0. Trailers that arrive together therefore cannot shorten the interval, and a
-source that sends faster than one region every 36 cycles is slowed down. A
-region that takes longer than 36 cycles is simply later. A full region spread
-evenly over six lanes (24 candidates per lane) runs at one region every 36
-cycles with tready high.
+A region opens with the first word that is taken and not discarded, or with a
+held header (see Errors and recovery), and it completes when every lane
+enabled in ``LANE_MASK`` has delivered its trailer or holds a header for a
+later region. A lane that has delivered its trailer is held until the region
+completes, so only one region fills at a time. Its buffer then fills with the
+first two words of its next frame and ``tready`` falls. Headers and candidates
+of the next region flow as soon as a lane is released.
+
+The receiver's cycles are named one cycle before the receiver acts, so that
+they are the cycles of the port for a word that was not held. T0 is the cycle
+before the one in which the region completes (the last trailer is taken, a
+header is held, or the watchdog closes the region), and a region opens in the
+cycle before its first word is taken. When the last trailer was not held in
+the buffer, T0 is the cycle in which it was accepted at the port. Every cycle
+in this note that counts from T0 or from the opening cycle is a port cycle.
+
+No trailer is taken on any lane in a cycle that would give a T0 earlier than
+36 cycles after the previous T0, and a held header does not complete a region
+earlier either. A region that takes longer than 36 cycles is simply later. A
+full region spread evenly over six lanes (24 candidates per lane) runs at one
+region every 36 cycles with ``tready`` high. A source that sends a region's
+last trailer before the 36 cycles have passed has that trailer accepted into
+the buffer and held there. Its latency counted from the acceptance is then
+180 cycles plus the cycles the trailer was held, because ``tready`` is a
+register and cannot look at ``tlast``. A source that keeps the interval sees
+exactly 180 cycles.
 
 The receiver keeps candidates in arrival order, ordered by cycle and then by
 lane index, up to 96 charged and 48 neutral. The rest are dropped, counted and
@@ -322,13 +344,8 @@ input word.
    * - 63:42
      - Zero
 
-A region is bad when bit 35, 36 or 37 is set. The region number is the highest
-number among the region's frames that passed their CRC, compared modulo 256:
-it is the number of the lowest lane among those frames whose number no other
-of them is ahead of (``(m - n) mod 256`` between 1 and 127 means m is ahead of
-n). When the numbers wrap so that no such lane exists, it is the number of the
-lowest of those lanes. When no frame passed, it is the number in the header of
-the lowest enabled lane that delivered one.
+A region is bad when bit 35, 36 or 37 is set. The region number is given
+in Errors and recovery.
 
 Latency and output flow
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,6 +369,51 @@ an eight-word elastic FIFO.
 Errors and recovery
 -------------------
 
+The receiver keeps a reference number R, the number of the last completed
+region, which may be invalid. R is invalid after reset. At every completion,
+the watchdog close included, R becomes the region number if at least one
+frame of the region passed its CRC, and becomes invalid otherwise. While R is
+valid the expected number is E = (R + 1) mod 256, and each header taken from
+a buffer is judged by its distance d = (n - E) mod 256 from E, read as a
+signed number from -128 to 127:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header number n
+     - Outcome
+   * - d = 0, or R invalid
+     - The frame is taken.
+   * - d = -1 or -2 (n is R or R - 1)
+     - Behind: the frame is discarded up to and including its tlast and
+       counted (counter 9). It opens no region and delivers nothing.
+   * - d = 1 or 2
+     - Ahead: the header is held. The lane counts as having delivered its
+       frame to the open region, with no candidates, and opens the region if
+       none is open. The region is bad with bit 36 and the lane counts a
+       region number error. The header stays in the buffer and is judged
+       again, against the new E, once the region has completed. The hold is
+       not made in a cycle that would give a T0 earlier than 36 cycles after
+       the previous T0.
+   * - Any other d
+     - The frame is taken. Its number differs from the region number, so the
+       region is bad with bit 36.
+
+A lane that lost a frame is thereby held for one region and a lane that
+repeats a frame skips the copy. A single wrong number far from E only makes
+its own region bad, because it does not become the region number while
+another lane carries E.
+
+The region number is E when R is valid and a frame of the region that passed
+its CRC carries E. Otherwise it is the highest number among the region's
+frames that passed their CRC, compared modulo 256: the number of the lowest
+lane among those frames whose number no other of them is ahead of
+(``(m - n) mod 256`` between 1 and 127 means m is ahead of n). When the
+numbers wrap so that no such lane exists, it is the number of the lowest of
+those lanes. When no frame passed, it is E if R is valid, and otherwise the
+number in the header of the lowest enabled lane that delivered a frame or
+holds a header.
+
 .. list-table::
    :header-rows: 1
 
@@ -361,32 +423,34 @@ Errors and recovery
      - The region is bad with trailer bit 35 and the lane's CRC counter
        counts it. Its candidates still went to the store, so the region runs
        through the schedule, but its frames carry no candidates.
-   * - Header numbers of CRC-clean frames disagree
-     - The region is bad with bit 36. Each lane whose number differs from the
-       region number counts a region number error.
+   * - A lane's number differs from the region number
+     - The region is bad with bit 36. Each lane whose frame passed its CRC and
+       whose number differs from the region number counts a region number
+       error, and so does each lane that holds a header.
    * - Region open for ``WATCHDOG`` cycles
      - The region is closed as bad with bit 37 and the watchdog counter counts
        it. For a region opened in cycle o the close happens in cycle
        o + WATCHDOG - 1, or 36 cycles after the previous T0 if that is later,
-       and the closing cycle is the region's T0. Each lane that had not
-       delivered its trailer discards its words up to and including its next
-       tlast. A header accepted in the closing cycle belongs to the closed
-       region, so its lane discards that frame. A lane that was already
-       discarding stops at its current tlast.
-   * - A frame behind the last region number
-     - At every completion the region number becomes the reference R, unless
-       no frame of the region passed its CRC, which clears the reference. A
-       later header whose number is not ahead of R (``(n - R) mod 256`` is 0
-       or at least 128) starts a frame that is discarded through its tlast and
-       counted. It opens no region.
+       and the closing cycle is the region's T0. Each lane inside a frame (its
+       header was taken and its trailer was not) discards its words up to and
+       including that frame's tlast. A lane with no frame in flight does not
+       discard, so a late frame of the closed region reaches the rule above
+       with d = -1 and is discarded there. A header taken in the closing
+       cycle belongs to the closed region, so its lane discards that frame. A
+       lane that was already discarding stops at its current tlast.
    * - Charged beyond 96 or neutral beyond 48
      - Dropped and counted, trailer bit 32 or 33. The region is not bad.
    * - More than 96 neighbor entries (charged plus neutral mode)
      - Entries past 96 are not used, trailer bit 34, counted.
 
 Because only CRC-clean numbers set the reference, one corrupted header costs
-only its own region. After a lost frame or a reset the lanes agree again
-within two regions.
+only its own region. One lane that loses a frame, repeats a frame or sends
+one wrong number costs the other lanes at most two regions, and none of them
+waits for the watchdog. A lane whose source sends the right numbers again
+takes part within two regions. After a reset or a lane mask change the lanes
+agree within two regions. A lane that stops sending is closed out by the
+watchdog in every region until ``LANE_MASK`` drops it, and a lane whose
+numbers stay wrong makes every region bad with bit 36.
 
 Registers
 ---------
