@@ -1,3 +1,7 @@
+// Port buffers
+localparam integer AVP_IN_BUF_LAT    = 1;    // port accept to receiver take, lane not held
+localparam integer AVP_OUT_BUF_LAT   = 1;    // output FIFO head to port tvalid
+
 // Fixed schedule, cycles after the bank handover H = T0 + AVP_D_RX
 
 localparam integer AVP_D_RX          = 4;    // T0 to H
