@@ -218,8 +218,9 @@ Regions
 -------
 
 Each input lane has an input buffer of two words at the port. ``tready`` is
-driven from a register and is high while the buffer has a free entry, so a
-source can send one word per cycle. The receiver takes the words of a lane
+driven from a register. It is high in a cycle when at most one word was left
+in the buffer at the end of the previous cycle, so a source can send one word
+per cycle, and it is low while the block is in reset (see Reset). The receiver takes the words of a lane
 from its buffer in order. A word accepted at the port in cycle c is taken in
 cycle c + 1, unless the receiver holds the lane (a lane waiting for its region
 to complete, a trailer waiting for the 36-cycle rule, or a held header, see
