@@ -372,11 +372,17 @@ Errors and recovery
 
 The receiver keeps a reference number R, the number of the last completed
 region, which may be invalid. R is invalid after reset. At every completion,
-the watchdog close included, R becomes the region number if at least one
-frame of the region passed its CRC, and becomes invalid otherwise. While R is
-valid the expected number is E = (R + 1) mod 256, and each header taken from
-a buffer is judged by its distance d = (n - E) mod 256 from E, read as a
-signed number from -128 to 127:
+the watchdog close included, R becomes the region number, unless R was
+invalid and no frame of the region passed its CRC, in which case R stays
+invalid. While R is valid the expected number is E = (R + 1) mod 256, and each
+header leaving a buffer is judged by its distance d = (n - E) mod 256 from E,
+read as a signed number from -128 to 127. A header is judged at the earliest
+in the cycle after the completion of the previous region, so the next region
+never opens in the T0 cycle of the previous one.
+
+Each lane also keeps a lateness count m. It grows by one, saturating at 126,
+at every watchdog close at which the lane has not delivered its trailer, and
+reset, lane mask entry, a taken frame and a held header set it to 0.
 
 .. list-table::
    :header-rows: 1
@@ -385,35 +391,39 @@ signed number from -128 to 127:
      - Outcome
    * - d = 0, or R invalid
      - The frame is taken.
-   * - d = -1 or -2 (n is R or R - 1)
+   * - -1 - m <= d <= -1
      - Behind: the frame is discarded up to and including its tlast and
-       counted (counter 9). It opens no region and delivers nothing.
-   * - d = 1 or 2
+       counted (counter 9). It opens no region and delivers nothing. With
+       m = 0 only a repeat of the last region's number is behind.
+   * - d = 1, first judgement of this header
      - Ahead: the header is held. The lane counts as having delivered its
        frame to the open region, with no candidates, and opens the region if
-       none is open. The region is bad with bit 36 and the lane counts a
-       region number error. The header stays in the buffer and is judged
-       again, against the new E, once the region has completed. The hold is
-       not made in a cycle that would give a T0 earlier than 36 cycles after
-       the previous T0.
-   * - Any other d
-     - The frame is taken. Its number differs from the region number, so the
-       region is bad with bit 36.
+       none is open. The header stays in the buffer and is judged again,
+       against the new E, after the region has completed. The hold is not
+       made in a cycle that would give a T0 earlier than 36 cycles after the
+       previous T0.
+   * - Any other d, or d = 1 when the header was already held once
+     - The frame is taken.
 
-A lane that lost a frame is thereby held for one region and a lane that
-repeats a frame skips the copy. A single wrong number far from E only makes
-its own region bad, because it does not become the region number while
-another lane carries E.
+A frame that failed its CRC carries no number for the region number and the
+number error rules below, although its header was judged like any other.
 
 The region number is E when R is valid and a frame of the region that passed
-its CRC carries E. Otherwise it is the highest number among the region's
-frames that passed their CRC, compared modulo 256: the number of the lowest
-lane among those frames whose number no other of them is ahead of
-(``(m - n) mod 256`` between 1 and 127 means m is ahead of n). When the
-numbers wrap so that no such lane exists, it is the number of the lowest of
-those lanes. When no frame passed, it is E if R is valid, and otherwise the
-number in the header of the lowest enabled lane that delivered a frame or
-holds a header.
+its CRC carries E. Otherwise it is the number carried by the most frames of
+the region that passed their CRC. On a tie between numbers, it is the highest
+of them, compared modulo 256: the number of the lowest lane among the tied
+frames whose number no other tied frame is ahead of (``(a - b) mod 256``
+between 1 and 127 means a is ahead of b), or the number of the lowest tied
+lane when the numbers wrap so that no such lane exists. When no frame passed
+its CRC, the region number is E if R is valid, and otherwise the number in
+the header of the lowest enabled lane that delivered a frame or holds a
+header.
+
+A region is bad with trailer bit 36 when a frame that passed its CRC carries
+a number other than the region number, when a lane holds a header, or when R
+was valid and the region number is not E. Each lane whose frame passed its
+CRC with another number than the region number counts one region number
+error, and so does each lane that holds a header.
 
 .. list-table::
    :header-rows: 1
@@ -424,10 +434,10 @@ holds a header.
      - The region is bad with trailer bit 35 and the lane's CRC counter
        counts it. Its candidates still went to the store, so the region runs
        through the schedule, but its frames carry no candidates.
-   * - A lane's number differs from the region number
-     - The region is bad with bit 36. Each lane whose frame passed its CRC and
-       whose number differs from the region number counts a region number
-       error, and so does each lane that holds a header.
+   * - Region numbers disagree, a lane holds a header, or the region number
+       is not E
+     - The region is bad with bit 36 and the number errors are counted as
+       stated above.
    * - Region open for ``WATCHDOG`` cycles
      - The region is closed as bad with bit 37 and the watchdog counter counts
        it. For a region opened in cycle o the close happens in cycle
@@ -435,23 +445,44 @@ holds a header.
        and the closing cycle is the region's T0. Each lane inside a frame (its
        header was taken and its trailer was not) discards its words up to and
        including that frame's tlast. A lane with no frame in flight does not
-       discard, so a late frame of the closed region reaches the rule above
-       with d = -1 and is discarded there. A header taken in the closing
-       cycle belongs to the closed region, so its lane discards that frame. A
-       lane that was already discarding stops at its current tlast.
+       discard, and because its lateness count has grown, its late frame of
+       the closed region is behind and is discarded by the rule above. A header
+       taken in the closing cycle belongs to the closed region, so its lane
+       discards that frame. A header held in the closing cycle is a delivery
+       and stays held. A lane that was already discarding stops at its
+       current tlast.
    * - Charged beyond 96 or neutral beyond 48
      - Dropped and counted, trailer bit 32 or 33. The region is not bad.
    * - More than 96 neighbor entries (charged plus neutral mode)
      - Entries past 96 are not used, trailer bit 34, counted.
 
-Because only CRC-clean numbers set the reference, one corrupted header costs
-only its own region. One lane that loses a frame, repeats a frame or sends
-one wrong number costs the other lanes at most two regions, and none of them
-waits for the watchdog. A lane whose source sends the right numbers again
-takes part within two regions. After a reset or a lane mask change the lanes
-agree within two regions. A lane that stops sending is closed out by the
-watchdog in every region until ``LANE_MASK`` drops it, and a lane whose
-numbers stay wrong makes every region bad with bit 36.
+With these rules a single fault on one lane costs the other lanes at most two
+regions, and none of them waits for the watchdog:
+
+- A lost frame is held for one region, which is bad.
+- A repeated frame is discarded, and no region is bad.
+- A corrupted header costs its own region, and one more when the corrupted
+  number is E + 1.
+- A wrong number E + 1 in a frame that passes its CRC is taken as a lost
+  frame. The region before it is bad, and the region that takes it is good
+  and carries that lane's candidates as the source numbered them.
+- Any other single wrong number makes its own region bad, and with one lane
+  enabled also the next.
+- A lane whose source sends the right numbers again takes part within two
+  regions, also after it was late for several regions that the watchdog
+  closed.
+
+After a reset or a lane mask change the lanes agree within two regions when
+their sources are at most one frame apart. A lane that stops sending is
+closed out by the watchdog in every region until ``LANE_MASK`` drops it, and a
+lane whose numbers stay wrong makes every region bad with bit 36.
+
+The input buffer holds two words, which is the start of at most one frame
+ahead of the lane's current region. A source that holds a lane's next frame
+until the other lanes have finished theirs therefore recovers from each
+single fault above, but two faults that leave two of its lanes more than one
+frame apart make it wait on a frame the block cannot take yet, and the
+watchdog then closes the region.
 
 Registers
 ---------
@@ -738,6 +769,12 @@ Requests that meet
      - The region completes normally without the timeout flag.
    * - A trailer of another lane and watchdog expiry
      - The trailer counts as delivered and that lane does not discard.
+   * - A header held as the last delivery and watchdog expiry
+     - The region completes normally without the timeout flag, like a last
+       trailer, and the header stays held.
+   * - A header held on one lane, not the last delivery, and watchdog expiry
+     - The hold counts as delivered, that lane does not discard, and the
+       header stays held for the next region.
    * - Counter clear and event
      - The event is counted after the clear.
    * - Table write and bank swap
