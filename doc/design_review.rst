@@ -5,6 +5,9 @@ The plan was reviewed before design work by reading it against the
 requirements and working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
 timing and power budgets. A second review of the plan added DR-17 to DR-21.
+The registered ports and the new recovery rules of the receiver were reviewed
+the same way before their RTL, on the interface note alone, and added DR-22
+to DR-35.
 Each row gives the failing case, its severity, the fix in the specification,
 and the test or run that covers it. A row marked "not yet covered" has no
 test that runs in CI yet.
@@ -184,3 +187,108 @@ test that runs in CI yet.
        commit is pending; the pending state is readable.
      - Top-level test ``WritesRefusedWhilePending``; configuration unit
        test
+   * - DR-22
+     - After a watchdog close a lane with no frame in flight discards its next
+       frame. With sources that hold each lane's next frame until every lane
+       has finished the current one, that lane then misses every later region,
+       and each is closed by the watchdog.
+     - High
+     - Only a lane inside a frame discards. A lane late through a close has its
+       lateness count raised, so its late frame is discarded as behind.
+     - not yet covered
+   * - DR-23
+     - One CRC-clean header far ahead becomes the reference and makes every
+       other lane discard its frames for up to 127 regions.
+     - High
+     - The region number is E when a clean frame carries it, and only frames
+       one behind (more after watchdog closes) are discarded.
+     - not yet covered
+   * - DR-24
+     - With lockstep sources a header two ahead (a wrong number E + 2) is held
+       twice. The second hold waits for frames that cannot start, so the region
+       is closed by the watchdog and a later region's data is lost.
+     - High
+     - Only a header one ahead is held, and only once. Any other distance is
+       taken.
+     - not yet covered
+   * - DR-25
+     - With lockstep sources, a repeated frame on one lane and a lost frame on
+       another leave the two lanes two frames apart. Every region then waits
+       for a frame that the two-word buffer cannot reach, and the watchdog
+       closes each.
+     - High
+     - None within a two-word buffer. The note states the limit, and the README
+       lists it as a known issue.
+     - not yet covered
+   * - DR-26
+     - A lane that stalls between frames for three or more regions closed by
+       the watchdog resumes with frames three behind, which are taken, and
+       every later region is bad.
+     - High
+     - A lateness count per lane widens the behind window by one for each such
+       close.
+     - not yet covered
+   * - DR-27
+     - A corrupted header whose number lands one or two ahead is held for two
+       regions and then taken, and the lane's real frames are discarded after
+       it, so three regions are lost.
+     - High
+     - Hold only at one ahead and only once. The note states that such a header
+       costs up to two regions.
+     - not yet covered
+   * - DR-28
+     - A CRC-clean frame numbered E + 1 that carries the candidates of region E
+       is taken as a lost frame, and the region that takes it is marked good.
+     - Medium
+     - None. The block trusts a CRC-clean number, and the note states the
+       outcome.
+     - not yet covered
+   * - DR-29
+     - After a reset with one lane on a wrong number, the highest-number rule
+       makes that lane the reference and every other lane counts number errors.
+     - Medium
+     - The region number is the number carried by the most clean frames, with
+       the highest rule only on a tie.
+     - not yet covered
+   * - DR-30
+     - With one lane enabled, a far wrong number becomes the region number and
+       no bit marks it. It was not stated whether a CRC-bad frame counts for
+       the number rules.
+     - Medium
+     - Bit 36 is set when R is valid and the region number is not E. A CRC-bad
+       frame carries no number.
+     - not yet covered
+   * - DR-31
+     - A header that would be held in the watchdog closing cycle could be
+       either a delivery or a discarded frame.
+     - Low
+     - A hold in the closing cycle is a delivery and the header stays held
+       (Requests that meet).
+     - not yet covered
+   * - DR-32
+     - A held header judged again in the completion cycle would open the next
+       region in the T0 cycle, where a commit takes effect.
+     - Low
+     - A header is judged at the earliest in the cycle after the completion.
+     - not yet covered
+   * - DR-33
+     - A watchdog close with no CRC-clean frame made R invalid, so a late frame
+       of that region was taken into the next one.
+     - Low
+     - R keeps the region number (E) when it was valid.
+     - not yet covered
+   * - DR-34
+     - It was not stated how often a lane holding a header counts a number
+       error.
+     - Low
+     - A header is held at most once, for one region, and counts one error.
+     - not yet covered
+   * - DR-35
+     - A registered tready cannot refuse a trailer at the port, so a source
+       that sends a region's last trailer before the 36-cycle spacing has it
+       accepted early.
+     - Medium
+     - The trailer is held in the input buffer and T0 is named from the
+       receiver. The note states that the latency from acceptance is then
+       longer than 180 cycles.
+     - not yet covered
