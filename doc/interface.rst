@@ -243,9 +243,9 @@ cycle before its first word is taken. When the last trailer was not held in
 the buffer, T0 is the cycle in which it was accepted at the port. Every cycle
 in this note that counts from T0 or from the opening cycle is a port cycle.
 
-No trailer is taken on any lane in a cycle that would give a T0 earlier than
-36 cycles after the previous T0, and a held header does not complete a region
-earlier either. A region that takes longer than 36 cycles is simply later. A
+On every lane a trailer is taken, and a header held, only in a cycle that
+gives a T0 at least 36 cycles after the previous T0, whether or not it is the
+last delivery of its region. A region that takes longer than 36 cycles is simply later. A
 full region spread evenly over six lanes (24 candidates per lane) runs at one
 region every 36 cycles with ``tready`` high. A source that sends a region's
 last trailer before the 36 cycles have passed has that trailer accepted into
@@ -260,7 +260,9 @@ flagged in the output trailer. Kept charged candidates get the indices 0 to 95
 and kept neutral candidates 96 to 143, in that order. The index identifies a
 candidate for tie breaking and self exclusion.
 
-Lanes outside ``LANE_MASK`` have tready high and their words are discarded. A
+The receiver takes and discards one word per cycle from the buffer of a lane
+outside ``LANE_MASK``, so that lane's tready is high from the second cycle
+after it left the mask. A
 lane that enters the mask through a commit discards its words up to and
 including its next tlast before it takes part.
 
