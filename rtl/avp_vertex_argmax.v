@@ -52,8 +52,8 @@ module avp_vertex_argmax (
 
   localparam integer SLOTS = stage_base(LAT);
 
-  reg     [SLOTS*VAL_W-1:0] stage_val_q;
-  reg     [SLOTS*IDX_W-1:0] stage_idx_q;
+  wire    [SLOTS*VAL_W-1:0] stage_val_q;
+  wire    [SLOTS*IDX_W-1:0] stage_idx_q;
   reg     [SLOTS*VAL_W-1:0] stage_val;
   reg     [SLOTS*IDX_W-1:0] stage_idx;
 
@@ -100,37 +100,67 @@ module avp_vertex_argmax (
     end
   end
 
-  always @(posedge clk) begin
-    stage_val_q <= stage_val;
-    stage_idx_q <= stage_idx;
-  end
-
-  assign vx_out_val = stage_val_q[(SLOTS-1)*VAL_W+:VAL_W];
-  assign vx_out_idx = stage_idx_q[(SLOTS-1)*IDX_W+:IDX_W];
-
-  // SIDEBAND DELAY
-  reg [   LAT-1:0] side_v_q;
-  reg [SIDE_W-1:0] side_q   [0:LAT-1];
+  // STAGE REGISTERS
+  // Each stage loads only when its input holds a beat, and its valid bit
+  // stays on the free-running clock.
+  reg  [       LAT-1:0] side_v_q;
+  wire [       LAT-1:0] stage_load;
+  wire [LAT*SIDE_W-1:0] side_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_v_q <= {LAT{1'b0}};
     end else begin
-      side_v_q[0] <= vx_in_v;
-      for (stage = 1; stage < LAT; stage = stage + 1) begin
-        side_v_q[stage] <= side_v_q[stage-1];
+      side_v_q <= stage_load;
+    end
+  end
+
+  genvar step;
+
+  generate
+    for (step = 0; step < LAT; step = step + 1) begin : g_stage
+      localparam integer BASE = stage_base(step);
+      localparam integer WIDTH = stage_out(step);
+
+      wire                   stage_gclk;
+      wire [     SIDE_W-1:0] side_in;
+      reg  [WIDTH*VAL_W-1:0] val_q;
+      reg  [WIDTH*IDX_W-1:0] idx_q;
+      reg  [     SIDE_W-1:0] side_hold_q;
+
+      if (step == 0) begin : g_first
+        assign stage_load[step] = vx_in_v;
+        assign side_in          = vx_in_side;
+      end else begin : g_next
+        assign stage_load[step] = side_v_q[step-1];
+        assign side_in          = side_q[(step-1)*SIDE_W+:SIDE_W];
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    side_q[0] <= vx_in_side;
-    for (stage = 1; stage < LAT; stage = stage + 1) begin
-      side_q[stage] <= side_q[stage-1];
-    end
-  end
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (stage_load[step]),
+        .test_en(1'b0),
+        .gclk   (stage_gclk)
+      );
 
+      always @(posedge stage_gclk) begin
+        if (stage_load[step]) begin
+          val_q       <= stage_val[BASE*VAL_W+:WIDTH*VAL_W];
+          idx_q       <= stage_idx[BASE*IDX_W+:WIDTH*IDX_W];
+          side_hold_q <= side_in;
+        end
+      end
+
+      assign stage_val_q[BASE*VAL_W+:WIDTH*VAL_W] = val_q;
+      assign stage_idx_q[BASE*IDX_W+:WIDTH*IDX_W] = idx_q;
+      assign side_q[step*SIDE_W+:SIDE_W]          = side_hold_q;
+    end
+  endgenerate
+
+  assign vx_out_val  = stage_val_q[(SLOTS-1)*VAL_W+:VAL_W];
+  assign vx_out_idx  = stage_idx_q[(SLOTS-1)*IDX_W+:IDX_W];
   assign vx_out_v    = side_v_q[LAT-1];
-  assign vx_out_side = side_q[LAT-1];
+  assign vx_out_side = side_q[(LAT-1)*SIDE_W+:SIDE_W];
 
 endmodule

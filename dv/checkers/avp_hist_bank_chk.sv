@@ -1,104 +1,138 @@
-// Histogram set clock gates, set ownership and readout against a bin model
+// Histogram group clock gates, valid bits and readout against a bin model
 module avp_hist_bank_chk #(
-  parameter int BINS   = 256,
-  parameter int BIN_W  = 12,
-  parameter int RDBINS = 32
+  parameter int BINS       = 256,
+  parameter int BIN_W      = 12,
+  parameter int RDBINS     = 32,
+  parameter int GROUP_BINS = 16
 ) (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic                           wr_en_s1,
-  input logic                           wr_set_s1,
-  input logic [       $clog2(BINS)-1:0] wr_bin_s1,
-  input logic [              BIN_W-1:0] wr_inc_s1,
-  input logic                           vx_rd_set,
-  input logic [$clog2(BINS/RDBINS)-1:0] vx_rd_beat,
-  input logic [   (RDBINS+1)*BIN_W-1:0] vx_rd_bins,
-  input logic                           vx_clr_en,
-  input logic                           vx_clr_set,
-  input logic                           vx_clr_all,
-  input logic [                    1:0] gate_open    // latched enable of each set gate
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          vx_wr_en,
+  input logic                          wr_en_s1,
+  input logic [ 2*BINS/GROUP_BINS-1:0] wr_group_s1,
+  input logic [        GROUP_BINS-1:0] wr_slot_s1,
+  input logic [             BIN_W-1:0] wr_inc_s1,
+  input logic [ 2*BINS/GROUP_BINS-1:0] valid_q,
+  input logic [       BINS/RDBINS-1:0] vx_rd_onehot,
+  input logic [2*(RDBINS+1)*BIN_W-1:0] vx_rd_bins,
+  input logic                          vx_clr_en,
+  input logic                          vx_clr_set
 );
 
+  localparam int GROUPS = BINS / GROUP_BINS;
   localparam int BEATS = BINS / RDBINS;
+  localparam int RD_W = (RDBINS + 1) * BIN_W;
 
-  logic [1:0] gate_need;
+  // GATES OPEN ONLY FOR THEIR OWN WRITES
+  logic [2*GROUPS-1:0] gate_open;
+  logic [2*GROUPS-1:0] gate_need;
 
-  always_comb begin
-    for (int set = 0; set < 2; set++) begin
-      gate_need[set] = (wr_en_s1 && 32'(wr_set_s1) == set) || (vx_clr_en && 32'(vx_clr_set) == set) || vx_clr_all;
+  for (genvar set = 0; set < 2; set++) begin : g_set
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      assign gate_open[set*GROUPS+group] = avp_hist_bank.g_set[set].g_group[group].u_gate.en_latch;
     end
   end
 
-  // GATE OPEN ONLY FOR WRITE OR CLEAR
-  a_gate_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (gate_open & ~gate_need) == '0)
-  else $error("histogram set gate open in an idle cycle (open %b, needed %b)", gate_open, gate_need);
+  assign gate_need = wr_group_s1 & {(2 * GROUPS) {wr_en_s1}};
+
+  a_group_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_open == gate_need)
+  else $error("histogram group gates open %h, writes need %h", gate_open, gate_need);
+
+  a_input_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) avp_hist_bank.u_gate_wr.en_latch == vx_wr_en);
+
+  a_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en_s1 |-> $onehot(wr_group_s1) && $onehot(wr_slot_s1));
 
   // SET OWNERSHIP
-  // A clear follows every readout by one cycle with the same set and beat, so
-  // the pair of cycles is judged at the clear.
-  a_no_write_in_readout :
+  a_no_write_at_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    vx_clr_en && !vx_clr_all |-> !(wr_en_s1 && wr_set_s1 == vx_clr_set)
-                                 && !($past(
-    wr_en_s1
-  ) && $past(
-    wr_set_s1
-  ) == vx_clr_set))
-  else $error("histogram set %0d updated during its readout", vx_clr_set);
+    vx_clr_en |-> !(wr_en_s1 && (wr_group_s1 & (vx_clr_set ? {{GROUPS{1'b1}}, {GROUPS{1'b0}}}
+                                                            : {{GROUPS{1'b0}}, {GROUPS{1'b1}}})) != '0))
+  else $error("histogram set %0d updated in its clear cycle", vx_clr_set);
 
   // BIN MODEL
-  // Bins saturate and return to zero once they are read out.
-  logic [           BIN_W-1:0] model       [2*BINS];
-  logic [(RDBINS+1)*BIN_W-1:0] model_rd;
-  logic                        model_known;
-  logic [             BIN_W:0] model_sum;
+  // Bins saturate, and a clear empties the whole set at once. Every bin reads
+  // back from the model, including bins of groups that are not valid.
+  logic [ BIN_W-1:0] model       [2*BINS];
+  logic [2*RD_W-1:0] model_rd;
+  logic              model_hit;
+  int                model_index;
+  logic [   BIN_W:0] model_sum;
 
-  assign model_sum = {1'b0, model[{wr_set_s1, wr_bin_s1}]} + {1'b0, wr_inc_s1};
+  always_comb begin
+    model_hit   = 1'b0;
+    model_index = 0;
+    for (int group = 0; group < 2 * GROUPS; group++) begin
+      for (int slot = 0; slot < GROUP_BINS; slot++) begin
+        if (wr_en_s1 && wr_group_s1[group] && wr_slot_s1[slot]) begin
+          model_hit   = 1'b1;
+          model_index = group * GROUP_BINS + slot;
+        end
+      end
+    end
+    model_sum = {1'b0, model[model_index]} + {1'b0, wr_inc_s1};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_known <= 1'b0;
-    end else if (vx_clr_all) begin
-      model_known <= 1'b1;
       for (int bin = 0; bin < 2 * BINS; bin++) model[bin] <= '0;
     end else begin
-      if (wr_en_s1) begin
-        model[{wr_set_s1, wr_bin_s1}] <= model_sum[BIN_W] ? '1 : model_sum[BIN_W-1:0];
+      if (model_hit) begin
+        model[model_index] <= model_sum[BIN_W] ? '1 : model_sum[BIN_W-1:0];
       end
       if (vx_clr_en) begin
-        for (int slot = 0; slot < RDBINS; slot++) begin
-          model[{vx_clr_set, $clog2(BINS)'(int'($past(vx_rd_beat))*RDBINS+slot)}] <= '0;
+        for (int bin = 0; bin < BINS; bin++) model[int'(vx_clr_set)*BINS+bin] <= '0;
+      end
+    end
+  end
+
+  int read_beat;
+
+  always_comb begin
+    read_beat = 0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (vx_rd_onehot[beat]) read_beat = beat;
+    end
+    model_rd = '0;
+    for (int set = 0; set < 2; set++) begin
+      for (int slot = 0; slot <= RDBINS; slot++) begin
+        if (read_beat * RDBINS + slot < BINS) begin
+          model_rd[set*RD_W+slot*BIN_W+:BIN_W] = model[set*BINS+read_beat*RDBINS+slot];
         end
       end
     end
   end
 
+  a_beat_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(vx_rd_onehot));
+
+  a_readout_model :
+  assert property (@(posedge clk) disable iff (!rst_n) vx_rd_bins == model_rd)
+  else $error("histogram readout of beat %0d differs from the bin model", read_beat);
+
+  // VALID BITS
+  logic [2*GROUPS-1:0] model_valid;
+
   always_comb begin
-    model_rd = '0;
-    for (int slot = 0; slot < RDBINS; slot++) begin
-      model_rd[slot*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'(int'(vx_rd_beat)*RDBINS+slot)}];
-    end
-    if (int'(vx_rd_beat) < BEATS - 1) begin
-      model_rd[RDBINS*BIN_W+:BIN_W] = model[{vx_rd_set, $clog2(BINS)'((int'(vx_rd_beat)+1)*RDBINS)}];
+    for (int group = 0; group < 2 * GROUPS; group++) begin
+      model_valid[group] = 1'b0;
+      for (int slot = 0; slot < GROUP_BINS; slot++) begin
+        model_valid[group] = model_valid[group] | (model[group*GROUP_BINS+slot] != '0);
+      end
     end
   end
 
-  a_readout_model :
-  assert property (@(posedge clk) disable iff (!rst_n) vx_clr_en && !vx_clr_all && model_known |-> $past(
-    vx_rd_bins
-  ) == $past(
-    model_rd
-  ))
-  else $error("histogram readout of set %0d differs from the bin model", vx_clr_set);
+  a_valid_covers_model :
+  assert property (@(posedge clk) disable iff (!rst_n) (model_valid & ~valid_q) == '0)
+  else $error("a histogram group holds counts without its valid bit");
 
 endmodule
 
 bind avp_hist_bank avp_hist_bank_chk #(
-  .BINS  (BINS),
-  .BIN_W (BIN_W),
-  .RDBINS(RDBINS)
-) u_chk (
-  .gate_open({g_set[1].u_gate.en_latch, g_set[0].u_gate.en_latch}),
-  .*
-);
+  .BINS      (BINS),
+  .BIN_W     (BIN_W),
+  .RDBINS    (RDBINS),
+  .GROUP_BINS(GROUP_BINS)
+) u_chk (.*);

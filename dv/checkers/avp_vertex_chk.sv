@@ -1,20 +1,29 @@
-// Schedule and ownership checks on the vertex finder
+// Schedule, set ownership and pipeline clock gates of the vertex finder
 module avp_vertex_chk #(
-  parameter int LANES   = 6,
-  parameter int TAG_W   = 3,
-  parameter int VTX_LAT = 16
+  parameter int LANES      = 6,
+  parameter int TAG_W      = 3,
+  parameter int BIN_IDX_W  = 8,
+  parameter int VTX_LAT    = 16,
+  parameter int ARG_LAT    = 3,
+  parameter int OUT_STAGES = 2
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic [LANES-1:0] rx_hist_we,
-  input logic             rx_hist_set,
-  input logic             sq_vtx_v,
-  input logic [TAG_W-1:0] sq_vtx_tag,
-  input logic             vx_rd_v,
-  input logic             vx_rd_busy,
-  input logic             vx_rd_set,
-  input logic             vx_valid,
-  input logic [TAG_W-1:0] vx_tag
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic [    LANES-1:0] rx_hist_we,
+  input logic                 rx_hist_set,
+  input logic                 sq_vtx_v,
+  input logic [    TAG_W-1:0] sq_vtx_tag,
+  input logic                 vx_rd_v,
+  input logic                 vx_rd_busy,
+  input logic                 vx_rd_set,
+  input logic                 vx_rd_last,
+  input logic                 vx_clr_en,
+  input logic                 vx_v_s1,
+  input logic                 vx_v_s2,
+  input logic                 vx_arg_v,
+  input logic                 vx_valid,
+  input logic [    TAG_W-1:0] vx_tag,
+  input logic [BIN_IDX_W-1:0] vx_bin
 );
 
   // VERTEX OFFSET
@@ -26,12 +35,22 @@ module avp_vertex_chk #(
 
   a_valid_cause :
   assert property (@(posedge clk) disable iff (!rst_n) vx_valid |-> $past(sq_vtx_v, VTX_LAT));
+
+  // The result is not delayed with its valid, so it must hold until then
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) vx_valid |-> vx_bin == $past(
+    vx_bin, OUT_STAGES
+  ) && vx_tag == $past(
+    vx_tag, OUT_STAGES
+  ));
   /* verilator lint_on TICKCOUNT */
 
   a_strobe_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> !vx_rd_busy);
 
   // SET OWNERSHIP
+  // A write reaches its bin one cycle after the port, so the last write of a
+  // region comes before the cycle of the strobe.
   a_write_before_readout :
   assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> !($past(
     |rx_hist_we
@@ -42,10 +61,42 @@ module avp_vertex_chk #(
   a_no_write_in_readout :
   assert property (@(posedge clk) disable iff (!rst_n) vx_rd_v |-> !((|rx_hist_we) && rx_hist_set == vx_rd_set));
 
+  a_clear_at_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) vx_clr_en == (vx_rd_v && vx_rd_last));
+
+  // PIPELINE GATES
+  // Each gate is open exactly in the cycles in which its stage loads an item.
+  logic [4+ARG_LAT-1:0] gate_open;
+  logic [4+ARG_LAT-1:0] gate_need;
+
+  assign gate_open[0] = avp_vertex.u_gate_s1.en_latch;
+  assign gate_open[1] = avp_vertex.u_gate_s2.en_latch;
+  assign gate_open[2] = avp_vertex.u_gate_s3.en_latch;
+  assign gate_need[0] = vx_rd_busy;
+  assign gate_need[1] = vx_v_s1;
+  assign gate_need[2] = vx_v_s2;
+  assign gate_open[3] = avp_vertex.u_gate_first.en_latch;
+  assign gate_need[3] = sq_vtx_v;
+
+  for (genvar stage = 0; stage < ARG_LAT; stage++) begin : g_arg
+    assign gate_open[4+stage] = avp_vertex.u_argmax.g_stage[stage].u_gate.en_latch;
+    assign gate_need[4+stage] = avp_vertex.u_argmax.stage_load[stage];
+  end
+
+  a_stage_gates :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_open == gate_need)
+  else $error("vertex stage gates open %b, loads %b", gate_open, gate_need);
+
+  a_result_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) avp_vertex.u_gate_s7.en_latch == vx_arg_v);
+
 endmodule
 
 bind avp_vertex avp_vertex_chk #(
-  .LANES  (LANES),
-  .TAG_W  (TAG_W),
-  .VTX_LAT(VTX_LAT)
+  .LANES     (LANES),
+  .TAG_W     (TAG_W),
+  .BIN_IDX_W (BIN_IDX_W),
+  .VTX_LAT   (VTX_LAT),
+  .ARG_LAT   (ARG_LAT),
+  .OUT_STAGES(OUT_STAGES)
 ) u_chk (.*);
