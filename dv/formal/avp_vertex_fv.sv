@@ -1,9 +1,10 @@
-// Formal harness for the histogram set hand-over of the vertex finder
+// Formal harness for the histogram set hand-over and valid timing of the vertex finder
 module avp_vertex_fv #(
   parameter integer LANES    = 2,
   parameter integer BINS     = 16,
   parameter integer BIN_W    = 3,
   parameter integer RDBINS   = 2,
+  parameter integer GROUP_BINS = 4,
   parameter integer INTERVAL = 36
 ) (
   input logic                             clk,
@@ -22,6 +23,9 @@ module avp_vertex_fv #(
   localparam integer BEATS     = BINS / RDBINS;
   localparam integer BEAT_W    = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam integer RD_W      = (RDBINS + 1) * BIN_W;
+  localparam integer GROUPS    = BINS / GROUP_BINS;
+  localparam integer ARG_LAT   = ($clog2(RDBINS) + 1) / 2;
+  localparam integer OUT_STAGES = 16 - BEATS - 3 - ARG_LAT;
   localparam [BIN_W-1:0] BIN_MAX = {BIN_W{1'b1}};
 
   logic       sq_vtx_v;
@@ -34,7 +38,8 @@ module avp_vertex_fv #(
     .LANES (LANES),
     .BINS  (BINS),
     .BIN_W (BIN_W),
-    .RDBINS(RDBINS)
+    .RDBINS(RDBINS),
+    .GROUP_BINS(GROUP_BINS)
   ) dut (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -111,12 +116,12 @@ module avp_vertex_fv #(
   // A set takes no update in a cycle in which it is read out or cleared.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     wire wr_v   = dut.g_bank[lane].u_bank.wr_en_s1;
-    wire wr_set = dut.g_bank[lane].u_bank.wr_set_s1;
+    wire wr_set = |dut.g_bank[lane].u_bank.wr_group_s1[GROUPS+:GROUPS];
 
     always @(*) begin
       if (rst_n && wr_v) begin
         assert (!(dut.vx_rd_v && dut.vx_rd_set == wr_set));
-        assert (!(dut.vx_v_s1 && dut.vx_set_s1 == wr_set));
+        assert (!(dut.vx_clr_en && dut.vx_rd_set == wr_set));
       end
     end
   end
@@ -158,7 +163,7 @@ module avp_vertex_fv #(
   always @(*) begin
     rd_bins = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane == watch_lane) rd_bins = dut.vx_rd_bins[lane*RD_W+:RD_W];
+      if (lane == watch_lane) rd_bins = dut.vx_rd_bins[(2*lane+watch_set)*RD_W+:RD_W];
     end
     rd_own    = rd_bins[(watch_bin % RDBINS)*BIN_W+:BIN_W];
     rd_next   = rd_bins[RDBINS*BIN_W+:BIN_W];
@@ -177,15 +182,22 @@ module avp_vertex_fv #(
     end
   end
 
+  // VERTEX VALID
+  // The valid comes exactly 16 cycles after the strobe, with the tag of the
+  // region handed over.
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.vx_valid == (since_h == 8'd17));
+      if (dut.vx_valid) assert (dut.vx_tag == tag - 3'd1);
+    end
+  end
+
   // INDUCTION STRENGTHENING
   logic [1:0]       age;
   logic [BIN_W-1:0] model_q;      // the watched bin as the bank holds it
-  int               watch_beat;
 
   initial age = 2'd0;
   initial model_q = '0;
-
-  assign watch_beat = watch_bin / RDBINS;
 
   always @(posedge clk) begin
     if (age != 2'd3) age <= age + 2'd1;
@@ -196,13 +208,22 @@ module avp_vertex_fv #(
     if (rst_n) begin
       assert (tag[0] == !set);
       assert (since_h != 8'd0);
-      assert (dut.vx_init == (age == 2'd1));
       assert (sq_vtx_v == (since_h == 8'd1));
       if (since_h == 8'd1) assert (sq_vtx_tag[0] == set);
+      if (seen_h && since_h >= 8'd2) assert (dut.vx_tag_q == tag - 3'd1);
       assert (dut.vx_rd_busy == (since_h >= 2 && since_h <= BEATS));
-      if (dut.vx_rd_busy) assert (dut.vx_rd_count == since_h - 1 && dut.vx_rd_set_q == set);
+      if (dut.vx_rd_busy) assert (dut.vx_rd_onehot == BEATS'(1) << (since_h - 1) && dut.vx_rd_set_q == set);
+      else assert (dut.vx_rd_onehot == BEATS'(1));
       assert (dut.vx_v_s1 == (since_h >= 2 && since_h <= BEATS + 1));
-      if (dut.vx_v_s1) assert (dut.vx_beat_s1 == since_h - 2 && dut.vx_set_s1 == set);
+      assert (dut.vx_v_s2 == (since_h >= 3 && since_h <= BEATS + 2));
+      assert (dut.vx_v_s3 == (since_h >= 4 && since_h <= BEATS + 3));
+      for (int stage = 0; stage < ARG_LAT; stage++) begin
+        assert (dut.u_argmax.side_v_q[stage] == (since_h >= 5 + stage && since_h <= BEATS + 4 + stage));
+      end
+      assert (dut.vx_done_s7 == (since_h == BEATS + 4 + ARG_LAT));
+      for (int stage = 0; stage < OUT_STAGES; stage++) begin
+        assert (dut.vx_out_v[stage] == (since_h == BEATS + 5 + ARG_LAT + stage));
+      end
       if (since_h < INTERVAL) assert (hold_left[set] == INTERVAL - since_h);
       else assert (hold_left[set] == 8'd0);
       assert (hold_left[!set] == 8'd0);
@@ -216,24 +237,32 @@ module avp_vertex_fv #(
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_hold_lane
+    wire [2*GROUPS-1:0] wr_group = dut.g_bank[lane].u_bank.wr_group_s1;
+    wire [GROUP_BINS-1:0] wr_slot = dut.g_bank[lane].u_bank.wr_slot_s1;
+
     always @(*) begin
       if (rst_n && dut.g_bank[lane].u_bank.wr_en_s1) begin
         assert (age >= 2'd2);
-        if (since_h <= INTERVAL) assert (dut.g_bank[lane].u_bank.wr_set_s1 == !set);
+        assert (wr_group != '0 && (wr_group & (wr_group - 1'b1)) == '0);
+        assert (wr_slot != '0 && (wr_slot & (wr_slot - 1'b1)) == '0);
+        if (since_h <= INTERVAL) assert (wr_group[set*GROUPS+:GROUPS] == '0);
       end
     end
 
+    // An invalid group reads as zero whatever its bins hold
     for (genvar side = 0; side < 2; side++) begin : g_hold_set
       for (genvar bin = 0; bin < BINS; bin++) begin : g_hold_bin
-        wire [BIN_W-1:0] count = dut.g_bank[lane].u_bank.g_set[side].g_bin[bin].count_q;
+        wire [BIN_W-1:0] count = dut.g_bank[lane].u_bank.g_set[side].g_group[bin/GROUP_BINS].g_bin[bin%GROUP_BINS].count_q;
+        wire             valid = dut.g_bank[lane].u_bank.valid_q[side*GROUPS+bin/GROUP_BINS];
+        wire [BIN_W-1:0] held = valid ? count : '0;
 
         always @(*) begin
           if (rst_n && age >= 2'd2 && watch_lane == lane && watch_set == side && watch_bin == bin) begin
             if (set == watch_set && since_h < INTERVAL) begin
-              if (since_h <= 2 + watch_beat) assert (count == expect_count);
-              else assert (count == '0);
+              if (since_h <= BEATS) assert (held == expect_count);
+              else assert (!valid);
             end else begin
-              assert (count == model_q);
+              assert (held == model_q);
             end
           end
         end
