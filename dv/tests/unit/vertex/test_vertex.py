@@ -149,6 +149,50 @@ async def bin_edge(dut):
 
 
 @cocotb.test()
+async def tie_on_bin_edge(dut):
+    """Tied peaks built from tracks on bin edges, and a tie across a readout beat."""
+    low = 4 * 100 - 512
+    high = 4 * 200 - 512
+    assert z0_bin(low) == 100 and z0_bin(high) == 200
+    # each peak is two tracks on consecutive bin edges, so the two peaks tie
+    on_edges = Region(0, [
+        [(0, z0_bin(low), 300), (1, z0_bin(low + 4), 300)],
+        [(2, z0_bin(high), 300), (3, z0_bin(high + 4), 300)],
+    ])
+    assert on_edges.reference.vertex() == 100
+    # bins 31 and 32 sit in different beats, so their windows meet only
+    # through the extra bin of the beat below and the bin carried from it
+    across_beats = Region(1, [[(4, 31, 700), (5, 32, 700)]])
+    assert across_beats.reference.vertex() == 31
+    # the same tie one beat higher, with the upper peak on lane 0
+    next_beats = Region(2, [[(0, 64, 900), (1, 63, 900), (2, 200, 1799)]])
+    assert next_beats.reference.vertex() == 63
+    one_more = Region(3, [[(0, 64, 900), (1, 63, 900), (2, 200, 1801)]])
+    assert one_more.reference.vertex() == 199
+    await run_regions(dut, [on_edges, across_beats, next_beats, one_more])
+
+
+@cocotb.test()
+async def stale_bins_after_clear(dut):
+    """A sparse region reads nothing left in its set by an earlier region."""
+    dense = Region(0, [
+        [(lane, 48, 4095) for lane in range(LANES)],
+        [(0, 50, 4000), (3, 200, 4095), (5, 255, 4095)],
+        [(0, 51, 3000), (2, 121, 100)],
+        [(lane, 0, 2000) for lane in range(LANES)],
+    ])
+    assert dense.reference.vertex() == 49
+    other_set = Region(1, [[(1, 10, 5)]])
+    # lane 0 writes bin 50 again and leaves bin 51 of the same group, and
+    # lane 2 writes bin 120, which the dense region zeroed when it wrote bin 121
+    sparse = Region(2, [[(0, 50, 10)], [(2, 120, 20)]])
+    assert sparse.reference.vertex() == 119
+    empty_again = Region(4, [[]])
+    assert empty_again.reference.vertex() == 0
+    await run_regions(dut, [dense, other_set, sparse, Region(3, [[]]), empty_again])
+
+
+@cocotb.test()
 async def saturation(dut):
     """A bin stops at 4095 and ties with a full bin elsewhere."""
     regions = [
