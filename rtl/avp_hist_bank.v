@@ -69,7 +69,8 @@ module avp_hist_bank (
 
   // The gate takes the write enable port alone, because the input delay
   // leaves no time for logic in front of a gate latch, and for the same reason
-  // the registers do not test the enable again.
+  // the registers do not test the enable again. The gates of the bank take no
+  // reset, since every enable is low in reset.
   avp_clock_gate u_gate_wr (
     .clk    (clk),
     .rst_n  (1'b1),

@@ -152,7 +152,8 @@ module avp_vertex (
   // The first beat loads its own register on the strobe. Its gate takes the
   // strobe port alone, because the input delay leaves no time for logic in
   // front of a gate latch, and for the same reason the register does not
-  // test the enable again.
+  // test the enable again. No gate of the unit takes the reset, which would
+  // reach every latch with the input delay, and every enable is low in reset.
   reg                   vx_v_s1;
   reg                   vx_first_s1;
   reg  [PAIR_VEC_W-1:0] vx_pair_first_s1;
