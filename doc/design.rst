@@ -413,6 +413,87 @@ two rounded log tables add at most 2^-10 in alpha. The sum of these is about
 the step in weight is at most 0.242 / 32 of full scale, and a table filled with
 the CDF at the middle of each step is within 1/256 of the CDF.
 
+Vertex finder
+-------------
+
+Each input lane writes its own histogram bank (``avp_hist_bank``), which holds
+both sets of 256 bins. The receiver gives a bank at most one update per cycle.
+The bin number is decoded into a one-hot group and a one-hot bin within the
+group before the bank's input register, and the bin is read, added to and
+written back in the next cycle. An update on the port in cycle c is therefore
+seen by a readout from c + 2 on, and the receiver's last write of a region at
+H - 1 is in the bins by the readout at H + 1.
+
+The bins of a set are clocked in groups of 16 (``GROUP_BINS``), each behind a
+clock gate of its own that opens only in a cycle that writes the group. Each
+group has a valid bit on the free-running clock, reset with the block. We
+never clear the bins themselves:
+
+- the last readout beat of a set (H + 8) clears the valid bits of the whole
+  set in one cycle
+- a group whose valid bit is low reads as zero, both in the readout and in
+  the read-modify-write of an update
+- the first update of a group after a clear writes the increment into its
+  bin and zeros into the other 15 bins, and sets the valid bit.
+
+So a bin that an earlier region of the same set wrote, and that the current
+region did not, reads as zero.
+
+Readout and pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+Beat b of the readout (bins 32b to 32b + 31, plus bin 32b + 32 for the window
+of the top bin) is read from every bank at H + 1 + b. The beat is a one-hot
+register that returns to beat 0 after the last beat, so the read selects come
+from registers only. Each bank presents the beat of both sets, the lane pair
+sums are formed for both, and the set is picked after the adders, by the tag
+of the strobe at H + 1 and by the held set from then on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Beat b held in
+     - Content
+     - Loads when
+   * - 1
+     - H + 2 + b
+     - Three lane pair sums of 33 bins
+     - ``sq_vtx_v`` (beat 0, own register), readout busy (beats 1 to 7)
+   * - 2
+     - H + 3 + b
+     - Six-bank sums of 33 bins, top bin of the beat below
+     - Stage 1 valid
+   * - 3
+     - H + 4 + b
+     - 32 three-bin windows
+     - Stage 2 valid
+   * - 4 to 6
+     - H + 5 + b to H + 7 + b
+     - Argmax tree, two levels per stage
+     - Valid of the stage before
+   * - 7
+     - H + 8 + b
+     - Running maximum and its bin
+     - Argmax valid
+
+Every stage register sits behind a clock gate enabled by the valid bit of the
+item it loads, and the valid bits stay on the free-running clock. Stage 7
+holds the result of the last beat from H + 15. Its bin and the tag of the
+strobe hold
+until the next region reaches stage 7, at least 36 cycles later, so only the
+valid bit is delayed by two more cycles to ``vx_valid`` at H + 17.
+
+The argmax tree keeps the lower entry unless the upper one is strictly larger,
+and a later beat replaces the running maximum only when it is strictly larger,
+so a tie goes to the lowest bin, also across two beats.
+
+The clock gates of the beat 0 register and of the bank input registers take
+their enables straight from the ports ``sq_vtx_v`` and ``rx_hist_we``. A port
+is budgeted 889 ps into the cycle, and a gate latch must see its enable before
+the falling edge, so there is no time for logic in front of these latches.
+This is the reason why beat 0 has a stage 1 register of its own.
+
 Engine timing
 -------------
 
@@ -466,9 +547,9 @@ Buffers
      - Next writer from H + 36; 6 cycles
    * - Histogram set (2)
      - Receiver, open to H - 1
-     - Vertex, H + 1 .. H + 8, cleared by H + 16
-     - To H + 16
-     - Next writer from H + 36; 19 cycles
+     - Vertex, H + 1 .. H + 8, valid bits cleared at H + 8
+     - To H + 8
+     - Next writer from H + 36; 27 cycles
    * - Neighbor buffer (2)
      - Scheduler, H + 21 .. H + 43
      - Array, H + 44 .. H + 79
