@@ -421,8 +421,8 @@ both sets of 256 bins. The receiver gives a bank at most one update per cycle.
 The bin number is decoded into a one-hot group and a one-hot bin within the
 group before the bank's input register, and the bin is read, added to and
 written back in the next cycle. An update on the port in cycle c is therefore
-seen by a readout from c + 2 on, and the receiver's last write of a region at
-H - 1 is in the bins by the readout at H + 1.
+seen by a readout from c + 2 on, and the last write of a region, at H - 1,
+is in the bins by the readout at H + 1.
 
 The bins of a set are clocked in groups of 16 (``GROUP_BINS``), each behind a
 clock gate of its own that opens only in a cycle that writes the group. Each
@@ -480,9 +480,9 @@ of the strobe at H + 1 and by the held set from then on.
 Every stage register sits behind a clock gate enabled by the valid bit of the
 item it loads, and the valid bits stay on the free-running clock. Stage 7
 holds the result of the last beat from H + 15. Its bin and the tag of the
-strobe hold
-until the next region reaches stage 7, at least 36 cycles later, so only the
-valid bit is delayed by two more cycles to ``vx_valid`` at H + 17.
+strobe hold until the next region reaches stage 7, at least 36 cycles later,
+so only the valid bit is delayed by two more cycles to ``vx_valid`` at
+H + 17.
 
 The argmax tree keeps the lower entry unless the upper one is strictly larger,
 and a later beat replaces the running maximum only when it is strictly larger,
@@ -492,7 +492,7 @@ The clock gates of the beat 0 register and of the bank input registers take
 their enables straight from the ports ``sq_vtx_v`` and ``rx_hist_we``. A port
 is budgeted 889 ps into the cycle, and a gate latch must see its enable before
 the falling edge, so there is no time for logic in front of these latches.
-This is the reason why beat 0 has a stage 1 register of its own.
+For this reason beat 0 has a stage 1 register of its own.
 
 Engine timing
 -------------
