@@ -25,21 +25,34 @@ module avp_power (
   output wire [INC_W-1:0] pw_eng_inc;
   output wire pw_arr_inc;
 
-  reg     [ROW_N_W-1:0] pw_rows_on;
-  integer               row;
+  localparam integer QUADS = ROWS / 4;
 
-  assign pw_row_en   = (bc_beat_v && (|bc_col_v)) ? bc_row_v : {ROWS{1'b0}};
-  assign pw_array_en = |pw_row_en;
+  wire pw_beat_on = bc_beat_v && (|bc_col_v);
+
+  assign pw_row_en   = pw_beat_on ? bc_row_v : {ROWS{1'b0}};
+  assign pw_array_en = pw_beat_on && (|bc_row_v);
 
   // ENGINE-CYCLE COUNTS
+  // The valid rows are counted in groups of four and the group counts added, and the beat
+  // condition is applied last. A count of the enabled rows in one adder chain missed the clock
+  // in synthesis, with the input delay of the unit.
+  reg     [ROW_N_W-1:0] pw_rows_on;
+  reg     [        2:0] pw_quad_n;
+  integer               quad;
+  integer               row;
+
   always @(*) begin
     pw_rows_on = {ROW_N_W{1'b0}};
-    for (row = 0; row < ROWS; row = row + 1) begin
-      pw_rows_on = pw_rows_on + {{(ROW_N_W - 1) {1'b0}}, pw_row_en[row]};
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      pw_quad_n = 3'd0;
+      for (row = 4 * quad; row < 4 * quad + 4; row = row + 1) begin
+        pw_quad_n = pw_quad_n + {2'b00, bc_row_v[row]};
+      end
+      pw_rows_on = pw_rows_on + {{(ROW_N_W - 3) {1'b0}}, pw_quad_n};
     end
   end
 
-  assign pw_eng_inc = pw_rows_on * COLS[INC_W-1:0];
+  assign pw_eng_inc = pw_beat_on ? pw_rows_on * COLS[INC_W-1:0] : {INC_W{1'b0}};
   assign pw_arr_inc = bc_beat_v;
 
 endmodule
