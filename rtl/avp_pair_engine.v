@@ -45,7 +45,8 @@ module avp_pair_engine (
   localparam integer MANT_W = AVP_PT2_MANT_W;
   localparam integer SHIFT_W = AVP_PT2_SHIFT_W;
   localparam integer HALF_W = RECIP_W / 2;
-  localparam integer PP_W = MANT_W + HALF_W;
+  localparam integer MHALF_W = MANT_W / 2;
+  localparam integer PP_W = MHALF_W + HALF_W;
   localparam integer PROD_W = AVP_PROD_W;
   localparam integer K_W = 7;  // signed term shift
   localparam integer K_MAX = (1 << SHIFT_W) - 1 + AVP_TERM_SHIFT_OFS;
@@ -269,10 +270,18 @@ module avp_pair_engine (
   end
 
   // STAGE 8 PARTIAL PRODUCTS
-  reg                   incone_s8;
-  reg        [PP_W-1:0] pp_low_s8;
-  reg        [PP_W-1:0] pp_high_s8;
-  reg signed [ K_W-1:0] k_s8;
+  // Four 8 x 8 products, because the ripple sum of a 16 x 8 product missed the clock
+  reg                      incone_s8;
+  reg        [   PP_W-1:0] pp_ll_s8;
+  reg        [   PP_W-1:0] pp_lh_s8;
+  reg        [   PP_W-1:0] pp_hl_s8;
+  reg        [   PP_W-1:0] pp_hh_s8;
+  reg signed [    K_W-1:0] k_s8;
+
+  wire       [MHALF_W-1:0] mant_low_s7 = mant_s7[MHALF_W-1:0];
+  wire       [MHALF_W-1:0] mant_high_s7 = mant_s7[MANT_W-1:MHALF_W];
+  wire       [ HALF_W-1:0] recip_low_s7 = recip_s7[HALF_W-1:0];
+  wire       [ HALF_W-1:0] recip_high_s7 = recip_s7[RECIP_W-1:HALF_W];
 
   always @(posedge clk_back or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,9 +292,11 @@ module avp_pair_engine (
   end
 
   always @(posedge clk_back) begin
-    pp_low_s8  <= mant_s7 * recip_s7[HALF_W-1:0];
-    pp_high_s8 <= mant_s7 * recip_s7[RECIP_W-1:HALF_W];
-    k_s8       <= k_s7;
+    pp_ll_s8 <= mant_low_s7 * recip_low_s7;
+    pp_lh_s8 <= mant_low_s7 * recip_high_s7;
+    pp_hl_s8 <= mant_high_s7 * recip_low_s7;
+    pp_hh_s8 <= mant_high_s7 * recip_high_s7;
+    k_s8     <= k_s7;
   end
 
   // STAGE 9 PRODUCT
@@ -302,8 +313,9 @@ module avp_pair_engine (
   end
 
   always @(posedge clk_back) begin
-    prod_s9 <= {{(PROD_W - PP_W) {1'b0}}, pp_low_s8} + {pp_high_s8, {HALF_W{1'b0}}};
-    k_s9    <= k_s8;
+    prod_s9 <= {pp_hh_s8, pp_ll_s8} + {{(PROD_W - PP_W - HALF_W) {1'b0}}, pp_lh_s8, {HALF_W{1'b0}}} +
+               {{(PROD_W - PP_W - HALF_W) {1'b0}}, pp_hl_s8, {HALF_W{1'b0}}};
+    k_s9 <= k_s8;
   end
 
   // STAGE 10 SHIFT AND SATURATE
