@@ -99,7 +99,19 @@ module avp_pair_array (
   output wire [ROWS-1:0] ar_row_incone;
 
   // The beat number is not needed here, the row sums carry first and last only
-  wire                      unused_beat = |bc_beat;
+  wire unused_beat = |bc_beat;
+
+  // TEST ENABLE
+  // Registered so that no clock gate enable starts at an input port
+  reg  test_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_en_q <= 1'b0;
+    end else begin
+      test_en_q <= test_en;
+    end
+  end
 
   // BEAT DESCRIPTION DELAY
   reg  [LATENCY*META_W-1:0] meta_pipe;
@@ -144,9 +156,9 @@ module avp_pair_array (
 
   avp_clock_gate u_gate_operand (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (|array_en_at),
-    .test_en(test_en),
+    .test_en(test_en_q),
     .gclk   (clk_operand)
   );
 
@@ -183,7 +195,7 @@ module avp_pair_array (
       ) u_row (
         .clk          (clk),
         .rst_n        (rst_n),
-        .test_en      (test_en),
+        .test_en      (test_en_q),
         .pr_en        (array_en && pw_row_en[row]),
         .pr_row_v     (bc_row_v[row]),
         .pr_row_eta   (bc_row_eta[row*ETA_W+:ETA_W]),
@@ -208,60 +220,101 @@ module avp_pair_array (
     end
   endgenerate
 
-  // OUTPUT HIGH HALF, SATURATE, QUALIFY AND PAD
-  // A gated row still holds an older sum in its tree, so the output stage forces it to zero.
-  wire [ROWS*SUM_W-1:0] row_sum_qual;
-  wire [      ROWS-1:0] row_incone_qual = row_incone_out & row_en_out;
+  // OUTPUT HIGH HALF AND SATURATE
+  // The clock gates of the array have no reset of their own. Their enables are low in reset,
+  // and a reset on the latch would put the reset net on every enable path.
+  wire [ROWS*SUM_W-1:0] row_sum_sat;
 
   genvar lane;
   generate
-    for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_qual
+    for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_sat
       wire [     LOW_W:0] low = row_sum_low[lane*(LOW_W+1)+:LOW_W+1];
       wire [2*HIGH_W-1:0] high = row_sum_high[lane*2*HIGH_W+:2*HIGH_W];
       wire [  HIGH_W-1:0] high_sum = high[HIGH_W-1:0] + high[2*HIGH_W-1:HIGH_W] + {{(HIGH_W - 1) {1'b0}}, low[LOW_W]};
       wire [  NODE_W-1:0] root = {high_sum, low[LOW_W-1:0]};
-      wire [   SUM_W-1:0] saturated = (|root[NODE_W-1:SUM_W]) ? {SUM_W{1'b1}} : root[SUM_W-1:0];
-      assign row_sum_qual[lane*SUM_W+:SUM_W] = saturated & {SUM_W{row_en_out[lane]}};
+      assign row_sum_sat[lane*SUM_W+:SUM_W] = (|root[NODE_W-1:SUM_W]) ? {SUM_W{1'b1}} : root[SUM_W-1:0];
     end
   endgenerate
 
-  wire [LATENCY-1:ROW_LAT] valid_at;
+  // OUTPUT STAGE
+  // Each row sum loads only for a beat in which its row ran. A gated row keeps an older sum,
+  // so the registered row enable forces it to zero at the output.
+  reg  [      ROWS-1:0] out_en_q;
+  reg  [      ROWS-1:0] out_incone_q;
+  wire [ROWS*SUM_W-1:0] out_sum_qual;
 
-  genvar stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_en_q     <= {ROWS{1'b0}};
+      out_incone_q <= {ROWS{1'b0}};
+    end else begin
+      out_en_q     <= row_en_out;
+      out_incone_q <= row_incone_out & row_en_out;
+    end
+  end
+
   generate
-    for (stage = ROW_LAT; stage < LATENCY; stage = stage + 1) begin : g_valid
-      assign valid_at[stage] = meta_next[stage*META_W+META_W-1];
+    for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_out
+      wire             clk_sum;
+      reg  [SUM_W-1:0] sum_q;
+
+      avp_clock_gate u_gate_sum (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (row_en_out[lane]),
+        .test_en(test_en_q),
+        .gclk   (clk_sum)
+      );
+
+      always @(posedge clk_sum) begin
+        sum_q <= row_sum_sat[lane*SUM_W+:SUM_W];
+      end
+
+      assign out_sum_qual[lane*SUM_W+:SUM_W] = sum_q & {SUM_W{out_en_q[lane]}};
     end
   endgenerate
 
-  wire clk_out;
-
-  avp_clock_gate u_gate_out (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (|valid_at[LATENCY-1:ROW_LAT]),
-    .test_en(test_en),
-    .gclk   (clk_out)
-  );
-
+  // PAD STAGES
+  // Only when the rows are shallower than the array latency
   localparam integer OUT_W = ROWS * (SUM_W + 1);
-
-  reg  [OUT_LAT*OUT_W-1:0] out_pipe;
-  wire [OUT_LAT*OUT_W-1:0] out_next;
 
   generate
     if (OUT_LAT > 1) begin : g_pad
-      assign out_next = {out_pipe[(OUT_LAT-1)*OUT_W-1:0], row_sum_qual, row_incone_qual};
+      wire [LATENCY-1:ROW_LAT+1] valid_at;
+      genvar stage;
+
+      for (stage = ROW_LAT + 1; stage < LATENCY; stage = stage + 1) begin : g_valid
+        assign valid_at[stage] = meta_next[stage*META_W+META_W-1];
+      end
+
+      wire clk_pad;
+
+      avp_clock_gate u_gate_pad (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (|valid_at),
+        .test_en(test_en_q),
+        .gclk   (clk_pad)
+      );
+
+      reg [(OUT_LAT-1)*OUT_W-1:0] pad_pipe;
+
+      if (OUT_LAT > 2) begin : g_deep
+        always @(posedge clk_pad) begin
+          pad_pipe <= {pad_pipe[(OUT_LAT-2)*OUT_W-1:0], out_sum_qual, out_incone_q};
+        end
+      end else begin : g_one
+        always @(posedge clk_pad) begin
+          pad_pipe <= {out_sum_qual, out_incone_q};
+        end
+      end
+
+      assign ar_row_sum    = pad_pipe[(OUT_LAT-2)*OUT_W+ROWS+:ROWS*SUM_W];
+      assign ar_row_incone = pad_pipe[(OUT_LAT-2)*OUT_W+:ROWS];
     end else begin : g_nopad
-      assign out_next = {row_sum_qual, row_incone_qual};
+      assign ar_row_sum    = out_sum_qual;
+      assign ar_row_incone = out_incone_q;
     end
   endgenerate
-
-  always @(posedge clk_out) begin
-    out_pipe <= out_next;
-  end
-
-  assign ar_row_sum    = out_pipe[(OUT_LAT-1)*OUT_W+ROWS+:ROWS*SUM_W];
-  assign ar_row_incone = out_pipe[(OUT_LAT-1)*OUT_W+:ROWS];
 
 endmodule

@@ -94,7 +94,7 @@ module avp_pair_row (
 
   avp_clock_gate u_gate_front (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (|en_at[FRONT_LAT-1:0]),
     .test_en(test_en),
     .gclk   (clk_front)
@@ -102,7 +102,7 @@ module avp_pair_row (
 
   avp_clock_gate u_gate_back (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (|en_at[ENGINE_LAT-1:FRONT_LAT]),
     .test_en(test_en),
     .gclk   (clk_back)
@@ -110,7 +110,7 @@ module avp_pair_row (
 
   avp_clock_gate u_gate_tree (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (|en_at[ROW_LAT-1:ENGINE_LAT]),
     .test_en(test_en),
     .gclk   (clk_tree)
