@@ -63,9 +63,73 @@ module avp_accum_log (
   output reg [LANES-1:0] al_incone;
 
   // The beats carry their own group and first flags, so the acc strobe is only checked
-  wire                    al_unused = &{1'b0, sq_acc_v, sq_acc_tag};
+  wire                     al_unused = &{1'b0, sq_acc_v, sq_acc_tag};
+
+  // INPUT REGISTER
+  // The row sums come straight from the array output stage. They are registered here so that
+  // the split add starts at a register, and the log pipeline below is one stage shorter.
+  reg                      in_v_q;
+  reg     [     TAG_W-1:0] in_tag_q;
+  reg     [   GROUP_W-1:0] in_group_q;
+  reg                      in_first_q;
+  reg                      in_last_q;
+  reg     [      ROWS-1:0] in_incone_q;
+  reg     [      ROWS-1:0] in_load_q;  // first beat, or row sum or in-cone bit not zero
+  reg     [    GROUPS-1:0] in_group_sel_q;
+  reg     [ROWS*SUM_W-1:0] in_sum_q;
+  reg     [      ROWS-1:0] in_used;
+  integer                  in_row;
+  integer                  in_group;
+
+  always @(*) begin
+    for (in_row = 0; in_row < ROWS; in_row = in_row + 1) begin
+      in_used[in_row] = ar_row_incone[in_row] || (ar_row_sum[in_row*SUM_W+:SUM_W] != {SUM_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_q         <= 1'b0;
+      in_tag_q       <= {TAG_W{1'b0}};
+      in_group_q     <= {GROUP_W{1'b0}};
+      in_first_q     <= 1'b0;
+      in_last_q      <= 1'b0;
+      in_incone_q    <= {ROWS{1'b0}};
+      in_load_q      <= {ROWS{1'b0}};
+      in_group_sel_q <= {GROUPS{1'b0}};
+    end else begin
+      in_v_q      <= ar_v;
+      in_tag_q    <= ar_tag;
+      in_group_q  <= ar_group;
+      in_first_q  <= ar_first;
+      in_last_q   <= ar_last;
+      in_incone_q <= ar_row_incone;
+      in_load_q   <= (in_used | {ROWS{ar_first}}) & {ROWS{ar_v}};
+      for (in_group = 0; in_group < GROUPS; in_group = in_group + 1) begin
+        in_group_sel_q[in_group] <= (ar_group == in_group[GROUP_W-1:0]);
+      end
+    end
+  end
+
+  // The gate enable comes straight from the port, with nothing in front of the latch
+  wire in_gclk;
+
+  avp_clock_gate u_gate_in (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (ar_v),
+    .test_en(1'b0),
+    .gclk   (in_gclk)
+  );
+
+  always @(posedge in_gclk) begin
+    in_sum_q <= ar_row_sum;
+  end
 
   // SLOT SUMS
+  // A slot loads at the first beat of its group, so that it never keeps the previous region,
+  // and after that only on a beat that adds to it. A skipped beat leaves the carry pending,
+  // which the read adds as for the last beat.
 
   wire [ SLOTS*LOW_W-1:0] al_slot_low;
   wire [SLOTS*HIGH_W-1:0] al_slot_high;
@@ -77,20 +141,6 @@ module avp_accum_log (
   genvar r;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire al_group_en;
-      wire al_group_gclk;
-
-      assign al_group_en = ar_v && (ar_group == g);
-
-      // Group clock gate
-      avp_clock_gate u_gate (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .en     (al_group_en),
-        .test_en(1'b0),
-        .gclk   (al_group_gclk)
-      );
-
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         reg  [ LOW_W-1:0] low_q;
         reg  [HIGH_W-1:0] high_q;
@@ -101,33 +151,46 @@ module avp_accum_log (
         wire [HIGH_W-1:0] row_high;
         wire [   LOW_W:0] low_add;
         wire [  HIGH_W:0] high_add;
+        wire              slot_en;
+        wire              slot_gclk;
 
-        assign row_low  = ar_row_sum[r*SUM_W+:LOW_W];
-        assign row_high = ar_row_sum[r*SUM_W+LOW_W+:HIGH_W];
+        // Slot clock gate. Its enable comes from registers of its own, because in_first_q
+        // drives the load select of every slot.
+        assign slot_en = in_load_q[r] && in_group_sel_q[g];
+
+        avp_clock_gate u_gate (
+          .clk    (clk),
+          .rst_n  (1'b1),
+          .en     (slot_en),
+          .test_en(1'b0),
+          .gclk   (slot_gclk)
+        );
+
+        assign row_low  = in_sum_q[r*SUM_W+:LOW_W];
+        assign row_high = in_sum_q[r*SUM_W+LOW_W+:HIGH_W];
 
         // Split add
         // The carry out of the low half is registered and enters the high half on the next
-        // beat, to keep a full-width carry chain off the array output. The carry of the last
-        // beat is added at the read.
+        // beat that adds, to keep a full-width carry chain off this loop. The carry still
+        // pending at the end is added at the read.
         assign low_add  = {1'b0, low_q} + {1'b0, row_low};
         assign high_add = {1'b0, high_q} + {1'b0, row_high} + {{HIGH_W{1'b0}}, carry_q};
 
-        // Loaded at the first beat so that a gated row never keeps the previous region.
         // Overflow is kept as a sticky bit and applied at the read to keep the saturation
         // mux out of this loop. Terms are never negative, so the result is the same.
-        always @(posedge al_group_gclk) begin
-          if (ar_first) begin
+        always @(posedge slot_gclk) begin
+          if (in_first_q) begin
             low_q    <= row_low;
             high_q   <= row_high;
             carry_q  <= 1'b0;
             over_q   <= 1'b0;
-            incone_q <= ar_row_incone[r];
+            incone_q <= in_incone_q[r];
           end else begin
             low_q    <= low_add[LOW_W-1:0];
             high_q   <= high_add[HIGH_W-1:0];
             carry_q  <= low_add[LOW_W];
             over_q   <= over_q | high_add[HIGH_W];
-            incone_q <= incone_q | ar_row_incone[r];
+            incone_q <= incone_q | in_incone_q[r];
           end
         end
 
@@ -153,10 +216,10 @@ module avp_accum_log (
       al_rd_tag   <= {TAG_W{1'b0}};
       al_rd_group <= {GROUP_W{1'b0}};
       al_rd_pair  <= {PAIR_W{1'b0}};
-    end else if (ar_v && ar_last) begin
+    end else if (in_v_q && in_last_q) begin
       al_rd_v     <= 1'b1;
-      al_rd_tag   <= ar_tag;
-      al_rd_group <= ar_group;
+      al_rd_tag   <= in_tag_q;
+      al_rd_group <= in_group_q;
       al_rd_pair  <= {PAIR_W{1'b0}};
     end else if (al_rd_v) begin
       al_rd_v    <= (al_rd_pair != LAST_PAIR);
@@ -185,16 +248,12 @@ module avp_accum_log (
     end
   end
 
-  // STAGES 2 TO 4 CONTROL
+  // STAGE 2 AND OUTPUT CONTROL
 
   reg               al_v_s2;
   reg [  TAG_W-1:0] al_tag_s2;
   reg [GROUP_W-1:0] al_group_s2;
   reg [ PAIR_W-1:0] al_pair_s2;
-  reg               al_v_s3;
-  reg [  TAG_W-1:0] al_tag_s3;
-  reg [GROUP_W-1:0] al_group_s3;
-  reg [ PAIR_W-1:0] al_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,10 +261,6 @@ module avp_accum_log (
       al_tag_s2   <= {TAG_W{1'b0}};
       al_group_s2 <= {GROUP_W{1'b0}};
       al_pair_s2  <= {PAIR_W{1'b0}};
-      al_v_s3     <= 1'b0;
-      al_tag_s3   <= {TAG_W{1'b0}};
-      al_group_s3 <= {GROUP_W{1'b0}};
-      al_pair_s3  <= {PAIR_W{1'b0}};
       al_v        <= 1'b0;
       al_tag      <= {TAG_W{1'b0}};
       al_group    <= {GROUP_W{1'b0}};
@@ -215,16 +270,41 @@ module avp_accum_log (
       al_tag_s2   <= al_tag_s1;
       al_group_s2 <= al_group_s1;
       al_pair_s2  <= al_pair_s1;
-      al_v_s3     <= al_v_s2;
-      al_tag_s3   <= al_tag_s2;
-      al_group_s3 <= al_group_s2;
-      al_pair_s3  <= al_pair_s2;
-      al_v        <= al_v_s3;
-      al_tag      <= al_tag_s3;
-      al_group    <= al_group_s3;
-      al_pair     <= al_pair_s3;
+      al_v        <= al_v_s2;
+      al_tag      <= al_tag_s2;
+      al_group    <= al_group_s2;
+      al_pair     <= al_pair_s2;
     end
   end
+
+  // LOG STAGE CLOCK GATES
+  wire s1_gclk;
+  wire s2_gclk;
+  wire out_gclk;
+
+  avp_clock_gate u_gate_s1 (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (al_rd_v),
+    .test_en(1'b0),
+    .gclk   (s1_gclk)
+  );
+
+  avp_clock_gate u_gate_s2 (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (al_v_s1),
+    .test_en(1'b0),
+    .gclk   (s2_gclk)
+  );
+
+  avp_clock_gate u_gate_out (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (al_v_s2),
+    .test_en(1'b0),
+    .gclk   (out_gclk)
+  );
 
   // LOG LANES
 
@@ -260,10 +340,6 @@ module avp_accum_log (
 
       wire    [ALPHA_W-1:0] plog;
       wire    [ALPHA_W-1:0] mlog;
-      reg     [ALPHA_W-1:0] plog_s3;
-      reg     [ALPHA_W-1:0] mlog_s3;
-      reg                   zero_s3;
-      reg                   incone_s3;
 
       // Pair select
       // Groups are compared one by one so that no read passes the end of the slot arrays.
@@ -321,7 +397,7 @@ module avp_accum_log (
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge s1_gclk) begin
         sum_s1    <= slot_total;
         msb_s1    <= lead_total;
         incone_s1 <= pick_incone;
@@ -331,7 +407,7 @@ module avp_accum_log (
       assign norm        = sum_s1 << (TOP_BIT - msb_s1);
       assign unused_norm = &{1'b0, norm[SUM_W-1], norm[SUM_W-2-FRAC_W:0]};
 
-      always @(posedge clk) begin
+      always @(posedge s2_gclk) begin
         frac_s2   <= norm[SUM_W-2-:FRAC_W];
         msb_s2    <= msb_s1;
         zero_s2   <= (sum_s1 == {SUM_W{1'b0}});
@@ -349,17 +425,10 @@ module avp_accum_log (
         .al_log (mlog)
       );
 
-      always @(posedge clk) begin
-        plog_s3   <= plog;
-        mlog_s3   <= mlog;
-        zero_s3   <= zero_s2;
-        incone_s3 <= incone_s2;
-      end
-
-      // Alpha
-      always @(posedge clk) begin
-        al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s3 ? AVP_ALPHA_MIN : plog_s3 + mlog_s3;
-        al_incone[l]                 <= incone_s3;
+      // Alpha, table sum in the same stage as the lookup
+      always @(posedge out_gclk) begin
+        al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s2 ? AVP_ALPHA_MIN : plog + mlog;
+        al_incone[l]                 <= incone_s2;
       end
     end
   endgenerate
