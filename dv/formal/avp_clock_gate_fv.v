@@ -13,8 +13,9 @@ module avp_clock_gate (
   input  wire test_en;
   output wire gclk;
 
-  // Every register behind a gate also tests the gate enable in its own
-  // always block, so the ungated clock gives the same register values.
+  // Every register behind a gate that a proof reads also tests the gate
+  // enable in its own always block, so the ungated clock gives the same
+  // values to the proofs.
   assign gclk = clk;
 
   wire unused = &{1'b0, rst_n, en, test_en};
