@@ -69,7 +69,7 @@ module avp_classify (
   output reg cl_valid;
   output reg [TAG_W-1:0] cl_tag;
   output reg [BEAT_W-1:0] cl_beat;
-  output reg [WORDS*DATA_W-1:0] cl_word;
+  output wire [WORDS*DATA_W-1:0] cl_word;
   output reg [WORDS-1:0] cl_kept;
   output reg [WORDS-1:0] cl_pv;
   output reg [WORDS-1:0] cl_pu;
@@ -85,20 +85,31 @@ module avp_classify (
   end
 
   // REGION FIELDS
-  reg                            cl_bypass_q;
-  reg [ BOUNDS*AVP_REC_ZB_W-1:0] cl_bound_q;
-  reg [ZONES*AVP_REC_ZWIN_W-1:0] cl_window_q;
-  reg [       AVP_RST_NCH_W-1:0] cl_nch_q;
-  reg [                VZ_W-1:0] cl_vz_q;
+  reg                             cl_bypass_q;
+  reg  [ BOUNDS*AVP_REC_ZB_W-1:0] cl_bound_q;
+  reg  [ZONES*AVP_REC_ZWIN_W-1:0] cl_window_q;
+  reg  [       AVP_RST_NCH_W-1:0] cl_nch_q;
+  reg  [                VZ_W-1:0] cl_vz_q;
 
-  always @(posedge clk) begin
-    if (sq_cls_v) begin
-      cl_bypass_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
-      cl_bound_q  <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZB+:BOUNDS*AVP_REC_ZB_W];
-      cl_window_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZWIN+:ZONES*AVP_REC_ZWIN_W];
-      cl_nch_q    <= sq_stat_flat[sq_cls_tag*RST_W+AVP_RST_NCH+:AVP_RST_NCH_W];
-      cl_vz_q     <= cl_vz_table[sq_cls_tag];
-    end
+  // Loaded once per region through a clock gate, which keeps the strobe off the load select of
+  // every field and so off the path to the read request. The gate has no reset of its own,
+  // because the strobe is low in reset.
+  wire                            region_gclk;
+
+  avp_clock_gate u_gate_region (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (sq_cls_v),
+    .test_en(1'b0),
+    .gclk   (region_gclk)
+  );
+
+  always @(posedge region_gclk) begin
+    cl_bypass_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
+    cl_bound_q  <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZB+:BOUNDS*AVP_REC_ZB_W];
+    cl_window_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZWIN+:ZONES*AVP_REC_ZWIN_W];
+    cl_nch_q    <= sq_stat_flat[sq_cls_tag*RST_W+AVP_RST_NCH+:AVP_RST_NCH_W];
+    cl_vz_q     <= cl_vz_table[sq_cls_tag];
   end
 
   // READ SEQUENCE
@@ -136,16 +147,18 @@ module avp_classify (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cl_v_s1 <= 1'b0;
+      cl_v_s1    <= 1'b0;
+      cl_beat_s1 <= {BEAT_W{1'b0}};
+      cl_base_s1 <= {IDX_W{1'b0}};
+      cl_tag_s1  <= {TAG_W{1'b0}};
     end else begin
       cl_v_s1 <= cs_rd_en;
+      if (cs_rd_en) begin
+        cl_beat_s1 <= cs_rd_beat;
+        cl_base_s1 <= cl_rd_base;
+        cl_tag_s1  <= cl_rd_tag;
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    cl_beat_s1 <= cs_rd_beat;
-    cl_base_s1 <= cl_rd_base;
-    cl_tag_s1  <= cl_rd_tag;
   end
 
   // STAGE 2 CONTROL
@@ -155,21 +168,42 @@ module avp_classify (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cl_v_s2 <= 1'b0;
+      cl_v_s2    <= 1'b0;
+      cl_beat_s2 <= {BEAT_W{1'b0}};
+      cl_tag_s2  <= {TAG_W{1'b0}};
     end else begin
       cl_v_s2 <= cl_v_s1;
+      if (cl_v_s1) begin
+        cl_beat_s2 <= cl_beat_s1;
+        cl_tag_s2  <= cl_tag_s1;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    cl_beat_s2 <= cl_beat_s1;
-    cl_tag_s2  <= cl_tag_s1;
-  end
+  // WORD CLOCK GATES
+  // Every word of a beat is carried, kept or not, so the words load with the stage valid
+  wire word_s2_gclk;
+  wire word_out_gclk;
+
+  avp_clock_gate u_gate_s2 (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cl_v_s1),
+    .test_en(1'b0),
+    .gclk   (word_s2_gclk)
+  );
+
+  avp_clock_gate u_gate_out (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cl_v_s2),
+    .test_en(1'b0),
+    .gclk   (word_out_gclk)
+  );
 
   // PER WORD DATAPATH
-  wire [WORDS*DATA_W-1:0] cl_word_s2;
-  wire [       WORDS-1:0] cl_kept_next;
-  wire [       WORDS-1:0] cl_pv_next;
+  wire [WORDS-1:0] cl_kept_next;
+  wire [WORDS-1:0] cl_pv_next;
 
   genvar slot;
 
@@ -194,18 +228,27 @@ module avp_classify (
         end
       end
 
-      reg [DATA_W-1:0] word_s2;
-      reg [BOUNDS-1:0] above_s2;
-      reg [  DZ_W-1:0] dz_mag_s2;
-      reg              charged_s2;
-      reg              kept_s2;
+      reg  [DATA_W-1:0] word_s2;
+      reg  [BOUNDS-1:0] above_s2;
+      reg  [  DZ_W-1:0] dz_mag_s2;
+      reg               charged_s2;
+      reg               kept_s2;
 
-      always @(posedge clk) begin
+      wire              kept_s1 = cl_v_s1 && (index < {{(IDX_W - AVP_RST_NCH_W) {1'b0}}, cl_nch_q});
+
+      always @(posedge word_s2_gclk) begin
         word_s2    <= word_in;
         above_s2   <= above;
         dz_mag_s2  <= dz_mag;
         charged_s2 <= !word_in[AVP_ID_LSB+AVP_ID_NEUTRAL_BIT];
-        kept_s2    <= index < {{(IDX_W - AVP_RST_NCH_W) {1'b0}}, cl_nch_q};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          kept_s2 <= 1'b0;
+        end else begin
+          kept_s2 <= kept_s1;
+        end
       end
 
       // Stage 3, zone and window
@@ -220,7 +263,14 @@ module avp_classify (
         window = cl_window_q[zone*AVP_REC_ZWIN_W+:AVP_REC_ZWIN_W];
       end
 
-      assign cl_word_s2[slot*DATA_W+:DATA_W] = word_s2;
+      reg [DATA_W-1:0] word_out;
+
+      always @(posedge word_out_gclk) begin
+        word_out <= word_s2;
+      end
+
+      assign cl_word[slot*DATA_W+:DATA_W] = word_out;
+
       assign cl_kept_next[slot] = kept_s2;
       assign cl_pv_next[slot]   = kept_s2 & charged_s2 & !cl_bypass_q
                                   & (dz_mag_s2 <= {{(DZ_W - AVP_REC_ZWIN_W) {1'b0}}, window});
@@ -231,23 +281,24 @@ module avp_classify (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_valid <= 1'b0;
+      cl_tag   <= {TAG_W{1'b0}};
+      cl_beat  <= {BEAT_W{1'b0}};
       cl_kept  <= {WORDS{1'b0}};
       cl_pv    <= {WORDS{1'b0}};
       cl_pu    <= {WORDS{1'b0}};
       cl_pass  <= {WORDS{1'b0}};
     end else begin
       cl_valid <= cl_v_s2;
-      cl_kept  <= cl_kept_next & {WORDS{cl_v_s2}};
-      cl_pv    <= cl_pv_next & {WORDS{cl_v_s2}};
-      cl_pu    <= cl_kept_next & ~cl_pv_next & {WORDS{cl_v_s2 & !cl_bypass_q}};
-      cl_pass  <= cl_kept_next & (cl_pv_next | {WORDS{cl_bypass_q}}) & {WORDS{cl_v_s2}};
+      if (cl_v_s2) begin
+        cl_tag  <= cl_tag_s2;
+        cl_beat <= cl_beat_s2;
+      end
+      cl_kept <= cl_kept_next & {WORDS{cl_v_s2}};
+      cl_pv   <= cl_pv_next & {WORDS{cl_v_s2}};
+      cl_pu   <= cl_kept_next & ~cl_pv_next & {WORDS{cl_v_s2 & !cl_bypass_q}};
+      cl_pass <= cl_kept_next & (cl_pv_next | {WORDS{cl_bypass_q}}) & {WORDS{cl_v_s2}};
     end
   end
 
-  always @(posedge clk) begin
-    cl_tag  <= cl_tag_s2;
-    cl_beat <= cl_beat_s2;
-    cl_word <= cl_word_s2;
-  end
 
 endmodule
