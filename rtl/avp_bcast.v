@@ -109,9 +109,11 @@ module avp_bcast (
   localparam integer NBR_ENTRY_W = IDX_W + PT2_W + PBIN_W + EBIN_W + PHI_W + ETA_W;
   localparam integer NE_BEATS = NNE / COLS;
 
-  // Build steps, counted from the cls strobe
+  // Build steps, counted from the cls strobe. The classified beats are registered on entry,
+  // so they are seen one step after AVP_SCH_CLS_OUT and the neutrals follow them.
   localparam integer BUILD_W = 5;
-  localparam integer APPEND_FIRST = AVP_SCH_CLS_OUT - AVP_SCH_CH_RD + NCH / COLS;
+  localparam integer CL_IN_LAT = 1;
+  localparam integer APPEND_FIRST = AVP_SCH_CLS_OUT - AVP_SCH_CH_RD + CL_IN_LAT + NCH / COLS;
   localparam integer INFO_LOAD = AVP_SCH_BC_INFO - AVP_SCH_CH_RD - 1;
   localparam integer BEAT_LOAD = AVP_SCH_BC_START - AVP_SCH_CH_RD - 3;
   localparam integer NE_LAST_I = NE_BEATS - 1;
@@ -186,7 +188,77 @@ module avp_bcast (
 
   // The bc and alpha strobes arrive in the very cycle whose registered outputs they mark, so the
   // unit times both phases from the cls strobe and the bound checker compares them instead.
-  wire               unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
+  wire unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
+
+  // TEST ENABLE
+  // Registered so that no clock gate enable starts at an input port
+  reg  test_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_en_q <= 1'b0;
+    end else begin
+      test_en_q <= test_en;
+    end
+  end
+
+  // CLASSIFIED BEAT INPUT REGISTER
+  // The placements below start from these registers and not from the classifier ports. Each
+  // word loads only when it is kept, through a gate that takes the kept bit straight from the
+  // port, and no use below reads a word that is not kept. The classifier sets the PV, PU and
+  // pass flags only on kept words, so the kept bits need no other load.
+  reg                    cl_valid_q;
+  reg  [      TAG_W-1:0] cl_tag_q;
+  reg  [     BEAT_W-1:0] cl_beat_q;
+  reg  [       COLS-1:0] cl_pv_q;
+  reg  [       COLS-1:0] cl_pu_q;
+  reg  [       COLS-1:0] cl_pass_q;
+  reg                    cl_pv_any_q;
+  wire [COLS*DATA_W-1:0] cl_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_valid_q  <= 1'b0;
+      cl_tag_q    <= {TAG_W{1'b0}};
+      cl_beat_q   <= {BEAT_W{1'b0}};
+      cl_pv_q     <= {COLS{1'b0}};
+      cl_pu_q     <= {COLS{1'b0}};
+      cl_pass_q   <= {COLS{1'b0}};
+      cl_pv_any_q <= 1'b0;
+    end else begin
+      cl_valid_q  <= cl_valid;
+      cl_tag_q    <= cl_tag;
+      cl_beat_q   <= cl_beat;
+      cl_pv_q     <= cl_pv & {COLS{cl_valid}};
+      cl_pu_q     <= cl_pu & {COLS{cl_valid}};
+      cl_pass_q   <= cl_pass & {COLS{cl_valid}};
+      cl_pv_any_q <= cl_valid && (cl_pv != {COLS{1'b0}});
+    end
+  end
+
+  genvar in_lane;
+  generate
+    for (in_lane = 0; in_lane < COLS; in_lane = in_lane + 1) begin : g_cl_in
+      wire word_gclk;
+
+      // The test enable is left off this gate, so that the latch sees the port alone
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (cl_kept[in_lane]),
+        .test_en(1'b0),
+        .gclk   (word_gclk)
+      );
+
+      reg [DATA_W-1:0] word_q;
+
+      always @(posedge word_gclk) begin
+        word_q <= cl_word[in_lane*DATA_W+:DATA_W];
+      end
+
+      assign cl_word_q[in_lane*DATA_W+:DATA_W] = word_q;
+    end
+  endgenerate
 
   // REGION RECORD AND STATUS
   wire               rec_bypass = cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
@@ -278,7 +350,7 @@ module avp_bcast (
   endfunction
 
   // PILEUP CHARGED SLOT PLACEMENT
-  wire [             COLS-1:0] pu_mask = cl_pu & cl_kept & {COLS{cl_valid && build_pu_fill}};
+  wire [             COLS-1:0] pu_mask = cl_pu_q & {COLS{build_pu_fill}};
   wire [          COUNT_W-1:0] pu_base = {{(COUNT_W - NNE_W) {1'b0}}, build_nne} + pu_count;
   wire [    COUNT_W-COL_W-1:0] pu_base_row = pu_base[COUNT_W-1:COL_W];
   wire [COLS*SLOT_ENTRY_W-1:0] cl_entry;
@@ -288,8 +360,8 @@ module avp_bcast (
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_cl_lane
       localparam [COL_W-1:0] LANE = lane;
-      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat, LANE};
-      assign cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] = {cl_idx[lane*IDX_W+:IDX_W], cl_word[lane*DATA_W+:DATA_W]};
+      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat_q, LANE};
+      assign cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] = {cl_idx[lane*IDX_W+:IDX_W], cl_word_q[lane*DATA_W+:DATA_W]};
     end
   endgenerate
 
@@ -334,20 +406,22 @@ module avp_bcast (
       pu_we_s1 <= pu_col_we;
       if (sq_cls_v) begin
         pu_count <= {COUNT_W{1'b0}};
-      end else if (cl_valid) begin
+      end else if (cl_valid_q) begin
         pu_count <= pu_count + {{(COUNT_W - COL_W - 1) {1'b0}}, pu_placed_n};
       end
     end
   end
 
   // Placed pileup clock gate
+  // Opens for any pileup charged of the beat, also one past the last slot row, so that the
+  // enable stays short.
   wire pu_place_gclk;
 
   avp_clock_gate u_gate_pu_place (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (pu_col_we != {COLS{1'b0}}),
-    .test_en(test_en),
+    .rst_n  (1'b1),
+    .en     (pu_mask != {COLS{1'b0}}),
+    .test_en(test_en_q),
     .gclk   (pu_place_gclk)
   );
 
@@ -369,6 +443,23 @@ module avp_bcast (
   wire append_v = build_busy && build_amode && (build_step >= APPEND_FIRST_STEP) && (build_step <= APPEND_LAST_STEP);
   wire [NE_BEAT_W-1:0] append_row = build_step[NE_BEAT_W-1:0] - APPEND_FIRST_STEP[NE_BEAT_W-1:0];
 
+  // An append that carries a neutral is known one step ahead and registered, so the list
+  // stream gate sees a register. The kept neutrals fill a row from lane 0.
+  wire [BUILD_W-1:0] append_next_step = build_step + 1'b1;
+  wire [NE_BEAT_W-1:0] append_next_row = append_next_step[NE_BEAT_W-1:0] - APPEND_FIRST_STEP[NE_BEAT_W-1:0];
+  wire append_next = build_busy && build_amode && (append_next_step >= APPEND_FIRST_STEP)
+                     && (append_next_step <= APPEND_LAST_STEP)
+                     && ({append_next_row, {COL_W{1'b0}}} < build_nne);
+  reg append_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_load_q <= 1'b0;
+    end else begin
+      append_load_q <= append_next;
+    end
+  end
+
   avp_bcast_slot #(
     .COLS  (COLS),
     .ROWS  (ROWS),
@@ -379,7 +470,7 @@ module avp_bcast (
   ) u_slot (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en),
+    .test_en      (test_en_q),
     .sl_ne_we     (ne_wr_v),
     .sl_ne_buf    (build_sbuf),
     .sl_ne_row    (ne_wr_row[SLOT_ROW_W-1:0]),
@@ -402,8 +493,9 @@ module avp_bcast (
 
   // NEIGHBOR LIST
   // PV charged stream in from the classifier, then in amode 1 the kept neutrals follow them.
-  wire                  nbr_in_v = cl_valid || append_v;
-  wire [      COLS-1:0] nbr_in_mask = cl_valid ? (cl_pv & cl_kept) : ne_row_mask(append_row, build_nne);
+  wire                  nbr_in_v = cl_valid_q || append_v;
+  wire [      COLS-1:0] nbr_in_mask = cl_valid_q ? cl_pv_q : ne_row_mask(append_row, build_nne);
+  wire                  nbr_in_load = cl_pv_any_q || append_load_q;
   wire [ COLS*PT_W-1:0] nbr_in_pt;
   wire [COLS*ETA_W-1:0] nbr_in_eta;
   wire [COLS*PHI_W-1:0] nbr_in_phi;
@@ -411,7 +503,7 @@ module avp_bcast (
 
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_nbr_lane
-      wire [SLOT_ENTRY_W-1:0] source = cl_valid ? cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] :
+      wire [SLOT_ENTRY_W-1:0] source = cl_valid_q ? cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] :
                                                   append_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W];
       assign nbr_in_pt[lane*PT_W+:PT_W]    = source[AVP_PT_LSB+:PT_W];
       assign nbr_in_eta[lane*ETA_W+:ETA_W] = source[AVP_ETA_LSB+:ETA_W];
@@ -440,9 +532,10 @@ module avp_bcast (
   ) u_nbr (
     .clk        (clk),
     .rst_n      (rst_n),
-    .test_en    (test_en),
+    .test_en    (test_en_q),
     .nb_clear   (sq_cls_v),
     .nb_in_v    (nbr_in_v),
+    .nb_in_load (nbr_in_load),
     .nb_in_buf  (build_nbuf),
     .nb_in_mask (nbr_in_mask),
     .nb_in_pt   (nbr_in_pt),
@@ -462,7 +555,7 @@ module avp_bcast (
   always @(*) begin
     pv_beat_n = {(COL_W + 1) {1'b0}};
     for (pv_lane = 0; pv_lane < COLS; pv_lane = pv_lane + 1) begin
-      pv_beat_n = pv_beat_n + {{COL_W{1'b0}}, cl_pv[pv_lane] & cl_kept[pv_lane]};
+      pv_beat_n = pv_beat_n + {{COL_W{1'b0}}, cl_pv_q[pv_lane]};
     end
   end
 
@@ -471,7 +564,7 @@ module avp_bcast (
       pv_count <= {NBR_N_W{1'b0}};
     end else if (sq_cls_v) begin
       pv_count <= {NBR_N_W{1'b0}};
-    end else if (cl_valid) begin
+    end else if (cl_valid_q) begin
       pv_count <= pv_count + {{(NBR_N_W - COL_W - 1) {1'b0}}, pv_beat_n};
     end
   end
@@ -512,7 +605,7 @@ module avp_bcast (
     .LANES (COLS),
     .DATA_W(SLOT_ENTRY_W)
   ) u_place_chg (
-    .pl_mask    (cl_pass & {COLS{cl_valid}}),
+    .pl_mask    (cl_pass_q),
     .pl_data    (cl_entry),
     .pl_start   ({COL_W{1'b0}}),
     .pl_col_v   (chg_placed_v),
@@ -522,36 +615,18 @@ module avp_bcast (
 
   wire unused_chg_v = |chg_placed_v;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bc_chg_n   <= {CHG_N_W{1'b0}};
-      bc_chg_tag <= {TAG_W{1'b0}};
-    end else begin
-      bc_chg_n <= chg_placed_n;
-      if (cl_valid) begin
-        bc_chg_tag <= cl_tag;
-      end
-    end
+  // The charged pushes leave one cycle after the classified beat, placed straight from the
+  // input register, so they need no register of their own.
+  always @(*) begin
+    bc_chg_n   = chg_placed_n;
+    bc_chg_tag = cl_tag_q;
   end
-
-  // Charged word clock gate
-  wire chg_word_gclk;
-
-  avp_clock_gate u_gate_chg_word (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (cl_valid),
-    .test_en(test_en),
-    .gclk   (chg_word_gclk)
-  );
 
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_chg_lane
-      always @(posedge chg_word_gclk) begin
-        if (cl_valid) begin
-          bc_chg_word[lane*DATA_W+:DATA_W] <= chg_placed[lane*SLOT_ENTRY_W+:DATA_W];
-          bc_chg_idx[lane*IDX_W+:IDX_W]    <= chg_placed[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
-        end
+      always @(*) begin
+        bc_chg_word[lane*DATA_W+:DATA_W] = chg_placed[lane*SLOT_ENTRY_W+:DATA_W];
+        bc_chg_idx[lane*IDX_W+:IDX_W]    = chg_placed[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
       end
     end
   endgenerate
@@ -570,7 +645,7 @@ module avp_bcast (
   ) u_beat (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en),
+    .test_en      (test_en_q),
     .bt_load      (build_busy && (build_step == BEAT_STEP)),
     .bt_tag       (build_tag),
     .bt_nbuf      (build_nbuf),

@@ -159,8 +159,8 @@ module avp_bcast_beat (
   output reg bc_slot_v;
   output reg [TAG_W-1:0] bc_slot_tag;
   output reg [2*KIND_W-1:0] bc_slot_kind;
-  output reg [2*DATA_W-1:0] bc_slot_word;
-  output reg [2*IDX_W-1:0] bc_slot_idx;
+  output wire [2*DATA_W-1:0] bc_slot_word;
+  output wire [2*IDX_W-1:0] bc_slot_idx;
 
   // BEAT SEQUENCER
   // Runs two cycles ahead of the array: row slots are read here, bins and the list row one
@@ -269,22 +269,32 @@ module avp_bcast_beat (
     end
   end
 
-  // Row operands change once per group, so their registers clock only then
+  // Row operands change once per group, so their registers clock only then. The gates of the
+  // unit have no reset of their own, because their enables are low in reset and a reset on the
+  // latch would put the reset net on every enable path. A register behind a gate does not test
+  // the enable again, which would load the enable with every flip-flop of the bank.
   wire p1_group_start = p1_v && (p1_beat == {BEAT_W{1'b0}});
-  wire clk_rows;
+  wire clk_rows_p1;
+  wire clk_rows_out;
 
-  avp_clock_gate u_gate_rows (
+  avp_clock_gate u_gate_rows_p1 (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (group_start || p1_group_start),
+    .rst_n  (1'b1),
+    .en     (group_start),
     .test_en(test_en),
-    .gclk   (clk_rows)
+    .gclk   (clk_rows_p1)
   );
 
-  always @(posedge clk_rows) begin
-    if (group_start) begin
-      p1_row_entry <= bt_grp_entry;
-    end
+  avp_clock_gate u_gate_rows_out (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (p1_group_start),
+    .test_en(test_en),
+    .gclk   (clk_rows_out)
+  );
+
+  always @(posedge clk_rows_p1) begin
+    p1_row_entry <= bt_grp_entry;
   end
 
   // BEAT OUTPUTS
@@ -342,31 +352,40 @@ module avp_bcast_beat (
     end
   end
 
+  // Column operands load only for a beat with a valid neighbor. Valid columns are packed from
+  // column 0, so column 0 tells.
+  wire col_load = p1_v && col_v_next[0];
+  wire clk_cols;
+
+  avp_clock_gate u_gate_cols (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (col_load),
+    .test_en(test_en),
+    .gclk   (clk_cols)
+  );
+
   generate
     for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_row_out
-      always @(posedge clk_rows) begin
-        if (p1_group_start) begin
-          bc_row_eta[lane*ETA_W+:ETA_W]    <= p1_row_entry[lane*OPER_W+:ETA_W];
-          bc_row_phi[lane*PHI_W+:PHI_W]    <= p1_row_entry[lane*OPER_W+ETA_W+:PHI_W];
-          bc_row_idx[lane*IDX_W+:IDX_W]    <= p1_row_entry[lane*OPER_W+ETA_W+PHI_W+:IDX_W];
-          bc_row_ebin[lane*EBIN_W+:EBIN_W] <= row_ebin_next[lane*EBIN_W+:EBIN_W];
-          bc_row_pbin[lane*PBIN_W+:PBIN_W] <= row_pbin_next[lane*PBIN_W+:PBIN_W];
-        end
+      always @(posedge clk_rows_out) begin
+        bc_row_eta[lane*ETA_W+:ETA_W]    <= p1_row_entry[lane*OPER_W+:ETA_W];
+        bc_row_phi[lane*PHI_W+:PHI_W]    <= p1_row_entry[lane*OPER_W+ETA_W+:PHI_W];
+        bc_row_idx[lane*IDX_W+:IDX_W]    <= p1_row_entry[lane*OPER_W+ETA_W+PHI_W+:IDX_W];
+        bc_row_ebin[lane*EBIN_W+:EBIN_W] <= row_ebin_next[lane*EBIN_W+:EBIN_W];
+        bc_row_pbin[lane*PBIN_W+:PBIN_W] <= row_pbin_next[lane*PBIN_W+:PBIN_W];
       end
     end
 
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_col_out
       wire [NBR_ENTRY_W-1:0] entry = bt_nbr_entry[lane*NBR_ENTRY_W+:NBR_ENTRY_W];
 
-      always @(posedge clk) begin
-        if (p1_v) begin
-          bc_col_eta[lane*ETA_W+:ETA_W]    <= entry[NB_ETA+:ETA_W];
-          bc_col_phi[lane*PHI_W+:PHI_W]    <= entry[NB_PHI+:PHI_W];
-          bc_col_ebin[lane*EBIN_W+:EBIN_W] <= entry[NB_EBIN+:EBIN_W];
-          bc_col_pbin[lane*PBIN_W+:PBIN_W] <= entry[NB_PBIN+:PBIN_W];
-          bc_col_pt2[lane*PT2_W+:PT2_W]    <= entry[NB_PT2+:PT2_W];
-          bc_col_idx[lane*IDX_W+:IDX_W]    <= entry[NB_IDX+:IDX_W];
-        end
+      always @(posedge clk_cols) begin
+        bc_col_eta[lane*ETA_W+:ETA_W]    <= entry[NB_ETA+:ETA_W];
+        bc_col_phi[lane*PHI_W+:PHI_W]    <= entry[NB_PHI+:PHI_W];
+        bc_col_ebin[lane*EBIN_W+:EBIN_W] <= entry[NB_EBIN+:EBIN_W];
+        bc_col_pbin[lane*PBIN_W+:PBIN_W] <= entry[NB_PBIN+:PBIN_W];
+        bc_col_pt2[lane*PT2_W+:PT2_W]    <= entry[NB_PT2+:PT2_W];
+        bc_col_idx[lane*IDX_W+:IDX_W]    <= entry[NB_IDX+:IDX_W];
       end
     end
   endgenerate
@@ -444,14 +463,30 @@ module avp_bcast_beat (
     end
   end
 
+  // The word and index of a slot load only when the slot holds a candidate
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_slot_out
-      always @(posedge clk) begin
-        if (slot_read) begin
-          bc_slot_word[lane*DATA_W+:DATA_W] <= bt_pair_entry[lane*SLOT_ENTRY_W+:DATA_W];
-          bc_slot_idx[lane*IDX_W+:IDX_W]    <= bt_pair_entry[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
-        end
+      wire word_load = slot_read && (slot_kind_next[lane*KIND_W+:KIND_W] != KIND_EMPTY);
+      wire clk_slot;
+
+      avp_clock_gate u_gate_slot (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (word_load),
+        .test_en(test_en),
+        .gclk   (clk_slot)
+      );
+
+      reg [DATA_W-1:0] word_q;
+      reg [ IDX_W-1:0] idx_q;
+
+      always @(posedge clk_slot) begin
+        word_q <= bt_pair_entry[lane*SLOT_ENTRY_W+:DATA_W];
+        idx_q  <= bt_pair_entry[lane*SLOT_ENTRY_W+DATA_W+:IDX_W];
       end
+
+      assign bc_slot_word[lane*DATA_W+:DATA_W] = word_q;
+      assign bc_slot_idx[lane*IDX_W+:IDX_W]    = idx_q;
     end
   endgenerate
 

@@ -5,6 +5,7 @@ module avp_bcast_nbr (
   test_en,
   nb_clear,
   nb_in_v,
+  nb_in_load,
   nb_in_buf,
   nb_in_mask,
   nb_in_pt,
@@ -50,6 +51,7 @@ module avp_bcast_nbr (
   input wire test_en;
   input wire nb_clear;  // start of a region, count from zero
   input wire nb_in_v;
+  input wire nb_in_load;  // nb_in_v with at least one marked lane, from registers
   input wire nb_in_buf;
   input wire [COLS-1:0] nb_in_mask;
   input wire [COLS*PT_W-1:0] nb_in_pt;
@@ -79,7 +81,7 @@ module avp_bcast_nbr (
   wire [      COLS-1:0] placed_v;
   wire [COLS*RAW_W-1:0] placed_raw;
   wire [       COL_W:0] placed_count;
-  wire [   COUNT_W-1:0] base = nb_clear ? {COUNT_W{1'b0}} : nb_count;
+  wire [   COUNT_W-1:0] base = nb_count;
   wire [ POS_ROW_W-1:0] base_row = base[COUNT_W-1:COL_W];
 
   avp_bcast_place #(
@@ -97,7 +99,9 @@ module avp_bcast_nbr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nb_count <= {COUNT_W{1'b0}};
-    end else if (nb_clear || nb_in_v) begin
+    end else if (nb_clear) begin
+      nb_count <= {COUNT_W{1'b0}};
+    end else if (nb_in_v) begin
       nb_count <= base + {{(COUNT_W - COL_W - 1) {1'b0}}, placed_count};
     end
   end
@@ -139,14 +143,34 @@ module avp_bcast_nbr (
     end
   end
 
-  wire clk_stream;
+  // One clock gate per stage, open only while the stage takes a beat with a placed entry
+  wire stream_load = nb_in_load;
+  wire clk_s1;
+  wire clk_s2;
+  wire clk_s3;
 
-  avp_clock_gate u_gate_stream (
+  avp_clock_gate u_gate_s1 (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (nb_in_v || (stage_v[1:0] != 2'b00)),
+    .rst_n  (1'b1),
+    .en     (stream_load),
     .test_en(test_en),
-    .gclk   (clk_stream)
+    .gclk   (clk_s1)
+  );
+
+  avp_clock_gate u_gate_s2 (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (stage_v[0]),
+    .test_en(test_en),
+    .gclk   (clk_s2)
+  );
+
+  avp_clock_gate u_gate_s3 (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (stage_v[1]),
+    .test_en(test_en),
+    .gclk   (clk_s3)
   );
 
   reg [COLS*RAW_W-1:0] raw_s1;
@@ -154,10 +178,16 @@ module avp_bcast_nbr (
   reg [COLS*ROW_W-1:0] row_s2;
   reg [COLS*ROW_W-1:0] row_s3;
 
-  always @(posedge clk_stream) begin
+  always @(posedge clk_s1) begin
     raw_s1 <= placed_raw;
     row_s1 <= col_row;
+  end
+
+  always @(posedge clk_s2) begin
     row_s2 <= row_s1;
+  end
+
+  always @(posedge clk_s3) begin
     row_s3 <= row_s2;
   end
 
@@ -193,11 +223,14 @@ module avp_bcast_nbr (
         .bn_pbin(pbin)
       );
 
-      always @(posedge clk_stream) begin
+      always @(posedge clk_s2) begin
         fields_s2[slot*(ENTRY_W-PT2_W)+:ENTRY_W-PT2_W] <= {idx, pbin, ebin, phi, eta};
-        pp_high_s2[slot*PT_W+:PT_W] <= pt[PT_W-1:HALF_W] * pt[PT_W-1:HALF_W];
-        pp_mid_s2[slot*PT_W+:PT_W] <= pt[PT_W-1:HALF_W] * pt[HALF_W-1:0];
-        pp_low_s2[slot*PT_W+:PT_W] <= pt[HALF_W-1:0] * pt[HALF_W-1:0];
+        pp_high_s2[slot*PT_W+:PT_W]                    <= pt[PT_W-1:HALF_W] * pt[PT_W-1:HALF_W];
+        pp_mid_s2[slot*PT_W+:PT_W]                     <= pt[PT_W-1:HALF_W] * pt[HALF_W-1:0];
+        pp_low_s2[slot*PT_W+:PT_W]                     <= pt[HALF_W-1:0] * pt[HALF_W-1:0];
+      end
+
+      always @(posedge clk_s3) begin
         fields_s3[slot*(ENTRY_W-PT2_W)+:ENTRY_W-PT2_W] <= fields_s2[slot*(ENTRY_W-PT2_W)+:ENTRY_W-PT2_W];
         square_s3[slot*SQ_W+:SQ_W] <= {pp_high_s2[slot*PT_W+:PT_W], pp_low_s2[slot*PT_W+:PT_W]} +
                                       {{(HALF_W - 1) {1'b0}}, pp_mid_s2[slot*PT_W+:PT_W], {(HALF_W + 1) {1'b0}}};
@@ -242,7 +275,7 @@ module avp_bcast_nbr (
 
       avp_clock_gate u_gate_bank (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (stage_v[2] && (stage_buf[2] == bank[0])),
         .test_en(test_en),
         .gclk   (clk_bank)

@@ -23,20 +23,33 @@ module avp_bcast_place (
   output wire [SEL_W:0] pl_count;
 
   // LANE RANKS
-  // Rank i counts the marked lanes below lane i, so the marked lanes keep their order.
+  // Rank i counts the marked lanes below lane i, so the marked lanes keep their order. Each
+  // rank is its own count rather than one running sum, which would chain the adders.
   reg     [LANES*SEL_W-1:0] rank;
-  reg     [        SEL_W:0] running;
+  reg     [        SEL_W:0] below;
   integer                   lane;
+  integer                   other;
 
   always @(*) begin
-    running = {(SEL_W + 1) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      rank[lane*SEL_W+:SEL_W] = running[SEL_W-1:0];
-      running                 = running + {{SEL_W{1'b0}}, pl_mask[lane]};
+      below = {(SEL_W + 1) {1'b0}};
+      for (other = 0; other < lane; other = other + 1) begin
+        below = below + {{SEL_W{1'b0}}, pl_mask[other]};
+      end
+      rank[lane*SEL_W+:SEL_W] = below[SEL_W-1:0];
     end
   end
 
-  assign pl_count = running;
+  reg [SEL_W:0] total;
+
+  always @(*) begin
+    total = {(SEL_W + 1) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      total = total + {{SEL_W{1'b0}}, pl_mask[lane]};
+    end
+  end
+
+  assign pl_count = total;
 
   // COLUMN SELECT
   genvar col;

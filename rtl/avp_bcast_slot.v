@@ -68,6 +68,9 @@ module avp_bcast_slot (
   input wire [ROW_W-1:0] sl_row;
   output reg [COLS*ENTRY_W-1:0] sl_row_entry;
 
+  // The bank gates have no reset of their own, their enables are low in reset
+  wire                          unused_rst_n = rst_n;
+
   // STORAGE
   wire [BUFS*SLOTS*ENTRY_W-1:0] slot_q;
 
@@ -82,7 +85,7 @@ module avp_bcast_slot (
 
       avp_clock_gate u_gate_bank (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (ne_here || pu_here),
         .test_en(test_en),
         .gclk   (clk_bank)

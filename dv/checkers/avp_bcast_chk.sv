@@ -1,12 +1,14 @@
 // Schedule, occupancy and buffer ownership checks of the broadcast scheduler
 module avp_bcast_chk #(
-  parameter int COLS     = 8,
-  parameter int ROWS     = 16,
-  parameter int BEATS    = 12,
-  parameter int TAG_W    = 3,
-  parameter int NBR_MAX  = 96,
-  parameter int SLOTS    = 48,
-  parameter int INTERVAL = 36
+  parameter int COLS      = 8,
+  parameter int ROWS      = 16,
+  parameter int BEATS     = 12,
+  parameter int TAG_W     = 3,
+  parameter int NBR_MAX   = 96,
+  parameter int SLOTS     = 48,
+  parameter int INTERVAL  = 36,
+  parameter int NCH       = 96,
+  parameter int CHG_FIRST = 4    // cls strobe to the first charged push
 ) (
   input wire                                 clk,
   input wire                                 rst_n,
@@ -43,6 +45,13 @@ module avp_bcast_chk #(
   input wire [                          1:0] beat_sbuf,
   input wire [                          1:0] slot_sbuf,
   input wire [                    TAG_W-1:0] sq_cls_tag,
+  input wire                                 cl_valid,
+  input wire [                     COLS-1:0] cl_kept,
+  input wire [                     COLS-1:0] cl_pv,
+  input wire [                     COLS-1:0] cl_pu,
+  input wire [                     COLS-1:0] cl_pass,
+  input wire [                     COLS-1:0] nbr_in_mask,
+  input wire                                 nbr_in_load,
   input wire [                     COLS-1:0] nbr_we,        // third stage of the list pipeline
   input wire [COLS*$clog2(NBR_MAX/COLS)-1:0] nbr_we_row,
   input wire                                 nbr_we_buf,
@@ -136,6 +145,47 @@ module avp_bcast_chk #(
 
   a_chg_range :
   assert property (@(posedge clk) disable iff (!rst_n) bc_chg_n <= 4'(COLS));
+
+  // CLASSIFIED BEATS
+  // The scheduler loads a word only when it is kept
+  a_cl_flags_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cl_valid |-> ((cl_pv | cl_pu | cl_pass) & ~cl_kept) == '0)
+  else
+    $error(
+      "classified flags not masked: valid %b kept %b pv %b pu %b pass %b", cl_valid, cl_kept, cl_pv, cl_pu, cl_pass
+    );
+
+  a_list_load :
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_in_load == (nbr_in_v && nbr_in_mask != '0));
+
+  a_list_not_at_cls :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_cls_v |-> !nbr_in_v);
+
+  // CHARGED PUSHES PER REGION
+  // Pushes of a region come only in the CH_BEATS cycles from cls + 4, at most COLS each and
+  // at most the charged capacity in all.
+  int unsigned chg_since_cls;
+  int unsigned chg_region_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_since_cls <= INTERVAL;
+      chg_region_n  <= 0;
+    end else if (sq_cls_v) begin
+      chg_since_cls <= 1;
+      chg_region_n  <= 0;
+    end else begin
+      if (chg_since_cls < INTERVAL) chg_since_cls <= chg_since_cls + 1;
+      chg_region_n <= chg_region_n + int'(bc_chg_n);
+    end
+  end
+
+  a_chg_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bc_chg_n != '0 |-> chg_since_cls >= CHG_FIRST && chg_since_cls < CHG_FIRST + NCH / COLS);
+
+  a_chg_region_total :
+  assert property (@(posedge clk) disable iff (!rst_n) chg_region_n + int'(bc_chg_n) <= NCH);
 
   a_neutral_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ns_rd_en |-> ns_rd_beat <= 3'd5);
@@ -247,7 +297,8 @@ bind avp_bcast avp_bcast_chk #(
   .BEATS  (BEATS),
   .TAG_W  (TAG_W),
   .NBR_MAX(NBR_MAX),
-  .SLOTS  (SLOTS)
+  .SLOTS  (SLOTS),
+  .NCH    (NCH)
 ) u_chk (
   .nbr_we     (u_nbr.we_s3),
   .nbr_we_row (u_nbr.row_s3),

@@ -33,9 +33,13 @@ module avp_bcast_fv #(
   localparam integer PAIRS     = ROWS / 2;
   localparam integer BUFS      = 3;
 
-  // Offsets from the cls strobe, H + 18
+  // Offsets from the cls strobe, H + 18. The scheduler registers the classified beats on
+  // entry, so it works on beat c at CL_FIRST + IN_LAT + c.
   localparam integer CL_FIRST   = AVP_SCH_CLS_OUT - AVP_SCH_CH_RD;
-  localparam integer APPEND_AT  = CL_FIRST + CH_BEATS;
+  localparam integer IN_LAT     = 1;
+  localparam integer CL_IN      = CL_FIRST + IN_LAT;
+  localparam integer APPEND_AT  = CL_IN + CH_BEATS;
+  localparam integer BUSY_LAST  = AVP_SCH_BC_START - AVP_SCH_CH_RD - 3;
   localparam integer GROUP_AT   = AVP_SCH_BC_START - AVP_SCH_CH_RD - 2;
   localparam integer LIST_AT    = GROUP_AT + 1;
   localparam integer PAIR_AT    = AVP_SCH_ALPHA - AVP_SCH_CH_RD - 1;
@@ -223,7 +227,7 @@ module avp_bcast_fv #(
   // never into the buffer that the previous region is still reading.
   always @(*) begin
     if (rst_n && nbr_write) begin
-      assert (in_window(age_new, CL_FIRST + 3, APPEND_AT + NE_BEATS + 2));
+      assert (in_window(age_new, CL_IN + 3, APPEND_AT + NE_BEATS + 2));
       assert (dut.u_nbr.stage_buf[2] == nbuf_new);
       if (age_mid <= LIST_LAST) assert (dut.u_nbr.stage_buf[2] != nbuf_mid);
     end
@@ -240,7 +244,7 @@ module avp_bcast_fv #(
   // never into a buffer that either of the two earlier regions still reads.
   always @(*) begin
     if (rst_n && slot_write) begin
-      assert (in_window(age_new, 1, CL_FIRST + CH_BEATS));
+      assert (in_window(age_new, 1, CL_IN + CH_BEATS));
       if (dut.u_slot.sl_ne_we) assert (dut.u_slot.sl_ne_buf == sbuf_new);
       if (dut.u_slot.sl_pu_we != '0) assert (dut.u_slot.sl_pu_buf == sbuf_new);
       assert (sbuf_new != 2'd3);
@@ -265,6 +269,29 @@ module avp_bcast_fv #(
     end
   end
 
+  // CHARGED PUSHES
+  // What the scheduler hands the holding FIFO: pushes only in the CH_BEATS cycles from
+  // cls + CL_IN, at most COLS in a cycle and at most NCH for a region.
+  logic [3:0] chg_n;
+  logic [7:0] chg_total;
+
+  assign chg_n = dut.bc_chg_n;
+
+  initial chg_total = 8'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || sq_cls_v) chg_total <= 8'd0;
+    else chg_total <= chg_total + 8'(chg_n);
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (chg_n <= COLS);
+      if (chg_n != 0) assert (in_window(age_new, CL_IN, CL_IN + CH_BEATS - 1));
+      assert (chg_total + 8'(chg_n) <= NCH);
+    end
+  end
+
   // INDUCTION STRENGTHENING
   wire seen = cls_seen;
   int  beat_age;
@@ -283,6 +310,9 @@ module avp_bcast_fv #(
   always @(*) begin
     if (rst_n) begin
       assert (since_cls == age_new);
+      if (age_new == NONE || age_new > CL_IN + CH_BEATS) assert (chg_total <= NCH);
+      if (in_window(age_new, CL_IN, CL_IN + CH_BEATS)) assert (chg_total <= (age_new - CL_IN) * COLS);
+      if (in_window(age_new, 1, CL_IN - 1)) assert (chg_total == 0);
       if (age_new != NONE) assert (seen);
       assert (age_new != 8'd0 && age_mid != 8'd0 && age_old != 8'd0);
       if (!seen) assert (age_mid == NONE && !dut.build_busy && dut.build_step == '0
@@ -295,9 +325,9 @@ module avp_bcast_fv #(
       assert (sbuf_new != 2'd3);
       if (age_mid != NONE) assert (tag_mid == tag - 3'd1);
       if (age_old != NONE) assert (tag_old == tag - 3'd2);
-      assert (dut.build_busy == in_window(age_new, 1, APPEND_AT + 8));
+      assert (dut.build_busy == in_window(age_new, 1, BUSY_LAST));
       if (dut.build_busy) assert (dut.build_step == age_new);
-      if (seen && !dut.build_busy) assert (dut.build_step == APPEND_AT + 9);
+      if (seen && !dut.build_busy) assert (dut.build_step == BUSY_LAST + 1);
       if (seen) assert (dut.build_tag == tag);
       assert (dut.ne_wr_v == in_window(age_new, 1, NE_BEATS));
       if (dut.ne_wr_v) assert (dut.ne_wr_row == age_new - 1);
@@ -306,11 +336,14 @@ module avp_bcast_fv #(
                                              || dut.u_nbr.we_s2 != '0 && stage == 1
                                              || dut.u_nbr.we_s3 != '0 && stage == 2));
         if (dut.u_nbr.stage_v[stage]) begin
-          assert (in_window(age_new, CL_FIRST + 1 + stage, APPEND_AT + NE_BEATS + stage));
+          assert (in_window(age_new, CL_IN + 1 + stage, APPEND_AT + NE_BEATS + stage));
           assert (dut.u_nbr.stage_buf[stage] == nbuf_new);
         end
       end
-      if (dut.pu_we_s1 != '0) assert (in_window(age_new, CL_FIRST + 1, CL_FIRST + CH_BEATS));
+      if (dut.pu_we_s1 != '0) assert (in_window(age_new, CL_IN + 1, CL_IN + CH_BEATS));
+      assert (dut.cl_valid_q == (seen && in_window(age_new, CL_IN, CL_IN + CH_BEATS - 1)));
+      if (!dut.cl_valid_q) assert (dut.cl_pv_q == '0 && dut.cl_pu_q == '0 && dut.cl_pass_q == '0 && !dut.cl_pv_any_q);
+      if (dut.append_load_q) assert (in_window(age_new, APPEND_AT, APPEND_AT + NE_BEATS - 1));
       assert (dut.u_beat.beat_busy == (beat_age >= 0));
       if (beat_age >= 0) begin
         assert (dut.u_beat.beat_group * BEATS + dut.u_beat.beat_beat == beat_age);
@@ -346,6 +379,7 @@ module avp_bcast_fv #(
     if (rst_n) begin
       cover (nbr_write && list_mid && age_mid == age_new + INTERVAL);
       cover (slot_write && pair_old && age_old == PAIR_LAST);
+      cover (chg_total + 8'(chg_n) == NCH);
     end
   end
 
