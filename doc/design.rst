@@ -448,6 +448,45 @@ The row adds only the low half of its sum, and the array output stage adds the
 high half and saturates. A full-width add in the last tree stage missed the
 clock by 31 ps in the whole-array run.
 
+Stage 8 of the engine forms the product from four 8 x 8 partial products, and
+stage 9 adds them. A 16 x 8 partial product missed the margin of 150 ps by
+about 140 ps, because synthesis builds its final sum as a ripple adder. Each
+row sum of the output stage loads only for a beat in which its row ran, and
+the registered row enable forces the sum of a gated row to zero at the output.
+
+Middle unit timing
+------------------
+
+Each unit is synthesized alone with 889 ps of delay on its inputs, so a path
+from an input port must be short even where it starts at a register in the
+full design. We therefore register the inputs that feed long paths and give
+the cycle back inside the unit, with every schedule offset unchanged.
+
+- The scheduler registers the classified beats on entry. The neighbor list,
+  the pileup placement and the PV count work one cycle later, and the list
+  append of the neutrals moves one step, so the list is complete at H + 43.
+  The charged pushes are placed from the input register without a register of
+  their own and still leave one cycle after the classified beat (H + 22 to
+  H + 33).
+- The accumulators register the row sums on entry and add them one cycle
+  later. The log unit forms alpha from the two tables in the lookup stage, so
+  the first alpha of a group still leaves five cycles after its last beat.
+- The event store registers the read address, and the read words are selected
+  from the banks by that register in the next cycle. The bank rules keep every
+  write away from a bank in that cycle.
+- ``avp_power`` counts the valid rows in groups of four, adds the group
+  counts and applies the beat condition last.
+
+A clock gate latch opens in the low phase, so its enable must settle half a
+cycle after the edge. The gates of these units take their enables from
+registers, or straight from an input port with no logic in front of the
+latch. The row gates of the first engine stages and the column operand delay of
+the pair array are the exception, because they take the enable of the beat at
+the array input. They have no reset of their own, because their enables are low in
+reset, and a reset on the latch would put the reset net on every enable path.
+The registers of a large bank do not test the enable again behind the gate,
+which would load the enable with every flip-flop of the bank.
+
 Buffers
 -------
 
