@@ -471,9 +471,6 @@ the cycle back inside the unit, with every schedule offset unchanged.
 - The accumulators register the row sums on entry and add them one cycle
   later. The log unit forms alpha from the two tables in the lookup stage, so
   the first alpha of a group still leaves five cycles after its last beat.
-- The event store registers the read address, and the read words are selected
-  from the banks by that register in the next cycle. The bank rules keep every
-  write away from a bank in that cycle.
 - ``avp_power`` counts the valid rows in groups of four, adds the group
   counts and applies the beat condition last.
 

@@ -53,49 +53,24 @@ module avp_event_store (
   integer                    word;
 
   // WRITE INPUT REGISTER
-  // Each lane's address and data load only with its write enable, through a gate of its own
-  // that takes the enable port with nothing in front of the latch.
   reg     [       LANES-1:0] st_we_s1;
-  wire    [ LANES*IDX_W-1:0] st_addr_s1;
-  wire    [LANES*DATA_W-1:0] st_data_s1;
+  reg     [ LANES*IDX_W-1:0] st_addr_s1;
+  reg     [LANES*DATA_W-1:0] st_data_s1;
   reg                        st_bank_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_we_s1   <= {LANES{1'b0}};
-      st_bank_s1 <= 1'b0;
+      st_we_s1 <= {LANES{1'b0}};
     end else begin
-      st_we_s1   <= rx_st_we;
-      st_bank_s1 <= rx_st_bank;
+      st_we_s1 <= rx_st_we;
     end
   end
 
-  genvar in_lane;
-
-  generate
-    for (in_lane = 0; in_lane < LANES; in_lane = in_lane + 1) begin : g_in
-      wire in_gclk;
-
-      avp_clock_gate u_gate (
-        .clk    (clk),
-        .rst_n  (1'b1),
-        .en     (rx_st_we[in_lane]),
-        .test_en(1'b0),
-        .gclk   (in_gclk)
-      );
-
-      reg [ IDX_W-1:0] addr_q;
-      reg [DATA_W-1:0] data_q;
-
-      always @(posedge in_gclk) begin
-        addr_q <= rx_st_addr[in_lane*IDX_W+:IDX_W];
-        data_q <= rx_st_data[in_lane*DATA_W+:DATA_W];
-      end
-
-      assign st_addr_s1[in_lane*IDX_W+:IDX_W]   = addr_q;
-      assign st_data_s1[in_lane*DATA_W+:DATA_W] = data_q;
-    end
-  endgenerate
+  always @(posedge clk) begin
+    st_addr_s1 <= rx_st_addr;
+    st_data_s1 <= rx_st_data;
+    st_bank_s1 <= rx_st_bank;
+  end
 
   // ADDRESS DECODE
   reg [LANES*NCAND-1:0] st_onehot;
@@ -107,8 +82,8 @@ module avp_event_store (
   end
 
   // BANKS, ONE CLOCK GATE EACH
-  // The gates have no reset of their own. Their enables are low in reset, and a reset on the
-  // latch would put the reset net on every enable path.
+  // The gates of the store have no reset of their own. Their enables are low in reset, and a
+  // reset on the latch would put the reset net on every enable path.
   wire [BANKS*NCAND*DATA_W-1:0] st_words;
 
   genvar bank;
@@ -154,62 +129,69 @@ module avp_event_store (
     end
   endgenerate
 
-  // READ ADDRESS REGISTERS
-  // A read returns its words in the next cycle, selected from the banks by the registered
-  // address. The bank rules keep every write away from a bank in that cycle.
-  reg                 cs_bank_q;
-  reg [CS_BEAT_W-1:0] cs_beat_q;
-  reg                 ns_bank_q;
-  reg [NS_BEAT_W-1:0] ns_beat_q;
+  // CHARGED READ PORT
+  wire [    CH_BEATS-1:0] cs_beat_onehot = {{(CH_BEATS - 1) {1'b0}}, 1'b1} << cs_rd_beat;
+  reg  [WORDS*DATA_W-1:0] cs_rd_word;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cs_bank_q <= 1'b0;
-      cs_beat_q <= {CS_BEAT_W{1'b0}};
-      ns_bank_q <= 1'b0;
-      ns_beat_q <= {NS_BEAT_W{1'b0}};
-    end else begin
-      if (cs_rd_en) begin
-        cs_bank_q <= cs_rd_bank;
-        cs_beat_q <= cs_rd_beat;
-      end
-      if (ns_rd_en) begin
-        ns_bank_q <= ns_rd_bank;
-        ns_beat_q <= ns_rd_beat;
+  always @(*) begin
+    cs_rd_word = {(WORDS * DATA_W) {1'b0}};
+    for (beat = 0; beat < CH_BEATS; beat = beat + 1) begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        cs_rd_word[word*DATA_W+:DATA_W] = cs_rd_word[word*DATA_W+:DATA_W]
+          | (st_words[(beat*WORDS+word)*DATA_W+:DATA_W]
+             & {DATA_W{cs_beat_onehot[beat] & !cs_rd_bank}})
+          | (st_words[(NCAND+beat*WORDS+word)*DATA_W+:DATA_W]
+             & {DATA_W{cs_beat_onehot[beat] & cs_rd_bank}});
       end
     end
   end
 
-  // CHARGED READ PORT
-  wire [CH_BEATS-1:0] cs_beat_onehot = {{(CH_BEATS - 1) {1'b0}}, 1'b1} << cs_beat_q;
+  // Read word clock gate
+  wire cs_rd_gclk;
 
-  always @(*) begin
-    cs_rd_data = {(WORDS * DATA_W) {1'b0}};
-    for (beat = 0; beat < CH_BEATS; beat = beat + 1) begin
-      for (word = 0; word < WORDS; word = word + 1) begin
-        cs_rd_data[word*DATA_W+:DATA_W] = cs_rd_data[word*DATA_W+:DATA_W]
-          | (st_words[(beat*WORDS+word)*DATA_W+:DATA_W]
-             & {DATA_W{cs_beat_onehot[beat] & !cs_bank_q}})
-          | (st_words[(NCAND+beat*WORDS+word)*DATA_W+:DATA_W]
-             & {DATA_W{cs_beat_onehot[beat] & cs_bank_q}});
-      end
-    end
+  // The read enable reaches the latch with no other load, so the read word does not test it
+  avp_clock_gate u_gate_cs_rd (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cs_rd_en),
+    .test_en(1'b0),
+    .gclk   (cs_rd_gclk)
+  );
+
+  always @(posedge cs_rd_gclk) begin
+    cs_rd_data <= cs_rd_word;
   end
 
   // NEUTRAL READ PORT
-  wire [NE_BEATS-1:0] ns_beat_onehot = {{(NE_BEATS - 1) {1'b0}}, 1'b1} << ns_beat_q;
+  wire [    NE_BEATS-1:0] ns_beat_onehot = {{(NE_BEATS - 1) {1'b0}}, 1'b1} << ns_rd_beat;
+  reg  [WORDS*DATA_W-1:0] ns_rd_word;
 
   always @(*) begin
-    ns_rd_data = {(WORDS * DATA_W) {1'b0}};
+    ns_rd_word = {(WORDS * DATA_W) {1'b0}};
     for (beat = 0; beat < NE_BEATS; beat = beat + 1) begin
       for (word = 0; word < WORDS; word = word + 1) begin
-        ns_rd_data[word*DATA_W+:DATA_W] = ns_rd_data[word*DATA_W+:DATA_W]
+        ns_rd_word[word*DATA_W+:DATA_W] = ns_rd_word[word*DATA_W+:DATA_W]
           | (st_words[(NCH+beat*WORDS+word)*DATA_W+:DATA_W]
-             & {DATA_W{ns_beat_onehot[beat] & !ns_bank_q}})
+             & {DATA_W{ns_beat_onehot[beat] & !ns_rd_bank}})
           | (st_words[(NCAND+NCH+beat*WORDS+word)*DATA_W+:DATA_W]
-             & {DATA_W{ns_beat_onehot[beat] & ns_bank_q}});
+             & {DATA_W{ns_beat_onehot[beat] & ns_rd_bank}});
       end
     end
+  end
+
+  // Read word clock gate
+  wire ns_rd_gclk;
+
+  avp_clock_gate u_gate_ns_rd (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (ns_rd_en),
+    .test_en(1'b0),
+    .gclk   (ns_rd_gclk)
+  );
+
+  always @(posedge ns_rd_gclk) begin
+    ns_rd_data <= ns_rd_word;
   end
 
 endmodule
