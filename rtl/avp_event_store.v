@@ -82,6 +82,8 @@ module avp_event_store (
   end
 
   // BANKS, ONE CLOCK GATE EACH
+  // The gates of the store have no reset of their own. Their enables are low in reset, and a
+  // reset on the latch would put the reset net on every enable path.
   wire [BANKS*NCAND*DATA_W-1:0] st_words;
 
   genvar bank;
@@ -94,7 +96,7 @@ module avp_event_store (
 
       avp_clock_gate u_gate (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (bank_wr),
         .test_en(1'b0),
         .gclk   (bank_clk)
@@ -147,18 +149,17 @@ module avp_event_store (
   // Read word clock gate
   wire cs_rd_gclk;
 
+  // The read enable reaches the latch with no other load, so the read word does not test it
   avp_clock_gate u_gate_cs_rd (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (cs_rd_en),
     .test_en(1'b0),
     .gclk   (cs_rd_gclk)
   );
 
   always @(posedge cs_rd_gclk) begin
-    if (cs_rd_en) begin
-      cs_rd_data <= cs_rd_word;
-    end
+    cs_rd_data <= cs_rd_word;
   end
 
   // NEUTRAL READ PORT
@@ -183,16 +184,14 @@ module avp_event_store (
 
   avp_clock_gate u_gate_ns_rd (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (ns_rd_en),
     .test_en(1'b0),
     .gclk   (ns_rd_gclk)
   );
 
   always @(posedge ns_rd_gclk) begin
-    if (ns_rd_en) begin
-      ns_rd_data <= ns_rd_word;
-    end
+    ns_rd_data <= ns_rd_word;
   end
 
 endmodule
