@@ -62,21 +62,42 @@ module avp_weight (
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
   localparam integer BANKS = 2;
+  localparam integer STAGES = 10;  // al_v to wt_v
   localparam integer MAG_W = DIFF_W - 1;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer MAG_HALF = MAG_W / 2;
-  localparam integer SQ_HALF = SQ_W / 2;
-  localparam integer IVAR_HALF = IVAR_W / 2;
-  localparam integer PART_W = SQ_HALF + IVAR_HALF;
-  localparam integer WPROD_W = AVP_PT_W + WGT_W - 1;  // pT * 256 + 128 still fits
+  localparam integer BYTE_W = 8;
+  localparam integer PP_W = 2 * BYTE_W;  // product of two bytes
+  localparam integer CHI_HALF = CHI_W / 2;
+  localparam integer SQ_BYTES = SQ_W / BYTE_W;
+  localparam integer IVAR_BYTES = IVAR_W / BYTE_W;
+  localparam integer PRODUCTS = SQ_BYTES * IVAR_BYTES;
+  localparam integer ROW_CARRY_W = 2;  // carry of four rows out of the lower half
+  localparam integer CHI_TOP_W = CHI_W - AVP_CHI_MANT_SH;  // bits the index reads
+  localparam integer CHI_LOW_W = CHI_HALF - AVP_CHI_MANT_SH;  // of them in the lower half
+  localparam integer DIGIT_W = 3;  // radix-8 digits of the weight
+  localparam integer DIGITS = WGT_W / DIGIT_W;
+  localparam integer MULTIPLES = 1 << DIGIT_W;
+  localparam integer TERM_W = AVP_PT_W + DIGIT_W;
+  localparam integer WPROD_W = AVP_PT_W + WGT_W;
+  localparam integer CMP_W = WPROD_W + 1;
   localparam integer THR_W = AVP_PT_W;
   localparam integer WPT_SHIFT = WGT_W - 1;  // log2 of AVP_WGT_ONE
+  localparam integer FIELD_IDX = DATA_W;  // slot fields carried to the output, word at bit 0
+  localparam integer FIELD_INCONE = FIELD_IDX + IDX_W;
+  localparam integer FIELD_KIND = FIELD_INCONE + 1;
+  localparam integer FIELD_W = FIELD_KIND + KIND_W;
+  localparam integer CTL_BANK = 0;  // region fields carried along, table bank, bypass and tag
+  localparam integer CTL_BYPASS = 1;
+  localparam integer CTL_TAG = 2;
+  localparam integer CTL_W = CTL_TAG + TAG_W;
 
   localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
   localparam [KIND_W-1:0] KIND_PU = 2'd2;
 
   localparam [WGT_W-1:0] WGT_ONE = AVP_WGT_ONE[WGT_W-1:0];
   localparam [WPROD_W-1:0] WPT_ROUND = AVP_WPT_ROUND[WPROD_W-1:0];
+  localparam [CMP_W-1:0] CMP_ROUND = AVP_WPT_ROUND[CMP_W-1:0];
   localparam [AVP_CDF_EXP_W-1:0] EXP_SAT = {AVP_CDF_EXP_W{1'b1}};
   localparam [AVP_CDF_MANT_W-1:0] MANT_SAT = {AVP_CDF_MANT_W{1'b1}};
 
@@ -137,71 +158,87 @@ module avp_weight (
   assign wt_rec_ivar   = wt_rec[AVP_REC_IVAR+:ZONES*IVAR_W];
   assign wt_rec_thr    = wt_rec[AVP_REC_THR+:ZONES*THR_W];
 
-  // CONTROL PIPELINE
+  // VALID PIPELINE
 
-  // Bit n of each pipe is the register stage n cycles after the input
-  reg [      9:1] wt_v_pipe;
-  reg [      9:1] wt_bypass_pipe;
-  reg [      8:1] wt_bank_pipe;
-  reg [TAG_W-1:0] wt_tag_s1;
-  reg [TAG_W-1:0] wt_tag_s2;
-  reg [TAG_W-1:0] wt_tag_s3;
-  reg [TAG_W-1:0] wt_tag_s4;
-  reg [TAG_W-1:0] wt_tag_s5;
-  reg [TAG_W-1:0] wt_tag_s6;
-  reg [TAG_W-1:0] wt_tag_s7;
-  reg [TAG_W-1:0] wt_tag_s8;
-  reg [TAG_W-1:0] wt_tag_s9;
+  // Bit n is the register stage n cycles after the input
+  reg [STAGES-1:1] wt_v_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wt_v_pipe      <= 9'd0;
-      wt_bypass_pipe <= 9'd0;
-      wt_bank_pipe   <= 8'd0;
-      wt_tag_s1      <= {TAG_W{1'b0}};
-      wt_tag_s2      <= {TAG_W{1'b0}};
-      wt_tag_s3      <= {TAG_W{1'b0}};
-      wt_tag_s4      <= {TAG_W{1'b0}};
-      wt_tag_s5      <= {TAG_W{1'b0}};
-      wt_tag_s6      <= {TAG_W{1'b0}};
-      wt_tag_s7      <= {TAG_W{1'b0}};
-      wt_tag_s8      <= {TAG_W{1'b0}};
-      wt_tag_s9      <= {TAG_W{1'b0}};
+      wt_v_pipe <= {(STAGES - 1) {1'b0}};
+      wt_v      <= 1'b0;
     end else begin
-      wt_v_pipe      <= {wt_v_pipe[8:1], al_v};
-      wt_bypass_pipe <= {wt_bypass_pipe[8:1], wt_rec_bypass};
-      wt_bank_pipe   <= {wt_bank_pipe[7:1], wt_rec_bank};
-      wt_tag_s1      <= al_tag;
-      wt_tag_s2      <= wt_tag_s1;
-      wt_tag_s3      <= wt_tag_s2;
-      wt_tag_s4      <= wt_tag_s3;
-      wt_tag_s5      <= wt_tag_s4;
-      wt_tag_s6      <= wt_tag_s5;
-      wt_tag_s7      <= wt_tag_s6;
-      wt_tag_s8      <= wt_tag_s7;
-      wt_tag_s9      <= wt_tag_s8;
+      wt_v_pipe <= {wt_v_pipe[STAGES-2:1], al_v};
+      wt_v      <= wt_v_pipe[STAGES-1];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wt_v   <= 1'b0;
-      wt_tag <= {TAG_W{1'b0}};
-    end else begin
-      wt_v   <= wt_v_pipe[9];
-      wt_tag <= wt_tag_s9;
+  // STAGE CLOCK GATES
+  // Stage n loads only in the cycle after stage n - 1 held a slot pair
+  wire [STAGES:1] wt_stage_en = {wt_v_pipe, al_v};
+  wire [STAGES:1] wt_stage_gclk;
+
+  genvar k;
+  generate
+    for (k = 1; k <= STAGES; k = k + 1) begin : g_stage_gate
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (wt_stage_en[k]),
+        .test_en(1'b0),
+        .gclk   (wt_stage_gclk[k])
+      );
     end
+  endgenerate
+
+  // TAG, BYPASS AND BANK DELAY LINE
+  // Chunk n of the chain is register stage n, chunk 0 the input
+  wire [STAGES*CTL_W-1:0] wt_ctl_chain;
+  wire [       TAG_W-1:0] wt_tag_s1;
+  wire [       TAG_W-1:0] wt_tag_s9;
+  wire                    wt_bypass_s7;
+  wire                    wt_bypass_s8;
+  wire                    wt_bypass_s9;
+  wire                    wt_bank_s7;
+  wire                    wt_bank_s8;
+
+  assign wt_ctl_chain[0+:CTL_W] = {al_tag, wt_rec_bypass, wt_rec_bank};
+
+  generate
+    for (k = 1; k < STAGES; k = k + 1) begin : g_ctl
+      reg [CTL_W-1:0] ctl_q;
+
+      always @(posedge wt_stage_gclk[k]) begin
+        ctl_q <= wt_ctl_chain[(k-1)*CTL_W+:CTL_W];
+      end
+
+      assign wt_ctl_chain[k*CTL_W+:CTL_W] = ctl_q;
+    end
+  endgenerate
+
+  assign wt_tag_s1    = wt_ctl_chain[1*CTL_W+CTL_TAG+:TAG_W];
+  assign wt_tag_s9    = wt_ctl_chain[9*CTL_W+CTL_TAG+:TAG_W];
+  assign wt_bypass_s7 = wt_ctl_chain[7*CTL_W+CTL_BYPASS];
+  assign wt_bypass_s8 = wt_ctl_chain[8*CTL_W+CTL_BYPASS];
+  assign wt_bypass_s9 = wt_ctl_chain[9*CTL_W+CTL_BYPASS];
+  assign wt_bank_s7   = wt_ctl_chain[7*CTL_W+CTL_BANK];
+  assign wt_bank_s8   = wt_ctl_chain[8*CTL_W+CTL_BANK];
+
+  wire wt_unused_bank = &{1'b0, wt_ctl_chain[9*CTL_W+CTL_BANK]};
+
+  always @(posedge wt_stage_gclk[STAGES]) begin
+    wt_tag <= wt_tag_s9;
   end
 
   assign wt_pe_v   = wt_v_pipe[1];
   assign wt_pe_tag = wt_tag_s1;
 
-  // Zone constants
+  // Zone constants of the record
   reg [ZONES*ALPHA_W-1:0] wt_mean_s1;
   reg [ ZONES*IVAR_W-1:0] wt_ivar_s1;
   reg [  ZONES*THR_W-1:0] wt_thr_s1;
 
-  always @(posedge clk) begin
+  always @(posedge wt_stage_gclk[1]) begin
     wt_mean_s1 <= wt_rec_mean;
     wt_ivar_s1 <= wt_rec_ivar;
     wt_thr_s1  <= wt_rec_thr;
@@ -226,7 +263,7 @@ module avp_weight (
 
         // A write goes to both copies, a readback only to copy 0
         assign cfg_sel  = (cfg_cdf_bank == b) && (cfg_cdf_we || (cfg_cdf_re && (c == 0)));
-        assign lane_sel = wt_lane_rd[c] && (wt_bank_pipe[7] == b);
+        assign lane_sel = wt_lane_rd[c] && (wt_bank_s7 == b);
         assign ram_en   = cfg_sel || lane_sel;
         assign ram_we   = cfg_sel && cfg_cdf_we;
         assign ram_addr = cfg_sel ? cfg_cdf_addr : wt_lane_addr[c*CDF_W+:CDF_W];
@@ -249,8 +286,9 @@ module avp_weight (
 
   // TABLE READBACK
 
-  reg wt_rb_v_s1;
-  reg wt_rb_bank_s1;
+  reg  wt_rb_v_s1;
+  reg  wt_rb_bank_s1;
+  wire wt_rb_gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,98 +302,111 @@ module avp_weight (
     end
   end
 
-  always @(posedge clk) begin
-    if (wt_rb_v_s1) begin
-      wt_cdf_rdata <= wt_ram_rdata[(wt_rb_bank_s1*LANES)*WGT_W+:WGT_W];
-    end
+  avp_clock_gate u_gate_readback (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (wt_rb_v_s1),
+    .test_en(1'b0),
+    .gclk   (wt_rb_gclk)
+  );
+
+  always @(posedge wt_rb_gclk) begin
+    wt_cdf_rdata <= wt_ram_rdata[(wt_rb_bank_s1*LANES)*WGT_W+:WGT_W];
   end
 
   // SLOT LANES
 
   genvar l;
+  genvar i;
+  genvar j;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      wire    [        DATA_W-1:0] word_in;
-      wire    [     AVP_ETA_W-1:0] eta;
-      wire    [     AVP_ETA_W-1:0] eta_abs;
-      wire    [        ZONE_W-1:0] zone;
+      wire    [               DATA_W-1:0] word_in;
+      wire    [            AVP_ETA_W-1:0] eta;
+      wire    [            AVP_ETA_W-1:0] eta_abs;
+      wire    [               ZONE_W-1:0] zone;
 
-      reg     [       ALPHA_W-1:0] alpha_s1;
-      reg     [        ZONE_W-1:0] zone_s1;
-      reg     [        KIND_W-1:0] kind_s1;
-      reg                          incone_s1;
-      reg     [        DATA_W-1:0] word_s1;
-      reg     [         IDX_W-1:0] idx_s1;
+      reg     [              ALPHA_W-1:0] alpha_s1;
+      reg     [               ZONE_W-1:0] zone_s1;
 
-      wire    [       ALPHA_W-1:0] mean_rec;
-      wire    [       ALPHA_W-1:0] mean_pe;
-      wire    [        DIFF_W-1:0] diff_rec;
-      wire    [        DIFF_W-1:0] diff_pe;
-      reg     [        DIFF_W-1:0] diff_rec_s2;
-      reg     [        DIFF_W-1:0] diff_pe_s2;
-      reg                          run_s2;
-      wire    [        DIFF_W-1:0] diff_s2;
-      wire                         neg_s2;
-      wire    [         MAG_W-1:0] diff_neg;
-      wire    [         MAG_W-1:0] mag;
-      reg     [        IVAR_W-1:0] ivar_s2;
-      reg     [         THR_W-1:0] thr_s2;
+      reg     [              ALPHA_W-1:0] alpha_s2;
+      reg     [              ALPHA_W-1:0] mean_s2;
+      reg     [               IVAR_W-1:0] ivar_s2;
+      reg     [                THR_W-1:0] thr_s2;
 
-      wire    [      MAG_HALF-1:0] mag_hi;
-      wire    [      MAG_HALF-1:0] mag_lo;
-      reg     [         MAG_W-1:0] sq_hh_s3;
-      reg     [         MAG_W-1:0] sq_hl_s3;
-      reg     [         MAG_W-1:0] sq_ll_s3;
-      reg                          neg_s3;
-      reg     [        IVAR_W-1:0] ivar_s3;
-      reg     [         THR_W-1:0] thr_s3;
+      wire    [               DIFF_W-1:0] diff_pos;
+      wire    [                MAG_W-1:0] diff_neg;
+      reg     [                MAG_W-1:0] mag_s3;
+      reg                                 neg_s3;
+      reg     [               IVAR_W-1:0] ivar_s3;
+      reg     [                THR_W-1:0] thr_s3;
 
-      reg     [          SQ_W-1:0] sq_s4;
-      reg                          neg_s4;
-      (* keep *)reg     [     IVAR_HALF-1:0] ivar_hh_s4;
-      (* keep *)reg     [     IVAR_HALF-1:0] ivar_hl_s4;
-      (* keep *)reg     [     IVAR_HALF-1:0] ivar_lh_s4;
-      (* keep *)reg     [     IVAR_HALF-1:0] ivar_ll_s4;
-      reg     [         THR_W-1:0] thr_s4;
+      wire    [             MAG_HALF-1:0] mag_hi;
+      wire    [             MAG_HALF-1:0] mag_lo;
+      reg     [                MAG_W-1:0] sq_hh_s4;
+      reg     [                MAG_W-1:0] sq_hl_s4;
+      reg     [                MAG_W-1:0] sq_ll_s4;
+      reg                                 neg_s4;
+      reg     [               IVAR_W-1:0] ivar_s4;
+      reg     [                THR_W-1:0] thr_s4;
 
-      reg     [        PART_W-1:0] part_hh_s5;
-      reg     [        PART_W-1:0] part_hl_s5;
-      reg     [        PART_W-1:0] part_lh_s5;
-      reg     [        PART_W-1:0] part_ll_s5;
-      reg                          neg_s5;
-      reg     [         THR_W-1:0] thr_s5;
+      reg     [                 SQ_W-1:0] sq_s5;
+      reg                                 neg_s5;
+      reg     [                THR_W-1:0] thr_s5;
 
-      reg     [         CHI_W-1:0] chi_s6;
-      reg                          neg_s6;
-      reg     [         THR_W-1:0] thr_s6;
+      wire    [        PRODUCTS*PP_W-1:0] pp_s6;  // square byte i times inverse variance byte j at 2i + j
+      reg                                 neg_s6;
+      reg     [                THR_W-1:0] thr_s6;
 
-      reg     [ AVP_CDF_EXP_W-1:0] cdf_exp;
-      reg     [AVP_CDF_MANT_W-1:0] cdf_mant;
-      integer                      exp_pos;
-      reg     [         CDF_W-1:0] cdf_idx_s7;
-      reg     [         THR_W-1:0] thr_s7;
+      wire    [                CHI_W-1:0] row_a;
+      wire    [                CHI_W-1:0] row_b;
+      wire    [                CHI_W-1:0] row_c;
+      wire    [                CHI_W-1:0] row_d;
+      wire    [ CHI_HALF+ROW_CARRY_W-1:0] chi_lo;
+      wire    [             CHI_HALF-1:0] chi_hi;
+      reg     [CHI_LOW_W+ROW_CARRY_W-1:0] chi_lo_s7;  // bits the index reads and the carry
+      reg     [             CHI_HALF-1:0] chi_hi_s7;
+      reg                                 neg_s7;
+      reg     [                THR_W-1:0] thr_s7;
 
-      reg                          rd_s8;
-      reg     [         THR_W-1:0] thr_s8;
+      wire    [             CHI_HALF-1:0] chi_hi_sum;
+      wire    [            CHI_TOP_W-1:0] chi_top;  // chi-square from bit AVP_CHI_MANT_SH up
+      reg     [        AVP_CDF_EXP_W-1:0] cdf_exp;
+      reg     [       AVP_CDF_MANT_W-1:0] cdf_mant;
+      integer                             exp_pos;
+      reg                                 rd_s8;
+      reg     [               TERM_W-1:0] pt3_s8;
+      reg     [               TERM_W-1:0] pt5_s8;
+      reg     [               TERM_W-1:0] pt7_s8;
+      reg     [                THR_W-1:0] thr_s8;
 
-      wire    [         WGT_W-1:0] ram_w;
-      wire    [         WGT_W-1:0] weight;
-      reg     [       WPROD_W-1:0] wprod_s9;
-      reg     [         WGT_W-1:0] weight_s9;
-      reg     [         THR_W-1:0] thr_s9;
+      wire    [                WGT_W-1:0] ram_w;
+      wire    [                WGT_W-1:0] weight;
+      wire    [             AVP_PT_W-1:0] pt_s8;
+      wire    [     MULTIPLES*TERM_W-1:0] multiple;  // pT times 0 to 7
+      integer                             digit;
+      reg     [        DIGITS*TERM_W-1:0] term_s9;  // pT times each radix-8 digit of the weight
+      reg     [                WGT_W-1:0] weight_s9;
+      reg     [                CMP_W-1:0] thr_neg_s9;  // rounding minus the threshold, in weighted pT units
 
-      wire    [      AVP_PT_W-1:0] wpt;
-      wire                         unused_round;
-      wire    [        DATA_W-1:0] word_out;
+      wire    [              WPROD_W-1:0] wprod;
+      wire    [                CMP_W-1:0] wcmp;
+      wire    [             AVP_PT_W-1:0] wpt;
+      wire                                unused_bits;
+      wire    [               DATA_W-1:0] word_out;
 
-      // Slot fields carried to the output
-      reg     [        KIND_W-1:0] kind_pipe    [2:9];
-      reg                          incone_pipe  [2:9];
-      reg     [        DATA_W-1:0] word_pipe    [2:9];
-      reg     [         IDX_W-1:0] idx_pipe     [2:9];
-      integer                      stage;
+      // Slot fields, chunk n of the chain at register stage n
+      wire    [       STAGES*FIELD_W-1:0] field_chain;
+      wire    [               KIND_W-1:0] kind_s1;
+      wire                                incone_s1;
+      wire    [               KIND_W-1:0] kind_s7;
+      wire                                incone_s7;
+      wire    [               KIND_W-1:0] kind_s9;
+      wire    [             AVP_PT_W-1:0] pt_s7;
+      wire    [               DATA_W-1:0] word_s9;
+      wire    [                IDX_W-1:0] idx_s9;
 
-      // Stage 1, zone from |eta|
+      // STAGE 1, ZONE FROM |ETA|
       assign word_in = bc_slot_word[l*DATA_W+:DATA_W];
       assign eta = word_in[AVP_ETA_LSB+:AVP_ETA_W];
       assign eta_abs = eta[AVP_ETA_W-1] ? (~eta + 1'b1) : eta;
@@ -363,138 +414,205 @@ module avp_weight (
                      + (eta_abs >= wt_rec_zb[1*AVP_REC_ZB_W+:AVP_REC_ZB_W])
                      + (eta_abs >= wt_rec_zb[2*AVP_REC_ZB_W+:AVP_REC_ZB_W]);
 
-      always @(posedge clk) begin
-        alpha_s1  <= al_alpha[l*ALPHA_W+:ALPHA_W];
-        zone_s1   <= zone;
-        kind_s1   <= bc_slot_kind[l*KIND_W+:KIND_W];
-        incone_s1 <= al_incone[l];
-        word_s1   <= word_in;
-        idx_s1    <= bc_slot_idx[l*IDX_W+:IDX_W];
+      always @(posedge wt_stage_gclk[1]) begin
+        alpha_s1 <= al_alpha[l*ALPHA_W+:ALPHA_W];
+        zone_s1  <= zone;
       end
+
+      assign field_chain[0+:FIELD_W] = {
+        bc_slot_kind[l*KIND_W+:KIND_W], al_incone[l], bc_slot_idx[l*IDX_W+:IDX_W], word_in
+      };
+
+      for (k = 1; k < STAGES; k = k + 1) begin : g_field
+        reg [FIELD_W-1:0] field_q;
+
+        always @(posedge wt_stage_gclk[k]) begin
+          field_q <= field_chain[(k-1)*FIELD_W+:FIELD_W];
+        end
+
+        assign field_chain[k*FIELD_W+:FIELD_W] = field_q;
+      end
+
+      assign {kind_s1, incone_s1}            = field_chain[1*FIELD_W+FIELD_INCONE+:KIND_W+1];
+      assign {kind_s7, incone_s7}            = field_chain[7*FIELD_W+FIELD_INCONE+:KIND_W+1];
+      assign kind_s9                         = field_chain[9*FIELD_W+FIELD_KIND+:KIND_W];
+      assign pt_s7                           = field_chain[7*FIELD_W+AVP_PT_LSB+:AVP_PT_W];
+      assign pt_s8                           = field_chain[8*FIELD_W+AVP_PT_LSB+:AVP_PT_W];
+      assign word_s9                         = field_chain[9*FIELD_W+:DATA_W];
+      assign idx_s9                          = field_chain[9*FIELD_W+FIELD_IDX+:IDX_W];
 
       // PILEUP ESTIMATOR TAP
       assign wt_pe_take[l]                   = wt_v_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
       assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W] = alpha_s1;
       assign wt_pe_zone[l*ZONE_W+:ZONE_W]    = zone_s1;
 
-      // Stage 2, alpha - mean against the record and against the estimator
+      // STAGE 2, MEAN AND INVERSE VARIANCE OF THE ZONE
       // The estimator constants arrive from another unit in the cycle they are
-      // used, so both differences are registered and pe_run, registered beside
-      // them, picks one in stage 3.
-      assign mean_rec                        = wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
-      assign mean_pe                         = pe_mean[zone_s1*ALPHA_W+:ALPHA_W];
-      assign diff_rec                        = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_rec[ALPHA_W-1], mean_rec};
-      assign diff_pe                         = {alpha_s1[ALPHA_W-1], alpha_s1} - {mean_pe[ALPHA_W-1], mean_pe};
-
-      always @(posedge clk) begin
-        diff_rec_s2 <= diff_rec;
-        diff_pe_s2  <= diff_pe;
-        run_s2      <= pe_run;
-        ivar_s2     <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
-        thr_s2      <= wt_thr_s1[zone_s1*THR_W+:THR_W];
+      // used, so they are only selected here and the difference waits a stage.
+      always @(posedge wt_stage_gclk[2]) begin
+        alpha_s2 <= alpha_s1;
+        mean_s2  <= pe_run ? pe_mean[zone_s1*ALPHA_W+:ALPHA_W] : wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
+        ivar_s2  <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
+        thr_s2   <= wt_thr_s1[zone_s1*THR_W+:THR_W];
       end
 
-      // Stage 3, |alpha - mean| and partial squares
-      assign diff_s2  = run_s2 ? diff_pe_s2 : diff_rec_s2;
-      assign neg_s2   = diff_s2[DIFF_W-1];
-      assign diff_neg = ~diff_s2[MAG_W-1:0] + 1'b1;
-      assign mag      = neg_s2 ? diff_neg[MAG_W-1:0] : diff_s2[MAG_W-1:0];
-      assign mag_hi   = mag[MAG_W-1:MAG_HALF];
-      assign mag_lo   = mag[MAG_HALF-1:0];
+      // STAGE 3, |ALPHA - MEAN|
+      // Both differences are formed and the sign of one picks, which keeps the
+      // negation off the path.
+      assign diff_pos = {alpha_s2[ALPHA_W-1], alpha_s2} - {mean_s2[ALPHA_W-1], mean_s2};
+      assign diff_neg = mean_s2 - alpha_s2;
 
-      always @(posedge clk) begin
-        sq_hh_s3 <= mag_hi * mag_hi;
-        sq_hl_s3 <= mag_hi * mag_lo;
-        sq_ll_s3 <= mag_lo * mag_lo;
-        neg_s3   <= neg_s2;
-        ivar_s3  <= ivar_s2;
-        thr_s3   <= thr_s2;
+      always @(posedge wt_stage_gclk[3]) begin
+        mag_s3  <= diff_pos[DIFF_W-1] ? diff_neg : diff_pos[MAG_W-1:0];
+        neg_s3  <= diff_pos[DIFF_W-1];
+        ivar_s3 <= ivar_s2;
+        thr_s3  <= thr_s2;
       end
 
-      // Stage 4, square
-      // The inverse variance is registered once per partial product, because one
-      // copy drove about 30 multiplier cells and missed the clock. The keep
-      // attribute stops synthesis from merging the copies again.
-      always @(posedge clk) begin
-        sq_s4      <= {sq_hh_s3, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s3, {(MAG_HALF + 1) {1'b0}}}
-                    + {{MAG_W{1'b0}}, sq_ll_s3};
-        neg_s4 <= neg_s3;
-        ivar_hh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
-        ivar_hl_s4 <= ivar_s3[IVAR_HALF-1:0];
-        ivar_lh_s4 <= ivar_s3[IVAR_W-1:IVAR_HALF];
-        ivar_ll_s4 <= ivar_s3[IVAR_HALF-1:0];
-        thr_s4 <= thr_s3;
+      // STAGE 4, PARTIAL SQUARES
+      assign mag_hi = mag_s3[MAG_W-1:MAG_HALF];
+      assign mag_lo = mag_s3[MAG_HALF-1:0];
+
+      always @(posedge wt_stage_gclk[4]) begin
+        sq_hh_s4 <= mag_hi * mag_hi;
+        sq_hl_s4 <= mag_hi * mag_lo;
+        sq_ll_s4 <= mag_lo * mag_lo;
+        neg_s4   <= neg_s3;
+        ivar_s4  <= ivar_s3;
+        thr_s4   <= thr_s3;
       end
 
-      // Stage 5, four partial products with the inverse variance
-      always @(posedge clk) begin
-        part_hh_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_hh_s4;
-        part_hl_s5 <= sq_s4[SQ_W-1:SQ_HALF] * ivar_hl_s4;
-        part_lh_s5 <= sq_s4[SQ_HALF-1:0] * ivar_lh_s4;
-        part_ll_s5 <= sq_s4[SQ_HALF-1:0] * ivar_ll_s4;
-        neg_s5     <= neg_s4;
-        thr_s5     <= thr_s4;
+      // STAGE 5, SQUARE
+      always @(posedge wt_stage_gclk[5]) begin
+        sq_s5  <= {sq_hh_s4, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s4, {(MAG_HALF + 1) {1'b0}}}
+                + {{MAG_W{1'b0}}, sq_ll_s4};
+        neg_s5 <= neg_s4;
+        thr_s5 <= thr_s4;
       end
 
-      // Stage 6, chi-square
-      always @(posedge clk) begin
-        chi_s6 <= {part_hh_s5, {(SQ_HALF + IVAR_HALF) {1'b0}}}
-                + {{IVAR_HALF{1'b0}}, part_hl_s5, {SQ_HALF{1'b0}}}
-                + {{SQ_HALF{1'b0}}, part_lh_s5, {IVAR_HALF{1'b0}}}
-                + {{(SQ_HALF + IVAR_HALF) {1'b0}}, part_ll_s5};
+      // STAGE 6, BYTE PRODUCTS OF THE SQUARE AND THE INVERSE VARIANCE
+      // Each square byte has its own copy of the inverse variance, and the
+      // keep attribute stops synthesis from merging the copies, because one
+      // register driving every product missed the clock.
+      for (i = 0; i < SQ_BYTES; i = i + 1) begin : g_sq_byte
+        (* keep *) reg [IVAR_W-1:0] ivar_s5;
+
+        always @(posedge wt_stage_gclk[5]) begin
+          ivar_s5 <= ivar_s4;
+        end
+
+        for (j = 0; j < IVAR_BYTES; j = j + 1) begin : g_ivar_byte
+          reg [PP_W-1:0] pp_q;
+
+          always @(posedge wt_stage_gclk[6]) begin
+            pp_q <= sq_s5[i*BYTE_W+:BYTE_W] * ivar_s5[j*BYTE_W+:BYTE_W];
+          end
+
+          assign pp_s6[(i*IVAR_BYTES+j)*PP_W+:PP_W] = pp_q;
+        end
+      end
+
+      always @(posedge wt_stage_gclk[6]) begin
         neg_s6 <= neg_s5;
         thr_s6 <= thr_s5;
       end
 
-      // Stage 7, CDF index
+      // STAGE 7, CHI-SQUARE IN TWO HALVES
+      // Product 2i + j has weight 2^(8(i + j)), and no two products of a row
+      // overlap. The upper half takes the carry of the lower half in stage 8.
+      assign row_a = {pp_s6[7*PP_W+:PP_W], pp_s6[3*PP_W+:PP_W], pp_s6[0*PP_W+:PP_W]};
+      assign row_b = {{BYTE_W{1'b0}}, pp_s6[5*PP_W+:PP_W], pp_s6[1*PP_W+:PP_W], {BYTE_W{1'b0}}};
+      assign row_c = {{BYTE_W{1'b0}}, pp_s6[6*PP_W+:PP_W], pp_s6[2*PP_W+:PP_W], {BYTE_W{1'b0}}};
+      assign row_d = {{PP_W{1'b0}}, pp_s6[4*PP_W+:PP_W], {PP_W{1'b0}}};
+      assign chi_lo = {{ROW_CARRY_W{1'b0}}, row_a[CHI_HALF-1:0]} + {{ROW_CARRY_W{1'b0}}, row_b[CHI_HALF-1:0]}
+                    + {{ROW_CARRY_W{1'b0}}, row_c[CHI_HALF-1:0]} + {{ROW_CARRY_W{1'b0}}, row_d[CHI_HALF-1:0]};
+      assign chi_hi = row_a[CHI_W-1:CHI_HALF] + row_b[CHI_W-1:CHI_HALF] + row_c[CHI_W-1:CHI_HALF]
+                    + row_d[CHI_W-1:CHI_HALF];
+
+      always @(posedge wt_stage_gclk[7]) begin
+        chi_lo_s7 <= chi_lo[CHI_HALF+ROW_CARRY_W-1:AVP_CHI_MANT_SH];
+        chi_hi_s7 <= chi_hi;
+        neg_s7    <= neg_s6;
+        thr_s7    <= thr_s6;
+      end
+
+      // STAGE 8, CDF INDEX AND TABLE READ
+      // The index drives the table address without a register of its own,
+      // which leaves stage 7 to the chi-square sum.
+      assign chi_hi_sum = chi_hi_s7 + {{(CHI_HALF - ROW_CARRY_W) {1'b0}}, chi_lo_s7[CHI_LOW_W+:ROW_CARRY_W]};
+      assign chi_top    = {chi_hi_sum, chi_lo_s7[CHI_LOW_W-1:0]};
+
       always @(*) begin
         cdf_exp  = {AVP_CDF_EXP_W{1'b0}};
-        cdf_mant = chi_s6[AVP_CHI_MANT_SH+:AVP_CDF_MANT_W];
+        cdf_mant = chi_top[0+:AVP_CDF_MANT_W];
         for (exp_pos = 1; exp_pos <= AVP_CHI_TOP - AVP_CHI_DENORM; exp_pos = exp_pos + 1) begin
-          if (chi_s6[AVP_CHI_DENORM+exp_pos-1]) begin
+          if (chi_top[AVP_CHI_DENORM-AVP_CHI_MANT_SH+exp_pos-1]) begin
             cdf_exp  = exp_pos[AVP_CDF_EXP_W-1:0];
-            cdf_mant = chi_s6[AVP_CHI_DENORM+exp_pos-2-:AVP_CDF_MANT_W];
+            cdf_mant = chi_top[AVP_CHI_DENORM-AVP_CHI_MANT_SH+exp_pos-2-:AVP_CDF_MANT_W];
           end
         end
-        if (chi_s6[CHI_W-1:AVP_CHI_TOP] != {(CHI_W - AVP_CHI_TOP) {1'b0}}) begin
+        if (chi_top[CHI_TOP_W-1:AVP_CHI_TOP-AVP_CHI_MANT_SH] != {(CHI_W - AVP_CHI_TOP) {1'b0}}) begin
           cdf_exp  = EXP_SAT;
           cdf_mant = MANT_SAT;
         end
       end
 
-      always @(posedge clk) begin
-        cdf_idx_s7 <= {neg_s6, cdf_exp, cdf_mant};
-        thr_s7     <= thr_s6;
-      end
+      assign wt_lane_rd[l]                = wt_v_pipe[7] && !wt_bypass_s7 && (kind_s7 == KIND_NEUTRAL) && incone_s7;
+      assign wt_lane_addr[l*CDF_W+:CDF_W] = {neg_s7, cdf_exp, cdf_mant};
 
-      // Stage 8, table read
-      assign wt_lane_rd[l] = wt_v_pipe[7] && !wt_bypass_pipe[7] && (kind_pipe[7] == KIND_NEUTRAL) && incone_pipe[7];
-      assign wt_lane_addr[l*CDF_W+:CDF_W] = cdf_idx_s7;
-
-      always @(posedge clk) begin
+      // Multiples of pT for the radix-8 digits of the weight
+      always @(posedge wt_stage_gclk[8]) begin
         rd_s8  <= wt_lane_rd[l];
+        pt3_s8 <= {{DIGIT_W{1'b0}}, pt_s7} + {{(DIGIT_W - 1) {1'b0}}, pt_s7, 1'b0};
+        pt5_s8 <= {{DIGIT_W{1'b0}}, pt_s7} + {1'b0, pt_s7, 2'b00};
+        pt7_s8 <= {pt_s7, 3'b000} - {{DIGIT_W{1'b0}}, pt_s7};
         thr_s8 <= thr_s7;
       end
 
-      // Stage 9, weight and weighted pT
-      assign ram_w  = wt_ram_rdata[(wt_bank_pipe[8]*LANES+l)*WGT_W+:WGT_W];
-      assign weight = wt_bypass_pipe[8] ? WGT_ONE : (rd_s8 ? ram_w : {WGT_W{1'b0}});
+      // STAGE 9, WEIGHT AND DIGIT TERMS
+      assign ram_w                      = wt_ram_rdata[(wt_bank_s8*LANES+l)*WGT_W+:WGT_W];
+      assign weight                     = wt_bypass_s8 ? WGT_ONE : (rd_s8 ? ram_w : {WGT_W{1'b0}});
+      assign multiple[0*TERM_W+:TERM_W] = {TERM_W{1'b0}};
+      assign multiple[1*TERM_W+:TERM_W] = {{DIGIT_W{1'b0}}, pt_s8};
+      assign multiple[2*TERM_W+:TERM_W] = {{(DIGIT_W - 1) {1'b0}}, pt_s8, 1'b0};
+      assign multiple[3*TERM_W+:TERM_W] = pt3_s8;
+      assign multiple[4*TERM_W+:TERM_W] = {1'b0, pt_s8, 2'b00};
+      assign multiple[5*TERM_W+:TERM_W] = pt5_s8;
+      assign multiple[6*TERM_W+:TERM_W] = {pt3_s8[TERM_W-2:0], 1'b0};
+      assign multiple[7*TERM_W+:TERM_W] = pt7_s8;
 
-      always @(posedge clk) begin
-        wprod_s9  <= word_pipe[8][AVP_PT_LSB+:AVP_PT_W] * weight + WPT_ROUND;
-        weight_s9 <= weight;
-        thr_s9    <= thr_s8;
+      always @(posedge wt_stage_gclk[9]) begin
+        for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+          term_s9[digit*TERM_W+:TERM_W] <= multiple[weight[digit*DIGIT_W+:DIGIT_W]*TERM_W+:TERM_W];
+        end
+        weight_s9  <= weight;
+        thr_neg_s9 <= CMP_ROUND - {{(CMP_W - THR_W - WPT_SHIFT) {1'b0}}, thr_s8, {WPT_SHIFT{1'b0}}};
       end
 
-      // Stage 10, threshold and output word
-      assign wpt = wprod_s9[WPT_SHIFT+:AVP_PT_W];
-      assign unused_round = &{1'b0, wprod_s9[WPT_SHIFT-1:0]};
+      // STAGE 10, WEIGHTED PT, THRESHOLD AND OUTPUT WORD
+      // The threshold is compared on a sum of its own beside the weighted pT,
+      // so that the compare does not wait for the weighted pT.
+      assign wprod = {{(WPROD_W - TERM_W) {1'b0}}, term_s9[0*TERM_W+:TERM_W]}
+                   + {{(WPROD_W - TERM_W - DIGIT_W) {1'b0}}, term_s9[1*TERM_W+:TERM_W], {DIGIT_W{1'b0}}}
+                   + {term_s9[2*TERM_W+:TERM_W], {(2 * DIGIT_W) {1'b0}}} + WPT_ROUND;
+      assign wcmp  = {{(CMP_W - TERM_W) {1'b0}}, term_s9[0*TERM_W+:TERM_W]}
+                   + {{(CMP_W - TERM_W - DIGIT_W) {1'b0}}, term_s9[1*TERM_W+:TERM_W], {DIGIT_W{1'b0}}}
+                   + {1'b0, term_s9[2*TERM_W+:TERM_W], {(2 * DIGIT_W) {1'b0}}} + thr_neg_s9;
+      assign wpt = wprod[WPT_SHIFT+:AVP_PT_W];
+      assign unused_bits = &{
+        1'b0,
+        wprod[WPT_SHIFT-1:0],
+        wprod[WPROD_W-1],
+        chi_lo[AVP_CHI_MANT_SH-1:0],
+        pt3_s8[TERM_W-1],
+        field_chain[9*FIELD_W+FIELD_INCONE]
+      };
 
       assign word_out = {
-        word_pipe[9][DATA_W-1:AVP_Z0_LSB+AVP_Z0_W],
+        word_s9[DATA_W-1:AVP_Z0_LSB+AVP_Z0_W],
         {(AVP_Z0_W - WGT_W) {1'b0}},
         weight_s9,
-        word_pipe[9][AVP_Z0_LSB-1:AVP_PT_LSB+AVP_PT_W],
+        word_s9[AVP_Z0_LSB-1:AVP_PT_LSB+AVP_PT_W],
         wpt
       };
 
@@ -502,28 +620,14 @@ module avp_weight (
         if (!rst_n) begin
           wt_keep[l] <= 1'b0;
         end else begin
-          wt_keep[l] <= wt_v_pipe[9] && (kind_pipe[9] == KIND_NEUTRAL) && (wt_bypass_pipe[9] || (wpt >= thr_s9));
+          wt_keep[l] <= wt_v_pipe[9] && (kind_s9 == KIND_NEUTRAL) && (wt_bypass_s9 || !wcmp[CMP_W-1]);
         end
       end
 
-      always @(posedge clk) begin
-        wt_key[l*AVP_PT_W+:AVP_PT_W] <= wt_bypass_pipe[9] ? word_pipe[9][AVP_PT_LSB+:AVP_PT_W] : wpt;
-        wt_idx[l*IDX_W+:IDX_W]       <= idx_pipe[9];
-        wt_word[l*DATA_W+:DATA_W]    <= wt_bypass_pipe[9] ? word_pipe[9] : word_out;
-      end
-
-      // Slot field delay line
-      always @(posedge clk) begin
-        kind_pipe[2]   <= kind_s1;
-        incone_pipe[2] <= incone_s1;
-        word_pipe[2]   <= word_s1;
-        idx_pipe[2]    <= idx_s1;
-        for (stage = 3; stage <= 9; stage = stage + 1) begin
-          kind_pipe[stage]   <= kind_pipe[stage-1];
-          incone_pipe[stage] <= incone_pipe[stage-1];
-          word_pipe[stage]   <= word_pipe[stage-1];
-          idx_pipe[stage]    <= idx_pipe[stage-1];
-        end
+      always @(posedge wt_stage_gclk[STAGES]) begin
+        wt_key[l*AVP_PT_W+:AVP_PT_W] <= wt_bypass_s9 ? word_s9[AVP_PT_LSB+:AVP_PT_W] : wpt;
+        wt_idx[l*IDX_W+:IDX_W]       <= idx_s9;
+        wt_word[l*DATA_W+:DATA_W]    <= wt_bypass_s9 ? word_s9 : word_out;
       end
     end
   endgenerate

@@ -182,5 +182,5 @@ bind avp_weight avp_weight_chk #(
   .wt_idx       (wt_idx),
   .wt_word      (wt_word),
   .lane_rd      (wt_lane_rd),
-  .lane_rd_bank (wt_bank_pipe[7])
+  .lane_rd_bank (wt_bank_s7)
 );

@@ -13,6 +13,7 @@ RUNS = [
         "avp_weight",
         "test_weight",
         [
+            "rtl/avp_clock_gate.v",
             "rtl/avp_ram_1rw.v",
             "rtl/avp_weight.v",
         ],
