@@ -46,8 +46,9 @@ module avp_pu_estimator (
   localparam integer MAG_HALF = ALPHA_W / 2;
   localparam integer DN_W = 2;  // samples of one zone in one cycle
   localparam integer STEP_W = 5;
-  localparam integer T_LO = T_W / 2;  // carry-select split of the square sum
+  localparam integer T_LO = T_W / 2;  // lower half of the square sum
   localparam integer T_HI = T_W - T_LO;
+  localparam integer T_CARRY_W = (LANES < 2) ? 1 : ((LANES < 4) ? 2 : 3);  // lower half carry of one add
   localparam integer FOLD_LAST = AVP_SCH_FOLD_END - AVP_SCH_FOLD;
 
   localparam [STEP_W-1:0] COMMIT_STEP = FOLD_LAST[STEP_W-1:0];
@@ -78,22 +79,22 @@ module avp_pu_estimator (
   // SAMPLE PIPELINE CONTROL
 
   // Bit k of each pipe is sample stage k
-  reg  [      5:1] pe_smp_v_pipe;
-  reg  [      5:1] pe_smp_set_pipe;
+  reg  [      4:1] pe_smp_v_pipe;
+  reg  [      4:1] pe_smp_set_pipe;
   reg  [LANES-1:0] pe_smp_take_p1;
   reg  [LANES-1:0] pe_smp_take_p2;
   reg  [LANES-1:0] pe_smp_take_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pe_smp_v_pipe   <= 5'd0;
-      pe_smp_set_pipe <= 5'd0;
+      pe_smp_v_pipe   <= 4'd0;
+      pe_smp_set_pipe <= 4'd0;
       pe_smp_take_p1  <= {LANES{1'b0}};
       pe_smp_take_p2  <= {LANES{1'b0}};
       pe_smp_take_p3  <= {LANES{1'b0}};
     end else begin
-      pe_smp_v_pipe   <= {pe_smp_v_pipe[4:1], wt_pe_v};
-      pe_smp_set_pipe <= {pe_smp_set_pipe[4:1], wt_pe_tag[0]};
+      pe_smp_v_pipe   <= {pe_smp_v_pipe[3:1], wt_pe_v};
+      pe_smp_set_pipe <= {pe_smp_set_pipe[3:1], wt_pe_tag[0]};
       pe_smp_take_p1  <= wt_pe_take & {LANES{wt_pe_v}};
       pe_smp_take_p2  <= pe_smp_take_p1;
       pe_smp_take_p3  <= pe_smp_take_p2;
@@ -105,15 +106,15 @@ module avp_pu_estimator (
   avp_clock_gate u_gate_sample (
     .clk    (clk),
     .rst_n  (rst_n),
-    .en     (wt_pe_v || (|pe_smp_v_pipe[4:1])),
+    .en     (wt_pe_v || (|pe_smp_v_pipe[3:1])),
     .test_en(1'b0),
     .gclk   (pe_smp_gclk)
   );
 
   // SAMPLE LANES
 
-  wire [   LANES*ALPHA_W-1:0] pe_smp_alpha_p4;
-  wire [     LANES*ZONES-1:0] pe_smp_hit_p4;
+  wire [   LANES*ALPHA_W-1:0] pe_smp_alpha_p3;
+  wire [     LANES*ZONES-1:0] pe_smp_hit_p3;  // sample of lane l taken in zone z at l * ZONES + z
   wire [LANES*ZONES*SQ_W-1:0] pe_smp_sq_p4;
 
   genvar l;
@@ -129,8 +130,6 @@ module avp_pu_estimator (
       reg [ALPHA_W-1:0] sq_ll_p3;
       reg [ALPHA_W-1:0] alpha_p3;
       reg [ZONE_W-1:0] zone_p3;
-      reg [ALPHA_W-1:0] alpha_p4;
-      reg [ZONES-1:0] hit_p4;  // sample taken in zone z
       reg [ZONES*SQ_W-1:0] sq_p4;  // square in the slot of its zone, zero elsewhere
       integer zone_slot;
 
@@ -154,9 +153,6 @@ module avp_pu_estimator (
         sq_ll_p3 <= mag_lo * mag_lo;
         alpha_p3 <= alpha_p2;
         zone_p3  <= zone_p2;
-
-        alpha_p4 <= alpha_p3;
-        hit_p4   <= hit;
       end
 
       // The square is steered to its zone here, because masking it in front
@@ -167,68 +163,65 @@ module avp_pu_estimator (
         end
       end
 
-      assign pe_smp_alpha_p4[l*ALPHA_W+:ALPHA_W]    = alpha_p4;
-      assign pe_smp_hit_p4[l*ZONES+:ZONES]          = hit_p4;
+      assign pe_smp_alpha_p3[l*ALPHA_W+:ALPHA_W]    = alpha_p3;
+      assign pe_smp_hit_p3[l*ZONES+:ZONES]          = hit;
       assign pe_smp_sq_p4[l*ZONES*SQ_W+:ZONES*SQ_W] = sq_p4;
     end
   endgenerate
 
-  // ZONE INCREMENTS
-  wire [       ZONES*DN_W-1:0] pe_dn_p5;
-  wire [ZONES*(ALPHA_W+1)-1:0] pe_ds_p5;
-  wire [       ZONES*SQ_W-1:0] pe_dt_p5;
+  // ZONE INCREMENTS OF THE COUNT AND THE ALPHA SUM
+  wire [       ZONES*DN_W-1:0] pe_dn_p4;
+  wire [ZONES*(ALPHA_W+1)-1:0] pe_ds_p4;
 
   genvar z;
   generate
     for (z = 0; z < ZONES; z = z + 1) begin : g_zone_inc
       reg     [   DN_W-1:0] dn;
       reg     [  ALPHA_W:0] ds;
-      reg     [   SQ_W-1:0] dt;
-      reg     [   DN_W-1:0] dn_p5;
-      reg     [  ALPHA_W:0] ds_p5;
-      reg     [   SQ_W-1:0] dt_p5;
+      reg     [   DN_W-1:0] dn_p4;
+      reg     [  ALPHA_W:0] ds_p4;
       reg     [ALPHA_W-1:0] lane_alpha;
       integer               lane;
 
       always @(*) begin
         dn = {DN_W{1'b0}};
         ds = {(ALPHA_W + 1) {1'b0}};
-        dt = {SQ_W{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          lane_alpha = pe_smp_alpha_p4[lane*ALPHA_W+:ALPHA_W];
-          dt         = dt + pe_smp_sq_p4[(lane*ZONES+z)*SQ_W+:SQ_W];
-          if (pe_smp_hit_p4[lane*ZONES+z]) begin
-            dn = dn + 1'b1;
-            ds = ds + {lane_alpha[ALPHA_W-1], lane_alpha};
-          end
+          lane_alpha = pe_smp_hit_p3[lane*ZONES+z] ? pe_smp_alpha_p3[lane*ALPHA_W+:ALPHA_W] : {ALPHA_W{1'b0}};
+          dn         = dn + {{(DN_W - 1) {1'b0}}, pe_smp_hit_p3[lane*ZONES+z]};
+          ds         = ds + {lane_alpha[ALPHA_W-1], lane_alpha};
         end
       end
 
       always @(posedge pe_smp_gclk) begin
-        dn_p5 <= dn;
-        ds_p5 <= ds;
-        dt_p5 <= dt;
+        dn_p4 <= dn;
+        ds_p4 <= ds;
       end
 
-      assign pe_dn_p5[z*DN_W+:DN_W]             = dn_p5;
-      assign pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1] = ds_p5;
-      assign pe_dt_p5[z*SQ_W+:SQ_W]             = dt_p5;
+      assign pe_dn_p4[z*DN_W+:DN_W]             = dn_p4;
+      assign pe_ds_p4[z*(ALPHA_W+1)+:ALPHA_W+1] = ds_p4;
     end
   endgenerate
 
   // SUM SETS
   // Each region clears the set of its tag bit 0 at its alpha strobe, before
   // its first sample. Region n - 2 left that set by then, fold slot included.
-  // The gate opens only to clear or add, so the add needs no enable of its own.
-  wire [SETS*ZONES*N_W-1:0] pe_cnt_flat;
-  wire [SETS*ZONES*S_W-1:0] pe_ssum_flat;
-  wire [SETS*ZONES*T_W-1:0] pe_tsum_flat;
+  // The increments of stage 4 are added straight into the set of their
+  // region, and the gate opens only to clear or add, so the adds need no enable.
+  // The square sum is kept in two halves, and the carry out of the lower half
+  // enters the upper half with the next add, because a 36-bit add behind the
+  // lane sum missed the clock. The carry of the last add is taken in when the
+  // fold slot reads the sum.
+  wire [      SETS*ZONES*N_W-1:0] pe_cnt_flat;
+  wire [      SETS*ZONES*S_W-1:0] pe_ssum_flat;
+  wire [      SETS*ZONES*T_W-1:0] pe_tsum_flat;  // without the carry of the last add
+  wire [SETS*ZONES*T_CARRY_W-1:0] pe_tcarry_flat;
 
   genvar s;
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
-      wire add = pe_smp_v_pipe[5] && (pe_smp_set_pipe[5] == s);
+      wire add = pe_smp_v_pipe[4] && (pe_smp_set_pipe[4] == s);
       wire set_gclk;
 
       avp_clock_gate u_gate (
@@ -240,33 +233,48 @@ module avp_pu_estimator (
       );
 
       for (z = 0; z < ZONES; z = z + 1) begin : g_zone
-        reg  [  N_W-1:0] cnt_q;
-        reg  [  S_W-1:0] ssum_q;
-        reg  [  T_W-1:0] tsum_q;
-        wire [ALPHA_W:0] ds = pe_ds_p5[z*(ALPHA_W+1)+:ALPHA_W+1];
-        wire [  T_W-1:0] dt = {{(T_W - SQ_W) {1'b0}}, pe_dt_p5[z*SQ_W+:SQ_W]};
+        reg     [           N_W-1:0] cnt_q;
+        reg     [           S_W-1:0] ssum_q;
+        reg     [          T_LO-1:0] tsum_lo_q;
+        reg     [          T_HI-1:0] tsum_hi_q;
+        reg     [     T_CARRY_W-1:0] tcarry_q;  // lower half carry of the last add
+        reg     [T_LO+T_CARRY_W-1:0] tsum_lo_next;
+        reg     [          T_HI-1:0] tsum_hi_next;
+        reg     [          SQ_W-1:0] lane_sq;
+        integer                      lane;
+        wire    [         ALPHA_W:0] ds = pe_ds_p4[z*(ALPHA_W+1)+:ALPHA_W+1];
 
-        // Both upper sums are formed and the lower carry picks one, because
-        // synthesis built the whole sum as one ripple adder that missed the clock.
-        wire [   T_LO:0] tsum_lo = {1'b0, tsum_q[T_LO-1:0]} + {1'b0, dt[T_LO-1:0]};
-        wire [ T_HI-1:0] tsum_hi = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO];
-        wire [ T_HI-1:0] tsum_hi_inc = tsum_q[T_W-1:T_LO] + dt[T_W-1:T_LO] + 1'b1;
-
-        always @(posedge set_gclk) begin
-          if (clear) begin
-            cnt_q  <= {N_W{1'b0}};
-            ssum_q <= {S_W{1'b0}};
-            tsum_q <= {T_W{1'b0}};
-          end else begin
-            cnt_q  <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p5[z*DN_W+:DN_W]};
-            ssum_q <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
-            tsum_q <= {tsum_lo[T_LO] ? tsum_hi_inc : tsum_hi, tsum_lo[T_LO-1:0]};
+        // The squares are zero outside their zone
+        always @(*) begin
+          tsum_lo_next = {{T_CARRY_W{1'b0}}, tsum_lo_q};
+          tsum_hi_next = tsum_hi_q + {{(T_HI - T_CARRY_W) {1'b0}}, tcarry_q};
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            lane_sq      = pe_smp_sq_p4[(lane*ZONES+z)*SQ_W+:SQ_W];
+            tsum_lo_next = tsum_lo_next + {{T_CARRY_W{1'b0}}, lane_sq[T_LO-1:0]};
+            tsum_hi_next = tsum_hi_next + {{(T_W - SQ_W) {1'b0}}, lane_sq[SQ_W-1:T_LO]};
           end
         end
 
-        assign pe_cnt_flat[(s*ZONES+z)*N_W+:N_W]  = cnt_q;
-        assign pe_ssum_flat[(s*ZONES+z)*S_W+:S_W] = ssum_q;
-        assign pe_tsum_flat[(s*ZONES+z)*T_W+:T_W] = tsum_q;
+        always @(posedge set_gclk) begin
+          if (clear) begin
+            cnt_q     <= {N_W{1'b0}};
+            ssum_q    <= {S_W{1'b0}};
+            tsum_lo_q <= {T_LO{1'b0}};
+            tsum_hi_q <= {T_HI{1'b0}};
+            tcarry_q  <= {T_CARRY_W{1'b0}};
+          end else begin
+            cnt_q     <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
+            ssum_q    <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
+            tsum_lo_q <= tsum_lo_next[T_LO-1:0];
+            tsum_hi_q <= tsum_hi_next;
+            tcarry_q  <= tsum_lo_next[T_LO+:T_CARRY_W];
+          end
+        end
+
+        assign pe_cnt_flat[(s*ZONES+z)*N_W+:N_W]                = cnt_q;
+        assign pe_ssum_flat[(s*ZONES+z)*S_W+:S_W]               = ssum_q;
+        assign pe_tsum_flat[(s*ZONES+z)*T_W+:T_W]               = {tsum_hi_q, tsum_lo_q};
+        assign pe_tcarry_flat[(s*ZONES+z)*T_CARRY_W+:T_CARRY_W] = tcarry_q;
       end
     end
   endgenerate
@@ -362,10 +370,13 @@ module avp_pu_estimator (
   end
 
   // ZONE ISSUE, ONE ZONE PER CYCLE FROM STEP 1
-  wire                 pe_issue_v = pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}}) && (pe_fold_step <= ISSUE_LAST);
-  wire [   ZONE_W-1:0] pe_issue_zone = pe_fold_step[ZONE_W-1:0] - 1'b1;
-  wire [     ZONE_W:0] pe_issue_entry = {pe_ctx_tag[0], pe_issue_zone};
-  wire [      N_W-1:0] pe_issue_n = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
+  wire pe_issue_v = pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}}) && (pe_fold_step <= ISSUE_LAST);
+  wire [ZONE_W-1:0] pe_issue_zone = pe_fold_step[ZONE_W-1:0] - 1'b1;
+  wire [ZONE_W:0] pe_issue_entry = {pe_ctx_tag[0], pe_issue_zone};
+  wire [N_W-1:0] pe_issue_n = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
+  wire [T_W-1:0] pe_issue_tsum = pe_tsum_flat[pe_issue_entry*T_W+:T_W];
+  wire [     T_HI-1:0] pe_issue_t_hi = pe_issue_tsum[T_W-1:T_LO]
+                                     + {{(T_HI - T_CARRY_W) {1'b0}}, pe_tcarry_flat[pe_issue_entry*T_CARRY_W+:T_CARRY_W]};
   wire [M_W*ZONES-1:0] pe_m_flat;
   wire [Q_W*ZONES-1:0] pe_q_flat;
 
@@ -379,7 +390,7 @@ module avp_pu_estimator (
     .pe_fold_shift  (pe_ctx_shift),
     .pe_fold_n      (pe_issue_n),
     .pe_fold_s      (pe_ssum_flat[pe_issue_entry*S_W+:S_W]),
-    .pe_fold_t      (pe_tsum_flat[pe_issue_entry*T_W+:T_W]),
+    .pe_fold_t      ({pe_issue_t_hi, pe_issue_tsum[T_LO-1:0]}),
     .pe_fold_m      (pe_m_flat[pe_issue_zone*M_W+:M_W]),
     .pe_fold_q      (pe_q_flat[pe_issue_zone*Q_W+:Q_W]),
     .pe_fold_pu_mean(pe_ctx_pu_mean[pe_issue_zone*ALPHA_W+:ALPHA_W]),

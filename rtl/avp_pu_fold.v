@@ -61,14 +61,19 @@ module avp_pu_fold (
   localparam integer TQH_W = 2 * T_PART + TPH_W;
   localparam integer TQH_KEEP = Q_W - RC_LO;  // bits of the high sum below 2^48
   localparam integer VS_W = ROM_W + V1 - 8;  // seeded variance, shift 32 - p for p >= 8
-  localparam integer D_W = Q_W + 1;  // signed differences
+  localparam integer D_W = Q_W + 1;  // signed variance
   localparam integer Q_LO = Q_W / 2;  // lower half of a split mean square sum
   localparam integer Q_HI = Q_W - Q_LO;
-  localparam integer M_LO = (M_W + 1) / 2;  // lower half of the split mean sum
-  localparam integer M_HI = M_W + 1 - M_LO;
+  localparam integer M_LO = M_W / 2;  // lower half of the split mean sum
+  localparam integer M_HI = M_W - M_LO;
+  localparam integer V_LO = Q_W / 2;  // lower half of the variance
+  localparam integer V_HI = D_W - V_LO;
+  localparam integer CARRY_W = 2;  // carry out of a lower half of three or four operands
+  localparam integer MASK_W = (1 << SHIFT_W) - 1;  // bits a shift can move out
   localparam integer MH_W = M_W - 10;  // M >>> 10, LSB 2^-16
-  localparam integer MH_HALF = MH_W / 2;
   localparam integer MH2_W = 2 * MH_W;
+  localparam integer BYTE_W = 8;
+  localparam integer PP_W = 2 * BYTE_W;  // product of two bytes of |Mh|
   localparam integer MEAN_SH = 16;  // M >>> 16 is MEAN
   localparam integer MEAN_W = M_W - MEAN_SH;
   localparam integer PM_SH = 16;  // M = PU_MEAN * 2^16
@@ -115,20 +120,9 @@ module avp_pu_fold (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_v_pipe     <= {LAST{1'b0}};
-      pf_apply_pipe <= {LAST{1'b0}};
-      pf_first_pipe <= {LAST{1'b0}};
-      for (stage = 1; stage <= LAST; stage = stage + 1) begin
-        pf_zone_pipe[stage] <= {ZONE_W{1'b0}};
-      end
+      pf_v_pipe <= {LAST{1'b0}};
     end else begin
-      pf_v_pipe       <= {pf_v_pipe[LAST-1:1], pe_fold_v};
-      pf_apply_pipe   <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
-      pf_first_pipe   <= {pf_first_pipe[LAST-1:1], pe_fold_first};
-      pf_zone_pipe[1] <= pe_fold_zone;
-      for (stage = 2; stage <= LAST; stage = stage + 1) begin
-        pf_zone_pipe[stage] <= pf_zone_pipe[stage-1];
-      end
+      pf_v_pipe <= {pf_v_pipe[LAST-1:1], pe_fold_v};
     end
   end
 
@@ -148,6 +142,16 @@ module avp_pu_fold (
     .test_en(1'b0),
     .gclk   (pf_gclk)
   );
+
+  // The zone and its flags travel with the datapath
+  always @(posedge pf_gclk) begin
+    pf_apply_pipe   <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
+    pf_first_pipe   <= {pf_first_pipe[LAST-1:1], pe_fold_first};
+    pf_zone_pipe[1] <= pe_fold_zone;
+    for (stage = 2; stage <= LAST; stage = stage + 1) begin
+      pf_zone_pipe[stage] <= pf_zone_pipe[stage-1];
+    end
+  end
 
   // SHARED RECIPROCAL TABLE
   // Restart reads it for a zone in stage 2 and the fold in stage 12. The four
@@ -213,10 +217,11 @@ module avp_pu_fold (
     pf_seed_frac = pf_seed_align[FRAC_W-1:0];
   end
 
-  // One copy of RC for the S products and one for each slice of T. The keep
+  // One copy of RC for each half of S and each slice of T. The keep
   // attribute stops synthesis from merging them, because one shared copy
   // drove over 50 product cells through its recoding and missed the clock.
-  (* keep *)reg [   RC_W-1:0] pf_rc_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_slo_s2;
+  (* keep *)reg [   RC_W-1:0] pf_rc_shi_s2;
   (* keep *)reg [   RC_W-1:0] pf_rc_t0_s2;
   (* keep *)reg [   RC_W-1:0] pf_rc_t1_s2;
   (* keep *)reg [   RC_W-1:0] pf_rc_t2_s2;
@@ -230,7 +235,8 @@ module avp_pu_fold (
   reg [ALPHA_W-1:0] pf_pu_mean_s2;
 
   always @(posedge pf_gclk) begin
-    pf_rc_s2        <= pf_rc;
+    pf_rc_slo_s2    <= pf_rc;
+    pf_rc_shi_s2    <= pf_rc;
     pf_rc_t0_s2     <= pf_rc;
     pf_rc_t1_s2     <= pf_rc;
     pf_rc_t2_s2     <= pf_rc;
@@ -250,8 +256,8 @@ module avp_pu_fold (
   // 18-bit halves were too long for one cycle.
   wire        [    S_LO-1:0] pf_s_lo = pf_s_s2[S_LO-1:0];
   wire signed [    S_HI-1:0] pf_s_hi = pf_s_s2[S_W-1:S_LO];
-  wire signed [     RC_LO:0] pf_rc_lo = {1'b0, pf_rc_s2[RC_LO-1:0]};
-  wire signed [     RC_HI:0] pf_rc_hi = {1'b0, pf_rc_s2[RC_W-1:RC_LO]};
+  wire signed [     RC_LO:0] pf_rc_lo = {1'b0, pf_rc_shi_s2[RC_LO-1:0]};
+  wire signed [     RC_HI:0] pf_rc_hi = {1'b0, pf_rc_shi_s2[RC_W-1:RC_LO]};
   wire        [MAG_HALF-1:0] pf_pm_hi = pf_pm_mag_s2[ALPHA_W-1:MAG_HALF];
   wire        [MAG_HALF-1:0] pf_pm_lo = pf_pm_mag_s2[MAG_HALF-1:0];
   wire        [  T_PART-1:0] pf_t0 = pf_t_s2[T_PART-1:0];
@@ -279,8 +285,8 @@ module avp_pu_fold (
   reg         [ ALPHA_W-1:0] pf_pu_mean_s3;
 
   always @(posedge pf_gclk) begin
-    pf_sp_ll_s3    <= pf_s_lo * pf_rc_s2[RC_LO-1:0];
-    pf_sp_lh_s3    <= pf_s_lo * pf_rc_s2[RC_W-1:RC_LO];
+    pf_sp_ll_s3    <= pf_s_lo * pf_rc_slo_s2[RC_LO-1:0];
+    pf_sp_lh_s3    <= pf_s_lo * pf_rc_slo_s2[RC_W-1:RC_LO];
     pf_sp_hl_s3    <= pf_s_hi * pf_rc_lo;
     pf_sp_hh_s3    <= pf_s_hi * pf_rc_hi;
     pf_tp_l0_s3    <= pf_t0 * pf_rc_t0_s2[RC_LO-1:0];
@@ -338,16 +344,25 @@ module avp_pu_fold (
     pf_q_s4 <= pf_q_s3;
   end
 
-  // STAGE 5, SEEDED MEAN SQUARE, LOWER REGION MEAN SQUARE AND MEAN DIFFERENCE
+  // STAGE 5, SEEDED MEAN SQUARE, LOWER REGION MEAN SQUARE, SHIFTED MEANS
+  // The step (m - M) >>> s is formed as (m >>> s) - (M >>> s) - borrow, with
+  // the borrow set when the low s bits of m are below those of M, because the
+  // 35-bit difference ahead of the shift missed the clock. A zone that does
+  // not fold shifts M in place of m, which gives a zero step.
   // The region mean square is added in two halves over stages 5 and 6 with the
   // carry registered, because the 48-bit sum missed the clock in one stage.
-  wire [Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
-                            + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
+  wire [      Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
+                                  + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
   wire [Q_W-1:0] pf_qr_a = {{(Q_W - TQL_W) {1'b0}}, pf_tq_lo_s4};
   wire [Q_W-1:0] pf_qr_b = {pf_tq_hi_s4, {RC_LO{1'b0}}};
+  wire [MASK_W-1:0] pf_m_mask = ~({MASK_W{1'b1}} << pf_shift_s4);
+  wire [M_W-1:0] pf_mr_shifted = $signed(pf_mr_s4) >>> pf_shift_s4;
+  wire [M_W-1:0] pf_m_in_shifted = $signed(pf_m_in_s4) >>> pf_shift_s4;
 
-  reg signed [M_W:0] pf_dm_s5;
   reg [M_W-1:0] pf_m_in_s5;
+  reg [M_W-1:0] pf_ma_s5;  // m >>> s, or M >>> s without a fold
+  reg [M_W-1:0] pf_mb_s5;  // M >>> s
+  reg pf_m_borrow_s5;
   reg [Q_W-1:0] pf_q_seed_s5;
   reg [Q_LO:0] pf_qr_lo_s5;  // lower half and its carry
   reg [Q_HI-1:0] pf_qr_hi_a_s5;
@@ -356,122 +371,163 @@ module avp_pu_fold (
   reg [Q_W-1:0] pf_q_s5;
 
   always @(posedge pf_gclk) begin
-    pf_dm_s5      <= {pf_mr_s4[M_W-1], pf_mr_s4} - {pf_m_in_s4[M_W-1], pf_m_in_s4};
-    pf_m_in_s5    <= pf_m_in_s4;
-    pf_q_seed_s5  <= pf_q_seed;
-    pf_qr_lo_s5   <= {1'b0, pf_qr_a[Q_LO-1:0]} + {1'b0, pf_qr_b[Q_LO-1:0]};
-    pf_qr_hi_a_s5 <= pf_qr_a[Q_W-1:Q_LO];
-    pf_qr_hi_b_s5 <= pf_qr_b[Q_W-1:Q_LO];
-    pf_shift_s5   <= pf_shift_s4;
-    pf_q_s5       <= pf_q_s4;
+    pf_m_in_s5     <= pf_m_in_s4;
+    pf_ma_s5       <= pf_apply_pipe[4] ? pf_mr_shifted : pf_m_in_shifted;
+    pf_mb_s5       <= pf_m_in_shifted;
+    pf_m_borrow_s5 <= pf_apply_pipe[4] && ((pf_mr_s4[MASK_W-1:0] & pf_m_mask) < (pf_m_in_s4[MASK_W-1:0] & pf_m_mask));
+    pf_q_seed_s5   <= pf_q_seed;
+    pf_qr_lo_s5    <= {1'b0, pf_qr_a[Q_LO-1:0]} + {1'b0, pf_qr_b[Q_LO-1:0]};
+    pf_qr_hi_a_s5  <= pf_qr_a[Q_W-1:Q_LO];
+    pf_qr_hi_b_s5  <= pf_qr_b[Q_W-1:Q_LO];
+    pf_shift_s5    <= pf_shift_s4;
+    pf_q_s5        <= pf_q_s4;
   end
 
-  // STAGE 6, SHIFTED MEAN STEP AND LOWER NEW MEAN, MEAN SQUARE BEFORE THE FOLD, UPPER REGION MEAN SQUARE
-  // A zone that does not fold gets a zero step, which keeps the select off the adders.
-  // The new mean is added in two halves over stages 6 and 7 with the carry
-  // registered, because the 35-bit sum missed the clock in one stage.
-  wire signed [      M_W:0] pf_dm_shifted = pf_dm_s5 >>> pf_shift_s5;
-  wire        [      M_W:0] pf_dm_step = pf_apply_pipe[5] ? pf_dm_shifted : {(M_W + 1) {1'b0}};
-  wire        [      M_W:0] pf_m_in_wide = {pf_m_in_s5[M_W-1], pf_m_in_s5};
-  reg         [     M_LO:0] pf_m_lo_s6;  // lower half and its carry
-  reg         [   M_HI-1:0] pf_m_hi_a_s6;
-  reg         [   M_HI-1:0] pf_m_hi_b_s6;
-  reg         [    Q_W-1:0] pf_q_in_s6;
-  reg         [    Q_W-1:0] pf_qr_s6;
-  reg         [SHIFT_W-1:0] pf_shift_s6;
+  // STAGE 6, LOWER NEW MEAN, MEAN SQUARE BEFORE THE FOLD, UPPER REGION MEAN SQUARE
+  // M + step = M + (m >>> s) + ~(M >>> s) + 1 - borrow, in two halves
+  wire [M_LO+CARRY_W-1:0] pf_m_lo = {{CARRY_W{1'b0}}, pf_m_in_s5[M_LO-1:0]} + {{CARRY_W{1'b0}}, pf_ma_s5[M_LO-1:0]}
+                                  + {{CARRY_W{1'b0}}, ~pf_mb_s5[M_LO-1:0]} + {{(M_LO + CARRY_W - 1) {1'b0}}, !pf_m_borrow_s5};
+
+  reg [M_LO+CARRY_W-1:0] pf_m_lo_s6;  // lower half and its carry
+  reg [M_HI-1:0] pf_m_in_hi_s6;
+  reg [M_HI-1:0] pf_ma_hi_s6;
+  reg [M_HI-1:0] pf_mb_inv_hi_s6;
+  reg [Q_W-1:0] pf_q_in_s6;
+  reg [Q_W-1:0] pf_qr_s6;
+  reg [SHIFT_W-1:0] pf_shift_s6;
 
   always @(posedge pf_gclk) begin
-    pf_m_lo_s6   <= {1'b0, pf_m_in_wide[M_LO-1:0]} + {1'b0, pf_dm_step[M_LO-1:0]};
-    pf_m_hi_a_s6 <= pf_m_in_wide[M_W:M_LO];
-    pf_m_hi_b_s6 <= pf_dm_step[M_W:M_LO];
-    pf_q_in_s6   <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
-    pf_qr_s6     <= {pf_qr_hi_a_s5 + pf_qr_hi_b_s5 + {{(Q_HI - 1) {1'b0}}, pf_qr_lo_s5[Q_LO]}, pf_qr_lo_s5[Q_LO-1:0]};
-    pf_shift_s6  <= pf_shift_s5;
+    pf_m_lo_s6 <= pf_m_lo;
+    pf_m_in_hi_s6 <= pf_m_in_s5[M_W-1:M_LO];
+    pf_ma_hi_s6 <= pf_ma_s5[M_W-1:M_LO];
+    pf_mb_inv_hi_s6 <= ~pf_mb_s5[M_W-1:M_LO];
+    pf_q_in_s6 <= pf_first_pipe[5] ? pf_q_seed_s5 : pf_q_s5;
+    pf_qr_s6 <= {pf_qr_hi_a_s5 + pf_qr_hi_b_s5 + {{(Q_HI - 1) {1'b0}}, pf_qr_lo_s5[Q_LO]}, pf_qr_lo_s5[Q_LO-1:0]};
+    pf_shift_s6 <= pf_shift_s5;
   end
 
-  // STAGE 7, UPPER NEW MEAN AND MEAN SQUARE DIFFERENCE
-  wire       [   M_HI-1:0] pf_m_hi = pf_m_hi_a_s6 + pf_m_hi_b_s6 + {{(M_HI - 1) {1'b0}}, pf_m_lo_s6[M_LO]};
+  // STAGE 7, UPPER NEW MEAN, SHIFTED MEAN SQUARES
+  // The mean square step is formed as the mean step above
+  wire [  M_HI-1:0] pf_m_hi = pf_m_in_hi_s6 + pf_ma_hi_s6 + pf_mb_inv_hi_s6
+                            + {{(M_HI - CARRY_W) {1'b0}}, pf_m_lo_s6[M_LO+:CARRY_W]};
+  wire [MASK_W-1:0] pf_q_mask = ~({MASK_W{1'b1}} << pf_shift_s6);
+  wire [Q_W-1:0] pf_qr_shifted = pf_qr_s6 >> pf_shift_s6;
+  wire [Q_W-1:0] pf_q_in_shifted = pf_q_in_s6 >> pf_shift_s6;
 
-  reg        [    M_W-1:0] pf_m_new_s7;
-  reg signed [    D_W-1:0] pf_dq_s7;
-  reg        [    Q_W-1:0] pf_q_in_s7;
-  reg        [SHIFT_W-1:0] pf_shift_s7;
+  reg [M_W-1:0] pf_m_new_s7;
+  reg [Q_W-1:0] pf_q_in_s7;
+  reg [Q_W-1:0] pf_qa_s7;  // q >> s, or Q >> s without a fold
+  reg [Q_W-1:0] pf_qb_s7;  // Q >> s
+  reg pf_q_borrow_s7;
 
   always @(posedge pf_gclk) begin
-    pf_m_new_s7 <= {pf_m_hi[M_HI-2:0], pf_m_lo_s6[M_LO-1:0]};
-    pf_dq_s7    <= {1'b0, pf_qr_s6} - {1'b0, pf_q_in_s6};
-    pf_q_in_s7  <= pf_q_in_s6;
-    pf_shift_s7 <= pf_shift_s6;
+    pf_m_new_s7    <= {pf_m_hi, pf_m_lo_s6[M_LO-1:0]};
+    pf_q_in_s7     <= pf_q_in_s6;
+    pf_qa_s7       <= pf_apply_pipe[6] ? pf_qr_shifted : pf_q_in_shifted;
+    pf_qb_s7       <= pf_q_in_shifted;
+    pf_q_borrow_s7 <= pf_apply_pipe[6] && ((pf_qr_s6[MASK_W-1:0] & pf_q_mask) < (pf_q_in_s6[MASK_W-1:0] & pf_q_mask));
   end
 
-  // STAGE 8, SHIFTED MEAN SQUARE STEP, MEAN AND |Mh|
+  // STAGE 8, LOWER NEW MEAN SQUARE, MEAN AND |Mh|
   wire [MEAN_W-1:0] pf_mean_wide = pf_m_new_s7[M_W-1:MEAN_SH];
   wire [MH_W-1:0] pf_mh = pf_m_new_s7[M_W-1:M_W-MH_W];
   wire pf_mean_high = !pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
   wire pf_mean_low = pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
+  wire [Q_LO+CARRY_W-1:0] pf_q_lo = {{CARRY_W{1'b0}}, pf_q_in_s7[Q_LO-1:0]} + {{CARRY_W{1'b0}}, pf_qa_s7[Q_LO-1:0]}
+                                  + {{CARRY_W{1'b0}}, ~pf_qb_s7[Q_LO-1:0]} + {{(Q_LO + CARRY_W - 1) {1'b0}}, !pf_q_borrow_s7};
 
-  wire signed [D_W-1:0] pf_dq_shifted = pf_dq_s7 >>> pf_shift_s7;
-  reg signed [D_W-1:0] pf_dq_step_s8;
-  reg [Q_W-1:0] pf_q_in_s8;
+  reg [Q_LO+CARRY_W-1:0] pf_q_lo_s8;  // lower half and its carry
+  reg [Q_HI-1:0] pf_q_in_hi_s8;
+  reg [Q_HI-1:0] pf_qa_hi_s8;
+  reg [Q_HI-1:0] pf_qb_inv_hi_s8;
   reg [M_W-1:0] pf_m_new_s8;
   reg [ALPHA_W-1:0] pf_mean_s8;
   reg [MH_W-1:0] pf_mh_mag_s8;
 
   always @(posedge pf_gclk) begin
-    pf_dq_step_s8 <= pf_apply_pipe[7] ? pf_dq_shifted : {D_W{1'b0}};
-    pf_q_in_s8    <= pf_q_in_s7;
-    pf_m_new_s8   <= pf_m_new_s7;
-    pf_mean_s8    <= pf_mean_high ? MEAN_MAX : (pf_mean_low ? MEAN_MIN : pf_mean_wide[ALPHA_W-1:0]);
-    pf_mh_mag_s8  <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
+    pf_q_lo_s8      <= pf_q_lo;
+    pf_q_in_hi_s8   <= pf_q_in_s7[Q_W-1:Q_LO];
+    pf_qa_hi_s8     <= pf_qa_s7[Q_W-1:Q_LO];
+    pf_qb_inv_hi_s8 <= ~pf_qb_s7[Q_W-1:Q_LO];
+    pf_m_new_s8     <= pf_m_new_s7;
+    pf_mean_s8      <= pf_mean_high ? MEAN_MAX : (pf_mean_low ? MEAN_MIN : pf_mean_wide[ALPHA_W-1:0]);
+    pf_mh_mag_s8    <= pf_mh[MH_W-1] ? (~pf_mh + 1'b1) : pf_mh;
   end
 
-  // STAGE 9, LOWER NEW MEAN SQUARE AND PARTIAL SQUARES OF Mh
-  // The new mean square is also added in two halves, over stages 9 and 10
-  wire [MH_HALF-1:0] pf_mh_hi = pf_mh_mag_s8[MH_W-1:MH_HALF];
-  wire [MH_HALF-1:0] pf_mh_lo = pf_mh_mag_s8[MH_HALF-1:0];
+  // STAGE 9, UPPER NEW MEAN SQUARE AND BYTE PRODUCTS OF |Mh|
+  // Bytes 2, 1 and 0 of |Mh| are H, M and L
+  wire [BYTE_W-1:0] pf_mh_h = pf_mh_mag_s8[2*BYTE_W+:BYTE_W];
+  wire [BYTE_W-1:0] pf_mh_m = pf_mh_mag_s8[1*BYTE_W+:BYTE_W];
+  wire [BYTE_W-1:0] pf_mh_l = pf_mh_mag_s8[0*BYTE_W+:BYTE_W];
+  wire [  Q_HI-1:0] pf_q_hi = pf_q_in_hi_s8 + pf_qa_hi_s8 + pf_qb_inv_hi_s8
+                            + {{(Q_HI - CARRY_W) {1'b0}}, pf_q_lo_s8[Q_LO+:CARRY_W]};
 
-  reg  [   MH_W-1:0] pf_mh2_hh_s9;
-  reg  [   MH_W-1:0] pf_mh2_hl_s9;
-  reg  [   MH_W-1:0] pf_mh2_ll_s9;
-  reg  [     Q_LO:0] pf_q_lo_s9;  // lower half and its carry
-  reg  [   Q_HI-1:0] pf_q_hi_a_s9;
-  reg  [   Q_HI-1:0] pf_q_hi_b_s9;
-  reg  [    M_W-1:0] pf_m_new_s9;
-  reg  [ALPHA_W-1:0] pf_mean_s9;
+  reg [Q_W-1:0] pf_q_new_s9;
+  reg [PP_W-1:0] pf_mh_hh_s9;
+  reg [PP_W-1:0] pf_mh_hm_s9;
+  reg [PP_W-1:0] pf_mh_hl_s9;
+  reg [PP_W-1:0] pf_mh_mm_s9;
+  reg [PP_W-1:0] pf_mh_ml_s9;
+  reg [PP_W-1:0] pf_mh_ll_s9;
+  reg [M_W-1:0] pf_m_new_s9;
+  reg [ALPHA_W-1:0] pf_mean_s9;
 
   always @(posedge pf_gclk) begin
-    pf_mh2_hh_s9 <= pf_mh_hi * pf_mh_hi;
-    pf_mh2_hl_s9 <= pf_mh_hi * pf_mh_lo;
-    pf_mh2_ll_s9 <= pf_mh_lo * pf_mh_lo;
-    pf_q_lo_s9   <= {1'b0, pf_q_in_s8[Q_LO-1:0]} + {1'b0, pf_dq_step_s8[Q_LO-1:0]};
-    pf_q_hi_a_s9 <= pf_q_in_s8[Q_W-1:Q_LO];
-    pf_q_hi_b_s9 <= pf_dq_step_s8[Q_W-1:Q_LO];
-    pf_m_new_s9  <= pf_m_new_s8;
-    pf_mean_s9   <= pf_mean_s8;
+    pf_q_new_s9 <= {pf_q_hi, pf_q_lo_s8[Q_LO-1:0]};
+    pf_mh_hh_s9 <= pf_mh_h * pf_mh_h;
+    pf_mh_hm_s9 <= pf_mh_h * pf_mh_m;
+    pf_mh_hl_s9 <= pf_mh_h * pf_mh_l;
+    pf_mh_mm_s9 <= pf_mh_m * pf_mh_m;
+    pf_mh_ml_s9 <= pf_mh_m * pf_mh_l;
+    pf_mh_ll_s9 <= pf_mh_l * pf_mh_l;
+    pf_m_new_s9 <= pf_m_new_s8;
+    pf_mean_s9  <= pf_mean_s8;
   end
 
-  // STAGE 10, Mh SQUARED, UPPER NEW MEAN SQUARE
-  reg [  MH2_W-1:0] pf_mh2_s10;
-  reg [    Q_W-1:0] pf_q_new_s10;
-  reg [    M_W-1:0] pf_m_new_s10;
+  // STAGE 10, LOWER VARIANCE
+  // Mh^2 = H^2 2^32 + HM 2^25 + HL 2^17 + M^2 2^16 + ML 2^9 + L^2 in three
+  // rows without overlap. V = (Q >> 4) + ~A + ~B + ~C + 3 over D_W bits.
+  wire [MH2_W-1:0] pf_row_a = {pf_mh_hh_s9, pf_mh_mm_s9, pf_mh_ll_s9};
+  wire [MH2_W-1:0] pf_row_b = {
+    {(MH2_W - 2 * PP_W - BYTE_W - 1) {1'b0}}, pf_mh_hm_s9, pf_mh_ml_s9, {(BYTE_W + 1) {1'b0}}
+  };
+  wire [MH2_W-1:0] pf_row_c = {{(MH2_W - PP_W - 2 * BYTE_W - 1) {1'b0}}, pf_mh_hl_s9, {(2 * BYTE_W + 1) {1'b0}}};
+  wire [D_W-1:0] pf_q4 = {{(Q0_SH + 1) {1'b0}}, pf_q_new_s9[Q_W-1:Q0_SH]};
+  wire [V_LO+CARRY_W-1:0] pf_var_lo = {{CARRY_W{1'b0}}, pf_q4[V_LO-1:0]} + {{CARRY_W{1'b0}}, ~pf_row_a[V_LO-1:0]}
+                                    + {{CARRY_W{1'b0}}, ~pf_row_b[V_LO-1:0]} + {{CARRY_W{1'b0}}, ~pf_row_c[V_LO-1:0]}
+                                    + {{(V_LO + CARRY_W - 2) {1'b0}}, 2'd3};
+
+  reg [V_LO+CARRY_W-1:0] pf_var_lo_s10;  // lower half and its carry
+  reg [V_HI-1:0] pf_q4_hi_s10;
+  reg [MH2_W-V_LO-1:0] pf_row_a_hi_s10;
+  reg [MH2_W-V_LO-1:0] pf_row_b_hi_s10;
+  reg [MH2_W-V_LO-1:0] pf_row_c_hi_s10;
+  reg [Q_W-1:0] pf_q_new_s10;
+  reg [M_W-1:0] pf_m_new_s10;
   reg [ALPHA_W-1:0] pf_mean_s10;
 
   always @(posedge pf_gclk) begin
-    pf_mh2_s10   <= {pf_mh2_hh_s9, {MH_W{1'b0}}} + {{(MH_HALF - 1) {1'b0}}, pf_mh2_hl_s9, {(MH_HALF + 1) {1'b0}}}
-                  + {{MH_W{1'b0}}, pf_mh2_ll_s9};
-    pf_q_new_s10 <= {pf_q_hi_a_s9 + pf_q_hi_b_s9 + {{(Q_HI - 1) {1'b0}}, pf_q_lo_s9[Q_LO]}, pf_q_lo_s9[Q_LO-1:0]};
-    pf_m_new_s10 <= pf_m_new_s9;
-    pf_mean_s10 <= pf_mean_s9;
+    pf_var_lo_s10   <= pf_var_lo;
+    pf_q4_hi_s10    <= pf_q4[D_W-1:V_LO];
+    pf_row_a_hi_s10 <= pf_row_a[MH2_W-1:V_LO];
+    pf_row_b_hi_s10 <= pf_row_b[MH2_W-1:V_LO];
+    pf_row_c_hi_s10 <= pf_row_c[MH2_W-1:V_LO];
+    pf_q_new_s10    <= pf_q_new_s9;
+    pf_m_new_s10    <= pf_m_new_s9;
+    pf_mean_s10     <= pf_mean_s9;
   end
 
-  // STAGE 11, VARIANCE
-  reg signed [    D_W-1:0] pf_var_s11;
-  reg        [    Q_W-1:0] pf_q_new_s11;
-  reg        [    M_W-1:0] pf_m_new_s11;
-  reg        [ALPHA_W-1:0] pf_mean_s11;
+  // STAGE 11, UPPER VARIANCE
+  wire [V_HI-1:0] pf_var_hi = pf_q4_hi_s10 + ~{1'b0, pf_row_a_hi_s10} + ~{1'b0, pf_row_b_hi_s10}
+                            + ~{1'b0, pf_row_c_hi_s10} + {{(V_HI - CARRY_W) {1'b0}}, pf_var_lo_s10[V_LO+:CARRY_W]};
+
+  reg signed [D_W-1:0] pf_var_s11;
+  reg [Q_W-1:0] pf_q_new_s11;
+  reg [M_W-1:0] pf_m_new_s11;
+  reg [ALPHA_W-1:0] pf_mean_s11;
 
   always @(posedge pf_gclk) begin
-    pf_var_s11   <= {{(Q0_SH + 1) {1'b0}}, pf_q_new_s10[Q_W-1:Q0_SH]} - {1'b0, pf_mh2_s10};
+    pf_var_s11   <= {pf_var_hi, pf_var_lo_s10[V_LO-1:0]};
     pf_q_new_s11 <= pf_q_new_s10;
     pf_m_new_s11 <= pf_m_new_s10;
     pf_mean_s11  <= pf_mean_s10;
@@ -539,8 +595,7 @@ module avp_pu_fold (
   end
 
   // Top bits that the value ranges leave unused, and the bits below f
-  wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SPS_W-1:M_W],
-                     pf_tq_hi[TQH_W-1:TQH_KEEP], pf_m_hi[M_HI-1], pf_dq_step_s8[D_W-1]};
+  wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SPS_W-1:M_W], pf_tq_hi[TQH_W-1:TQH_KEEP]};
 
   assign pf_m    = pf_m_new_s14;
   assign pf_q    = pf_q_new_s14;
