@@ -83,8 +83,7 @@ module avp_weight (
   localparam integer CMP_W = WPROD_W + 1;
   localparam integer THR_W = AVP_PT_W;
   localparam integer WPT_SHIFT = WGT_W - 1;  // log2 of AVP_WGT_ONE
-  localparam integer FIELD_IDX = DATA_W;  // slot fields carried to the output, word at bit 0
-  localparam integer FIELD_INCONE = FIELD_IDX + IDX_W;
+  localparam integer FIELD_INCONE = DATA_W;  // slot fields carried to the output, word at bit 0
   localparam integer FIELD_KIND = FIELD_INCONE + 1;
   localparam integer FIELD_W = FIELD_KIND + KIND_W;
   localparam integer CTL_BANK = 0;  // region fields carried along, table bank, bypass and tag
@@ -92,6 +91,7 @@ module avp_weight (
   localparam integer CTL_TAG = 2;
   localparam integer CTL_W = CTL_TAG + TAG_W;
 
+  localparam [KIND_W-1:0] KIND_EMPTY = 2'd0;
   localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
   localparam [KIND_W-1:0] KIND_PU = 2'd2;
 
@@ -125,9 +125,9 @@ module avp_weight (
   output reg wt_v;
   output reg [TAG_W-1:0] wt_tag;
   output reg [LANES-1:0] wt_keep;
-  output reg [LANES*AVP_PT_W-1:0] wt_key;
+  output wire [LANES*AVP_PT_W-1:0] wt_key;
   output reg [LANES*IDX_W-1:0] wt_idx;
-  output reg [LANES*DATA_W-1:0] wt_word;
+  output wire [LANES*DATA_W-1:0] wt_word;
   output wire wt_pe_v;
   output wire [TAG_W-1:0] wt_pe_tag;
   output wire [LANES-1:0] wt_pe_take;
@@ -174,7 +174,9 @@ module avp_weight (
   end
 
   // STAGE CLOCK GATES
-  // Stage n loads only in the cycle after stage n - 1 held a slot pair
+  // The tag, the region fields and the indices of stage n load only in the
+  // cycle after stage n - 1 held a slot pair. The slot lanes have gates of
+  // their own, which open only for a filled slot.
   wire [STAGES:1] wt_stage_en = {wt_v_pipe, al_v};
   wire [STAGES:1] wt_stage_gclk;
 
@@ -233,12 +235,22 @@ module avp_weight (
   assign wt_pe_v   = wt_v_pipe[1];
   assign wt_pe_tag = wt_tag_s1;
 
-  // Zone constants of the record
-  reg [ZONES*ALPHA_W-1:0] wt_mean_s1;
-  reg [ ZONES*IVAR_W-1:0] wt_ivar_s1;
-  reg [  ZONES*THR_W-1:0] wt_thr_s1;
+  // Zone constants of the record, for pairs with a filled slot
+  wire [        LANES-1:0] wt_filled_in;  // slot of the lane is not empty
+  reg  [ZONES*ALPHA_W-1:0] wt_mean_s1;
+  reg  [ ZONES*IVAR_W-1:0] wt_ivar_s1;
+  reg  [  ZONES*THR_W-1:0] wt_thr_s1;
+  wire                     wt_record_gclk;
 
-  always @(posedge wt_stage_gclk[1]) begin
+  avp_clock_gate u_gate_record (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (al_v && (|wt_filled_in)),
+    .test_en(1'b0),
+    .gclk   (wt_record_gclk)
+  );
+
+  always @(posedge wt_record_gclk) begin
     wt_mean_s1 <= wt_rec_mean;
     wt_ivar_s1 <= wt_rec_ivar;
     wt_thr_s1  <= wt_rec_thr;
@@ -395,8 +407,14 @@ module avp_weight (
       wire                                unused_bits;
       wire    [               DATA_W-1:0] word_out;
 
-      // Slot fields, chunk n of the chain at register stage n
+      // Filled slot valid, bit n at register stage n
+      reg     [               STAGES-1:1] fill_pipe;
+      wire    [                 STAGES:1] lane_en;
+      wire    [                 STAGES:1] lane_gclk;
+
+      // Slot fields and index, chunk n of each chain at register stage n
       wire    [       STAGES*FIELD_W-1:0] field_chain;
+      wire    [         STAGES*IDX_W-1:0] idx_chain;
       wire    [               KIND_W-1:0] kind_s1;
       wire                                incone_s1;
       wire    [               KIND_W-1:0] kind_s7;
@@ -414,23 +432,53 @@ module avp_weight (
                      + (eta_abs >= wt_rec_zb[1*AVP_REC_ZB_W+:AVP_REC_ZB_W])
                      + (eta_abs >= wt_rec_zb[2*AVP_REC_ZB_W+:AVP_REC_ZB_W]);
 
-      always @(posedge wt_stage_gclk[1]) begin
+      // LANE CLOCK GATES
+      // An empty slot leaves the lane registers as they are. Every use of
+      // them below is qualified by the filled valid of its stage.
+      assign wt_filled_in[l] = bc_slot_kind[l*KIND_W+:KIND_W] != KIND_EMPTY;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fill_pipe <= {(STAGES - 1) {1'b0}};
+        end else begin
+          fill_pipe <= {fill_pipe[STAGES-2:1], al_v && wt_filled_in[l]};
+        end
+      end
+
+      assign lane_en = {fill_pipe, al_v && wt_filled_in[l]};
+
+      for (k = 1; k <= STAGES; k = k + 1) begin : g_lane_gate
+        avp_clock_gate u_gate (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .en     (lane_en[k]),
+          .test_en(1'b0),
+          .gclk   (lane_gclk[k])
+        );
+      end
+
+      always @(posedge lane_gclk[1]) begin
         alpha_s1 <= al_alpha[l*ALPHA_W+:ALPHA_W];
         zone_s1  <= zone;
       end
 
-      assign field_chain[0+:FIELD_W] = {
-        bc_slot_kind[l*KIND_W+:KIND_W], al_incone[l], bc_slot_idx[l*IDX_W+:IDX_W], word_in
-      };
+      assign field_chain[0+:FIELD_W] = {bc_slot_kind[l*KIND_W+:KIND_W], al_incone[l], word_in};
+      assign idx_chain[0+:IDX_W]     = bc_slot_idx[l*IDX_W+:IDX_W];
 
       for (k = 1; k < STAGES; k = k + 1) begin : g_field
         reg [FIELD_W-1:0] field_q;
+        reg [  IDX_W-1:0] idx_q;
 
-        always @(posedge wt_stage_gclk[k]) begin
+        always @(posedge lane_gclk[k]) begin
           field_q <= field_chain[(k-1)*FIELD_W+:FIELD_W];
         end
 
+        always @(posedge wt_stage_gclk[k]) begin
+          idx_q <= idx_chain[(k-1)*IDX_W+:IDX_W];
+        end
+
         assign field_chain[k*FIELD_W+:FIELD_W] = field_q;
+        assign idx_chain[k*IDX_W+:IDX_W]       = idx_q;
       end
 
       assign {kind_s1, incone_s1}            = field_chain[1*FIELD_W+FIELD_INCONE+:KIND_W+1];
@@ -439,17 +487,17 @@ module avp_weight (
       assign pt_s7                           = field_chain[7*FIELD_W+AVP_PT_LSB+:AVP_PT_W];
       assign pt_s8                           = field_chain[8*FIELD_W+AVP_PT_LSB+:AVP_PT_W];
       assign word_s9                         = field_chain[9*FIELD_W+:DATA_W];
-      assign idx_s9                          = field_chain[9*FIELD_W+FIELD_IDX+:IDX_W];
+      assign idx_s9                          = idx_chain[9*IDX_W+:IDX_W];
 
       // PILEUP ESTIMATOR TAP
-      assign wt_pe_take[l]                   = wt_v_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
+      assign wt_pe_take[l]                   = fill_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
       assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W] = alpha_s1;
       assign wt_pe_zone[l*ZONE_W+:ZONE_W]    = zone_s1;
 
       // STAGE 2, MEAN AND INVERSE VARIANCE OF THE ZONE
       // The estimator constants arrive from another unit in the cycle they are
       // used, so they are only selected here and the difference waits a stage.
-      always @(posedge wt_stage_gclk[2]) begin
+      always @(posedge lane_gclk[2]) begin
         alpha_s2 <= alpha_s1;
         mean_s2  <= pe_run ? pe_mean[zone_s1*ALPHA_W+:ALPHA_W] : wt_mean_s1[zone_s1*ALPHA_W+:ALPHA_W];
         ivar_s2  <= pe_run ? pe_ivar[zone_s1*IVAR_W+:IVAR_W] : wt_ivar_s1[zone_s1*IVAR_W+:IVAR_W];
@@ -462,7 +510,7 @@ module avp_weight (
       assign diff_pos = {alpha_s2[ALPHA_W-1], alpha_s2} - {mean_s2[ALPHA_W-1], mean_s2};
       assign diff_neg = mean_s2 - alpha_s2;
 
-      always @(posedge wt_stage_gclk[3]) begin
+      always @(posedge lane_gclk[3]) begin
         mag_s3  <= diff_pos[DIFF_W-1] ? diff_neg : diff_pos[MAG_W-1:0];
         neg_s3  <= diff_pos[DIFF_W-1];
         ivar_s3 <= ivar_s2;
@@ -473,7 +521,7 @@ module avp_weight (
       assign mag_hi = mag_s3[MAG_W-1:MAG_HALF];
       assign mag_lo = mag_s3[MAG_HALF-1:0];
 
-      always @(posedge wt_stage_gclk[4]) begin
+      always @(posedge lane_gclk[4]) begin
         sq_hh_s4 <= mag_hi * mag_hi;
         sq_hl_s4 <= mag_hi * mag_lo;
         sq_ll_s4 <= mag_lo * mag_lo;
@@ -483,7 +531,7 @@ module avp_weight (
       end
 
       // STAGE 5, SQUARE
-      always @(posedge wt_stage_gclk[5]) begin
+      always @(posedge lane_gclk[5]) begin
         sq_s5  <= {sq_hh_s4, {MAG_W{1'b0}}} + {{(MAG_HALF - 1) {1'b0}}, sq_hl_s4, {(MAG_HALF + 1) {1'b0}}}
                 + {{MAG_W{1'b0}}, sq_ll_s4};
         neg_s5 <= neg_s4;
@@ -497,14 +545,14 @@ module avp_weight (
       for (i = 0; i < SQ_BYTES; i = i + 1) begin : g_sq_byte
         (* keep *) reg [IVAR_W-1:0] ivar_s5;
 
-        always @(posedge wt_stage_gclk[5]) begin
+        always @(posedge lane_gclk[5]) begin
           ivar_s5 <= ivar_s4;
         end
 
         for (j = 0; j < IVAR_BYTES; j = j + 1) begin : g_ivar_byte
           reg [PP_W-1:0] pp_q;
 
-          always @(posedge wt_stage_gclk[6]) begin
+          always @(posedge lane_gclk[6]) begin
             pp_q <= sq_s5[i*BYTE_W+:BYTE_W] * ivar_s5[j*BYTE_W+:BYTE_W];
           end
 
@@ -512,7 +560,7 @@ module avp_weight (
         end
       end
 
-      always @(posedge wt_stage_gclk[6]) begin
+      always @(posedge lane_gclk[6]) begin
         neg_s6 <= neg_s5;
         thr_s6 <= thr_s5;
       end
@@ -529,7 +577,7 @@ module avp_weight (
       assign chi_hi = row_a[CHI_W-1:CHI_HALF] + row_b[CHI_W-1:CHI_HALF] + row_c[CHI_W-1:CHI_HALF]
                     + row_d[CHI_W-1:CHI_HALF];
 
-      always @(posedge wt_stage_gclk[7]) begin
+      always @(posedge lane_gclk[7]) begin
         chi_lo_s7 <= chi_lo[CHI_HALF+ROW_CARRY_W-1:AVP_CHI_MANT_SH];
         chi_hi_s7 <= chi_hi;
         neg_s7    <= neg_s6;
@@ -557,11 +605,11 @@ module avp_weight (
         end
       end
 
-      assign wt_lane_rd[l]                = wt_v_pipe[7] && !wt_bypass_s7 && (kind_s7 == KIND_NEUTRAL) && incone_s7;
+      assign wt_lane_rd[l]                = fill_pipe[7] && !wt_bypass_s7 && (kind_s7 == KIND_NEUTRAL) && incone_s7;
       assign wt_lane_addr[l*CDF_W+:CDF_W] = {neg_s7, cdf_exp, cdf_mant};
 
       // Multiples of pT for the radix-8 digits of the weight
-      always @(posedge wt_stage_gclk[8]) begin
+      always @(posedge lane_gclk[8]) begin
         rd_s8  <= wt_lane_rd[l];
         pt3_s8 <= {{DIGIT_W{1'b0}}, pt_s7} + {{(DIGIT_W - 1) {1'b0}}, pt_s7, 1'b0};
         pt5_s8 <= {{DIGIT_W{1'b0}}, pt_s7} + {1'b0, pt_s7, 2'b00};
@@ -581,7 +629,7 @@ module avp_weight (
       assign multiple[6*TERM_W+:TERM_W] = {pt3_s8[TERM_W-2:0], 1'b0};
       assign multiple[7*TERM_W+:TERM_W] = pt7_s8;
 
-      always @(posedge wt_stage_gclk[9]) begin
+      always @(posedge lane_gclk[9]) begin
         for (digit = 0; digit < DIGITS; digit = digit + 1) begin
           term_s9[digit*TERM_W+:TERM_W] <= multiple[weight[digit*DIGIT_W+:DIGIT_W]*TERM_W+:TERM_W];
         end
@@ -620,15 +668,25 @@ module avp_weight (
         if (!rst_n) begin
           wt_keep[l] <= 1'b0;
         end else begin
-          wt_keep[l] <= wt_v_pipe[9] && (kind_s9 == KIND_NEUTRAL) && (wt_bypass_s9 || !wcmp[CMP_W-1]);
+          wt_keep[l] <= fill_pipe[9] && (kind_s9 == KIND_NEUTRAL) && (wt_bypass_s9 || !wcmp[CMP_W-1]);
         end
       end
 
       always @(posedge wt_stage_gclk[STAGES]) begin
-        wt_key[l*AVP_PT_W+:AVP_PT_W] <= wt_bypass_s9 ? word_s9[AVP_PT_LSB+:AVP_PT_W] : wpt;
-        wt_idx[l*IDX_W+:IDX_W]       <= idx_s9;
-        wt_word[l*DATA_W+:DATA_W]    <= wt_bypass_s9 ? word_s9 : word_out;
+        wt_idx[l*IDX_W+:IDX_W] <= idx_s9;
       end
+
+      // The key and word of an empty slot keep their last values
+      reg [AVP_PT_W-1:0] key_q;
+      reg [  DATA_W-1:0] word_q;
+
+      always @(posedge lane_gclk[STAGES]) begin
+        key_q  <= wt_bypass_s9 ? word_s9[AVP_PT_LSB+:AVP_PT_W] : wpt;
+        word_q <= wt_bypass_s9 ? word_s9 : word_out;
+      end
+
+      assign wt_key[l*AVP_PT_W+:AVP_PT_W] = key_q;
+      assign wt_word[l*DATA_W+:DATA_W]    = word_q;
     end
   endgenerate
 

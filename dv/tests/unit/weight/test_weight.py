@@ -55,6 +55,12 @@ def random_slot(rng, record, kind=None):
     return ref.Slot(kind=kind, alpha=alpha, incone=incone, word=word, idx=rng.randrange(144))
 
 
+def lane_field(bits, width, lane):
+    """Field of one lane from the binary string of a port, None if it is not all 0 and 1."""
+    field = bits[len(bits) - width * (lane + 1) : len(bits) - width * lane]
+    return int(field, 2) if set(field) <= {"0", "1"} else None
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -209,14 +215,17 @@ class Bench:
         else:
             assert cycle not in self.readback, f"cycle {cycle}: readback missing"
         if int(dut.wt_v.value):
-            key = int(dut.wt_key.value)
-            word = int(dut.wt_word.value)
+            # An empty slot leaves the key and word of its lane as they were,
+            # which is unknown until the lane has carried a filled slot, so
+            # unknown lanes are kept as None and only neutral lanes are compared.
+            key = str(dut.wt_key.value)
+            word = str(dut.wt_word.value)
             idx = int(dut.wt_idx.value)
             self.observed[cycle] = (
                 int(dut.wt_tag.value),
                 int(dut.wt_keep.value),
-                [(key >> (16 * lane)) & 0xFFFF for lane in range(LANES)],
-                [(word >> (ref.DATA_W * lane)) & ((1 << ref.DATA_W) - 1) for lane in range(LANES)],
+                [lane_field(key, 16, lane) for lane in range(LANES)],
+                [lane_field(word, ref.DATA_W, lane) for lane in range(LANES)],
                 [(idx >> (IDX_W * lane)) & 0xFF for lane in range(LANES)],
             )
 
