@@ -79,34 +79,35 @@ module avp_pu_estimator (
   // SAMPLE PIPELINE CONTROL
 
   // Bit k of each pipe is sample stage k
-  reg  [      4:1] pe_smp_v_pipe;
   reg  [      4:1] pe_smp_set_pipe;
   reg  [LANES-1:0] pe_smp_take_p1;
   reg  [LANES-1:0] pe_smp_take_p2;
   reg  [LANES-1:0] pe_smp_take_p3;
+  reg              pe_smp_take_p4;  // a lane of stage 4 took a sample
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pe_smp_v_pipe   <= 4'd0;
       pe_smp_set_pipe <= 4'd0;
       pe_smp_take_p1  <= {LANES{1'b0}};
       pe_smp_take_p2  <= {LANES{1'b0}};
       pe_smp_take_p3  <= {LANES{1'b0}};
+      pe_smp_take_p4  <= 1'b0;
     end else begin
-      pe_smp_v_pipe   <= {pe_smp_v_pipe[3:1], wt_pe_v};
       pe_smp_set_pipe <= {pe_smp_set_pipe[3:1], wt_pe_tag[0]};
       pe_smp_take_p1  <= wt_pe_take & {LANES{wt_pe_v}};
       pe_smp_take_p2  <= pe_smp_take_p1;
       pe_smp_take_p3  <= pe_smp_take_p2;
+      pe_smp_take_p4  <= |pe_smp_take_p3;
     end
   end
 
+  // Only pairs with a sample move the sample pipeline
   wire pe_smp_gclk;
 
   avp_clock_gate u_gate_sample (
     .clk    (clk),
     .rst_n  (rst_n),
-    .en     (wt_pe_v || (|pe_smp_v_pipe[3:1])),
+    .en     ((wt_pe_v && (|wt_pe_take)) || (|{pe_smp_take_p1, pe_smp_take_p2, pe_smp_take_p3})),
     .test_en(1'b0),
     .gclk   (pe_smp_gclk)
   );
@@ -221,7 +222,7 @@ module avp_pu_estimator (
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
-      wire add = pe_smp_v_pipe[4] && (pe_smp_set_pipe[4] == s);
+      wire add = pe_smp_take_p4 && (pe_smp_set_pipe[4] == s);
       wire set_gclk;
 
       avp_clock_gate u_gate (
@@ -370,7 +371,9 @@ module avp_pu_estimator (
   end
 
   // ZONE ISSUE, ONE ZONE PER CYCLE FROM STEP 1
-  wire pe_issue_v = pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}}) && (pe_fold_step <= ISSUE_LAST);
+  // Any region that is not running keeps the state, so it issues no zone and
+  // the fold datapath and staging stay idle in its slot.
+  wire pe_issue_v = pe_ctx_run && pe_fold_busy && (pe_fold_step != {STEP_W{1'b0}}) && (pe_fold_step <= ISSUE_LAST);
   wire [ZONE_W-1:0] pe_issue_zone = pe_fold_step[ZONE_W-1:0] - 1'b1;
   wire [ZONE_W:0] pe_issue_entry = {pe_ctx_tag[0], pe_issue_zone};
   wire [N_W-1:0] pe_issue_n = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
