@@ -519,6 +519,49 @@ write it. The pileup estimator gates its sample pipeline and each sum set in
 sample and clear cycles, its fold datapath and staging in the fold slot, its
 state in the commit cycle and its published copy at the ``alpha`` strobe.
 
+Weight unit
+-----------
+
+``avp_weight`` takes one slot pair per cycle from ``al_*`` and ``bc_slot_*``
+and presents its result ten cycles later on ``wt_*``. No stage holds more
+than one adder or one rank of byte products in series, so that the unit keeps
+its margin at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Zone from ``|eta|`` and the zone bounds, slot fields and the zone
+       constants of the record, sample tap of the estimator
+   * - 2
+     - Mean and inverse variance of the zone, from the estimator when
+       ``pe_run`` is high, else from the record
+   * - 3
+     - ``|alpha - mean|`` and its sign, from two differences formed side by
+       side
+   * - 4
+     - Three 8 x 8 partial squares
+   * - 5
+     - ``|d|^2``
+   * - 6
+     - Eight byte products of ``|d|^2`` and the inverse variance
+   * - 7
+     - Chi-square in two 24-bit halves, the carry of the lower half kept
+       apart
+   * - 8
+     - Carry into the upper half, CDF index and table read, 3, 5 and 7 times
+       pT
+   * - 9
+     - Weight, and pT times each radix-8 digit of the weight
+   * - 10
+     - Weighted pT, threshold compare on a sum of its own, output registers
+
+The CDF index drives the table address in stage 8 without a register of its
+own. The threshold test ``wpt >= threshold`` is taken as the sign of
+``pT * w + 128 - 256 * threshold``, which equals it for every weight up to 256.
+
 Running pileup estimate
 -----------------------
 
@@ -649,16 +692,26 @@ Implementation
 ~~~~~~~~~~~~~~
 
 The samples leave weight stage 1 at H + 75 + 12g + k. The estimator squares
-the alpha of each lane in three 8 x 8 partial products, forms the per-zone
-increments and adds them to the sums five cycles after the tap, so the last
-sum is final at H + 112.
+the alpha of each lane in three 8 x 8 partial products, registers the count
+and alpha increments of each zone and adds them to the sums four cycles after
+the tap, so the last sum is final at H + 111. The two squares of a cycle are
+added straight into ``T``, which is kept in two 18-bit halves. The carry out
+of the lower half enters the upper half with the next add, and the carry of
+the last add is added when the fold slot reads ``T``.
 
 The fold datapath ``avp_pu_fold`` takes one zone per cycle and has 14
 stages, with every product split into partial products of at most 12 x 12
 bits and every sum kept to one adder per stage. ``T`` enters the products in
-three 12-bit slices. The region mean square, the new mean and the new mean
-square are added in two halves over two stages, with the carry of the lower
-half registered.
+three 12-bit slices, and the region mean square is added in two halves over
+two stages with the carry of the lower half registered. Each averaging step
+is formed as ``(a >>> s) - (b >>> s) - c``, which equals ``(a - b) >>> s``
+when c is 1 exactly if the low s bits of a are below those of b. No full
+difference then stands in front of the shift, and the new mean and the new
+mean square are three-operand sums added in two halves. A zone that does not
+fold shifts ``M`` or ``Q`` in place of ``m`` or ``q``, which gives a zero
+step. ``Mh^2`` is formed from six byte products of ``|Mh|`` placed in three
+rows without overlap, and ``V`` is the sum of ``Q >> 4``, the inverted rows
+and 3, again in two halves.
 
 The drain strobe (H + 120) latches the record and status of the region.
 Zones 0 to 3 enter at H + 121 to H + 124, and their results are staged by
@@ -674,10 +727,8 @@ At the ``alpha`` strobe of region n the estimator copies to ``pe_mean`` and
 previous copy if it was that of region n - 1. These outputs carry the same
 values when ``pe_run`` is low, and the weight unit then takes the record's
 constants. Because the estimator values reach the weight unit in the cycle
-they are used, the weight unit forms ``alpha - mean`` against both in stage 2
-and registers both differences with ``pe_run``. In stage 3 the registered
-``pe_run`` selects one of them, and the magnitude is taken in front of the
-partial squares.
+they are used, the weight unit only selects the mean and inverse variance of
+the zone with ``pe_run`` in stage 2 and forms ``alpha - mean`` in stage 3.
 
 The state, previous and published registers have no reset of their own,
 because their gated clocks do not run in reset. A valid bit on the
