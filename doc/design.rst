@@ -717,9 +717,11 @@ The drain strobe (H + 120) latches the record and status of the region.
 Zones 0 to 3 enter at H + 121 to H + 124, and their results are staged by
 H + 138. In cycle H + 143 the staged values are written to the state and the
 state before the fold to the previous copy, so a read in that cycle still
-sees the old values. Restart and fold run in the same pass. A zone of a first running region that is not bad and has
-samples is restarted and then folded. A zone that is restarted but not folded
-takes ``PU_MEAN`` and ``PU_IVAR`` unchanged. The restart reads ``RECIP`` in
+sees the old values. A region that is not running issues no zone, because
+it keeps the state. Restart and fold run in the same pass. A zone of a first
+running region that is not bad and has samples is restarted and then folded.
+A zone that is restarted but not folded takes ``PU_MEAN`` and ``PU_IVAR``
+unchanged. The restart reads ``RECIP`` in
 stage 2 and the fold in stage 12, so both share one table.
 
 At the ``alpha`` strobe of region n the estimator copies to ``pe_mean`` and
