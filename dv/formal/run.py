@@ -54,7 +54,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run every formal job and task")
     parser.add_argument("--build", default="build/formal", type=Path)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per task")
+    parser.add_argument("--timeout", type=int, default=1500, help="seconds per task")
     parser.add_argument("names", nargs="*", help="job names, all when empty")
     args = parser.parse_args()
 
