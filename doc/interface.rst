@@ -678,47 +678,85 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value clears a
-counter. An event in the same cycle as the clearing write is counted, so the
-counter then reads as the number of events of that cycle.
+counter.
+
+Every event is counted in one cycle, its count cycle, given in the table below
+as a port cycle. T0 is the T0 of the region the event belongs to. The
+counters of a region that the receiver decides (the region count, the bad
+regions, the kept and truncated candidates, the watchdog closures and the CRC
+and region number errors of the lanes) are all counted in T0 + 5, also for a
+region closed by the watchdog. A truncated candidate is counted with its
+region in T0 + 5 and not when it arrives.
 
 .. list-table::
    :header-rows: 1
 
    * - Index
      - Counter
+     - Count cycle
    * - 0
      - Regions completed
+     - T0 + 5
    * - 1
      - Bad regions
+     - T0 + 5
    * - 2, 3
      - Charged kept, charged truncated
+     - T0 + 5
    * - 4, 5
      - Neutral kept, neutral truncated
+     - T0 + 5
    * - 6
      - PV charged
+     - T0 + 47
    * - 7
      - Regions with a capped neighbor list
+     - T0 + 47
    * - 8
      - Watchdog closures
+     - T0 + 5
    * - 9
      - Input frames discarded after reset, by the recovery rules and by lane
        mask entry
+     - The cycle after the one in which the frame's tlast is taken from the
+       input buffer
    * - 10, 11
      - Output candidate words dropped, lane 0 and 1
+     - The cycle after the one in which the word would have been written to
+       the output FIFO
    * - 12, 13
      - Output frames lost, lane 0 and 1
+     - The cycle after the one in which the trailer would have been written
+       to the output FIFO
    * - 14, 15
      - Sustained-backpressure events, lane 0 and 1
+     - The cycle in which the flag is set
    * - 16
      - Enabled engine-cycles (engines enabled, summed over cycles)
+     - T0 + 49 + 12g + b
    * - 17
      - Scheduled engine-cycles (128 per broadcast beat, 4,608 per region)
+     - T0 + 49 + 12g + b
    * - 18 to 23
      - CRC errors, lanes 0 to 5
+     - T0 + 5
    * - 24 to 29
      - Region number errors, lanes 0 to 5
+     - T0 + 5
 
-The engine enable duty is counter 16 divided by counter 17.
+A region has 36 broadcast beats, beat b = 0 to 11 of group g = 0 to 2.
+Counter 17 adds 128 in each of them, and counter 16 adds eight for every
+engine row enabled in that beat (a row with a slot, in a beat with at least
+one neighbor entry). The engine enable duty is counter 16 divided by counter
+17.
+
+A read returns the events counted up to and including the cycle two cycles
+before the one in which the read data is taken (see Transfer timing). For a
+region whose counters count in T0 + 5, a read whose data is taken in T0 + 7 or
+later sees them, and one whose data is taken in T0 + 6 or earlier does not.
+A clearing write clears its counter in the cycle W that Transfer timing gives.
+The counter then holds exactly the events counted in W and later, so an event
+counted in W is kept and one counted in W - 1 is lost.
 
 Requests that meet
 ------------------
