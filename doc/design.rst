@@ -215,12 +215,19 @@ Receiver to store, histograms, configuration and sequencer
    * - ``rx_stat_valid``, ``rx_stat_tag``, ``rx_stat``
      - 1, 3, 26
      - Region status at H
-   * - ``rx_ev_crc``, ``rx_ev_regnum``, ``rx_ev_discard``
+   * - ``rx_ev_crc``, ``rx_ev_regnum``
      - 6 each
-     - Per-lane event pulses for the counters
+     - Per-lane CRC and region number errors of a region, with its status at H
    * - ``rx_ev_watchdog``
      - 1
-     - Watchdog closure
+     - Watchdog closure, with the status at H
+   * - ``rx_ev_discard``
+     - 6
+     - Discarded frames, in the cycle after their tlast was taken
+   * - ``rx_ev_ch_drop``, ``rx_ev_ne_drop``
+     - 3 each
+     - Truncated candidates, two cycles after they were taken, so a region's
+       drops arrive by H - 2 and the monitor counts them with its status
 
 Vertex and classifier
 ~~~~~~~~~~~~~~~~~~~~~

@@ -3,6 +3,7 @@ module avp_crc32_64 (
   clk,
   rst_n,
   crc_in_valid,
+  crc_in_load,
   crc_in_first,
   crc_in_data,
   crc_value
@@ -17,6 +18,7 @@ module avp_crc32_64 (
   input wire clk;
   input wire rst_n;
   input wire crc_in_valid;  // word enters the CRC this cycle
+  input wire crc_in_load;  // word taken from the buffer, a superset of crc_in_valid
   input wire crc_in_first;  // word starts a new frame
   input wire [WORD_W-1:0] crc_in_data;
   output wire [CRC_W-1:0] crc_value;  // over every word before this cycle, final XOR applied
@@ -78,9 +80,11 @@ module avp_crc32_64 (
   // The word is registered before the data term to keep the XOR tree off the
   // input ports. The tree then feeds the trailer compare of the next cycle,
   // which starts from registers.
-  reg              data_valid_s1;
-  reg              data_first_s1;
-  reg [WORD_W-1:0] data_word_s1;
+  reg               data_valid_s1;
+  reg               data_first_s1;
+  reg  [WORD_W-1:0] data_word_s1;
+  wire              word_gclk;
+  wire              state_gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,11 +96,20 @@ module avp_crc32_64 (
     end
   end
 
-  // Loaded every cycle, because an enable would hang all 64 bits on the
-  // accept strobe, which is formed late from the input ports. The word is
-  // only used when data_valid_s1 is set.
-  always @(posedge clk) begin
-    data_word_s1 <= crc_in_data;
+  // The word is gated on every word taken, without the header number check,
+  // so that the enable settles early. It is only used when data_valid_s1 is set.
+  avp_clock_gate u_gate_word (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (crc_in_load),
+    .test_en(1'b0),
+    .gclk   (word_gclk)
+  );
+
+  always @(posedge word_gclk) begin
+    if (crc_in_load) begin
+      data_word_s1 <= crc_in_data;
+    end
   end
 
   // DATA AND STATE TERMS
@@ -118,10 +131,19 @@ module avp_crc32_64 (
   assign state_term  = data_first_s1 ? INIT_TERM : state_advance;
   assign crc_current = data_valid_s1 ? (state_term ^ data_term) : crc_state_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  // State clock gate
+  avp_clock_gate u_gate_state (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (data_valid_s1),
+    .test_en(1'b0),
+    .gclk   (state_gclk)
+  );
+
+  always @(posedge state_gclk or negedge rst_n) begin
     if (!rst_n) begin
       crc_state_q <= AVP_CRC_INIT;
-    end else begin
+    end else if (data_valid_s1) begin
       crc_state_q <= crc_current;
     end
   end

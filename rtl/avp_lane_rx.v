@@ -11,17 +11,17 @@ module avp_lane_rx (
   ln_ref_valid,
   ln_ref_num,
   ln_region_end,
+  ln_region_end_s1,
   ln_timeout,
   ln_take,
   ln_done,
   ln_clean,
-  ln_crc_err,
-  ln_hdr_take,
+  ln_frame_clean,
+  ln_frame_crc_err,
   ln_hdr_seen,
   ln_hdr_num,
   ln_cand_valid_s1,
   ln_cand_data_s1,
-  ln_ev_crc,
   ln_ev_discard
 );
 
@@ -47,20 +47,20 @@ module avp_lane_rx (
   input wire ln_ref_valid;
   input wire [REGNUM_W-1:0] ln_ref_num;
   input wire ln_region_end;  // T0 of the open region
+  input wire ln_region_end_s1;  // cycle after the T0
   input wire ln_timeout;  // the T0 is a watchdog close
 
   output wire ln_take;  // accepted word that is not discarded
   output wire ln_done;  // trailer delivered, this cycle or before
   output wire ln_clean;  // delivered frame passed its CRC
-  output wire ln_crc_err;  // delivered frame failed its CRC or had one word
-  output wire ln_hdr_take;  // header accepted this cycle
-  output reg ln_hdr_seen;
+  output wire ln_frame_clean;  // delivered frame passed its CRC, registered
+  output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
+  output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
   output reg [REGNUM_W-1:0] ln_hdr_num;
 
   output reg ln_cand_valid_s1;
   output reg [DATA_W-1:0] ln_cand_data_s1;
 
-  output reg ln_ev_crc;
   output reg ln_ev_discard;
 
   // STATE ENCODING
@@ -72,6 +72,8 @@ module avp_lane_rx (
 
   reg  [2:0] state_q;
   reg        running_q;
+  reg        pass_q;  // takes every word, outside the mask or discarding
+  reg        frame_q;  // waiting for a header or inside a frame
   reg        clean_q;
   reg        crc_err_q;
 
@@ -81,27 +83,30 @@ module avp_lane_rx (
   assign state = !ln_enable ? ST_DISABLED : (state_q == ST_DISABLED) ? ST_DISCARD : state_q;
 
   // READY AND ACCEPT
-  // tready looks at tlast so that candidates flow while an early trailer waits
-  wire in_frame;
+  // tready looks at tlast so that candidates flow while an early trailer
+  // waits. It is formed from the decoded state registers to keep the mask
+  // and tlast a gate or two from the port.
   wire accept;
 
-  assign in_frame = (state == ST_IDLE) || (state == ST_BODY);
-  assign ln_tready = running_q && ((state == ST_DISABLED) || (state == ST_DISCARD) ||
-                                   (in_frame && (!ln_tlast || ln_trailer_ok)));
-  assign accept = ln_tvalid && ln_tready;
+  assign ln_tready = (running_q && !ln_enable) || pass_q || (frame_q && (!ln_tlast || ln_trailer_ok));
+  assign accept    = ln_tvalid && ln_tready;
 
-  // WORD KINDS
+  // HEADER CLASS
+  // Every rule on the header number sits here. A header is behind when its
+  // number is not ahead of the reference, and its frame is then discarded.
   wire [REGNUM_W-1:0] num_ahead;
   wire                behind;
-  wire                header;
-  wire                stale_header;
-  wire                single_word;
-  wire                candidate;
-  wire                trailer;
-  wire                discard_last;
 
-  assign num_ahead    = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] - ln_ref_num;
-  assign behind       = ln_ref_valid && ((num_ahead == {REGNUM_W{1'b0}}) || num_ahead[REGNUM_W-1]);
+  assign num_ahead = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] - ln_ref_num;
+  assign behind    = ln_ref_valid && ((num_ahead == {REGNUM_W{1'b0}}) || num_ahead[REGNUM_W-1]);
+
+  // WORD KINDS
+  wire header;
+  wire stale_header;
+  wire single_word;
+  wire candidate;
+  wire trailer;
+  wire discard_last;
 
   assign header       = accept && (state == ST_IDLE) && !ln_tlast && !behind;
   assign stale_header = accept && (state == ST_IDLE) && !ln_tlast && behind;
@@ -121,6 +126,7 @@ module avp_lane_rx (
     .clk         (clk),
     .rst_n       (rst_n),
     .crc_in_valid(header || candidate),
+    .crc_in_load (accept),
     .crc_in_first(header),
     .crc_in_data (ln_tdata),
     .crc_value   (crc_value)
@@ -130,13 +136,16 @@ module avp_lane_rx (
 
   // FRAME RESULT
   wire deliver;
+  wire crc_err;
 
-  assign ln_take     = header || single_word || candidate || trailer;
-  assign deliver     = single_word || trailer;
-  assign ln_done     = (state == ST_DONE) || deliver;
-  assign ln_clean    = (state == ST_DONE) ? clean_q : (trailer && crc_match);
-  assign ln_crc_err  = (state == ST_DONE) ? crc_err_q : (single_word || (trailer && !crc_match));
-  assign ln_hdr_take = header;
+  assign ln_take          = header || single_word || candidate || trailer;
+  assign deliver          = single_word || trailer;
+  assign ln_done          = (state == ST_DONE) || deliver;
+  assign ln_clean         = (state == ST_DONE) ? clean_q : (trailer && crc_match);
+  assign crc_err          = single_word || (trailer && !crc_match);
+
+  assign ln_frame_clean   = clean_q;
+  assign ln_frame_crc_err = crc_err_q;
 
   // STATE UPDATE
   reg [2:0] state_next;
@@ -166,6 +175,8 @@ module avp_lane_rx (
     if (!rst_n) begin
       running_q   <= 1'b0;
       state_q     <= ST_DISCARD;
+      pass_q      <= 1'b0;
+      frame_q     <= 1'b0;
       clean_q     <= 1'b0;
       crc_err_q   <= 1'b0;
       ln_hdr_seen <= 1'b0;
@@ -173,23 +184,25 @@ module avp_lane_rx (
     end else begin
       running_q <= 1'b1;
       state_q   <= state_next;
+      pass_q    <= (state_next == ST_DISABLED) || (state_next == ST_DISCARD);
+      frame_q   <= (state_next == ST_IDLE) || (state_next == ST_BODY);
 
-      if (ln_region_end) begin
-        clean_q     <= 1'b0;
-        crc_err_q   <= 1'b0;
+      // The frame result and header flag of a region are read by the receiver
+      // in the cycle after T0 and cleared then, which keeps them off the T0
+      // decision. A frame of the next region taken in that cycle sets them again.
+      if (deliver) begin
+        clean_q   <= ln_clean;
+        crc_err_q <= crc_err;
+      end else if (ln_region_end_s1) begin
+        clean_q   <= 1'b0;
+        crc_err_q <= 1'b0;
+      end
+      if (header) begin
+        ln_hdr_seen <= 1'b1;
+      end else if (ln_region_end_s1) begin
         ln_hdr_seen <= 1'b0;
-      end else begin
-        if (deliver) begin
-          clean_q   <= ln_clean;
-          crc_err_q <= ln_crc_err;
-        end
-        if (header) begin
-          ln_hdr_seen <= 1'b1;
-        end
       end
 
-      // The number of a header taken in the T0 cycle is kept as well, because
-      // the receiver reads it for the region status one cycle later.
       if (header) begin
         ln_hdr_num <= ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
       end
@@ -197,6 +210,8 @@ module avp_lane_rx (
   end
 
   // INPUT REGISTER
+  wire cand_gclk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ln_cand_valid_s1 <= 1'b0;
@@ -205,7 +220,16 @@ module avp_lane_rx (
     end
   end
 
-  always @(posedge clk) begin
+  // Candidate clock gate
+  avp_clock_gate u_gate_cand (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (candidate),
+    .test_en(1'b0),
+    .gclk   (cand_gclk)
+  );
+
+  always @(posedge cand_gclk) begin
     if (candidate) begin
       ln_cand_data_s1 <= ln_tdata[DATA_W-1:0];
     end
@@ -214,10 +238,8 @@ module avp_lane_rx (
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ln_ev_crc     <= 1'b0;
       ln_ev_discard <= 1'b0;
     end else begin
-      ln_ev_crc     <= deliver && ln_crc_err;
       ln_ev_discard <= discard_last;
     end
   end

@@ -82,20 +82,20 @@ module avp_link_rx (
   output wire [TAG_W-1:0] rx_t0_tag;
 
   output reg [LANES-1:0] rx_st_we;
-  output reg [LANES*IDX_W-1:0] rx_st_addr;
-  output reg [LANES*DATA_W-1:0] rx_st_data;
+  output wire [LANES*IDX_W-1:0] rx_st_addr;
+  output wire [LANES*DATA_W-1:0] rx_st_data;
   output reg rx_st_bank;
 
   output reg [LANES-1:0] rx_hist_we;
-  output reg [LANES*BIN_IDX_W-1:0] rx_hist_bin;
-  output reg [LANES*BIN_W-1:0] rx_hist_inc;
+  output wire [LANES*BIN_IDX_W-1:0] rx_hist_bin;
+  output wire [LANES*BIN_W-1:0] rx_hist_inc;
   output reg rx_hist_set;
 
   output reg rx_stat_valid;
   output reg [TAG_W-1:0] rx_stat_tag;
   output reg [STAT_W-1:0] rx_stat;
 
-  output wire [LANES-1:0] rx_ev_crc;
+  output reg [LANES-1:0] rx_ev_crc;
   output reg [LANES-1:0] rx_ev_regnum;
   output wire [LANES-1:0] rx_ev_discard;
   output reg rx_ev_watchdog;
@@ -121,8 +121,8 @@ module avp_link_rx (
   wire [         LANES-1:0] take;
   wire [         LANES-1:0] done;
   wire [         LANES-1:0] clean;
-  wire [         LANES-1:0] crc_err;
-  wire [         LANES-1:0] hdr_take;
+  wire [         LANES-1:0] frame_clean;
+  wire [         LANES-1:0] frame_crc_err;
   wire [         LANES-1:0] hdr_seen;
   wire [LANES*REGNUM_W-1:0] hdr_num;
   wire [         LANES-1:0] cand_valid_s1;
@@ -147,17 +147,17 @@ module avp_link_rx (
         .ln_ref_valid    (ref_valid_q),
         .ln_ref_num      (ref_num_q),
         .ln_region_end   (region_end),
+        .ln_region_end_s1(end_s1),
         .ln_timeout      (timeout),
         .ln_take         (take[lane]),
         .ln_done         (done[lane]),
         .ln_clean        (clean[lane]),
-        .ln_crc_err      (crc_err[lane]),
-        .ln_hdr_take     (hdr_take[lane]),
+        .ln_frame_clean  (frame_clean[lane]),
+        .ln_frame_crc_err(frame_crc_err[lane]),
         .ln_hdr_seen     (hdr_seen[lane]),
         .ln_hdr_num      (hdr_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_cand_valid_s1(cand_valid_s1[lane]),
         .ln_cand_data_s1 (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_crc       (rx_ev_crc[lane]),
         .ln_ev_discard   (rx_ev_discard[lane])
       );
     end
@@ -170,9 +170,11 @@ module avp_link_rx (
   wire            wd_expired;
   wire [WD_W-1:0] wd_limit_in;
 
+  // A lane is done outside an open region only by delivering a frame, which
+  // opens the region too. Completion then needs no header number check.
   assign opening        = !region_open_q && |take;
   assign live           = region_open_q || opening;
-  assign complete       = live && &(done | ~cfg_lane_mask);
+  assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |(done & cfg_lane_mask));
 
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
@@ -278,48 +280,39 @@ module avp_link_rx (
   end
 
   // REGION FLAGS
-  // Only the reference is needed in the cycle after T0. The flags that
-  // depend on it are formed one cycle later to keep the T0 cycle short.
-  reg  [LANES-1:0] end_clean_q;
-  reg  [LANES-1:0] end_crc_q;
+  // Only the reference is formed in the T0 cycle. The flags are formed one
+  // cycle later from the frame results that the lanes hold through that cycle,
+  // together with the header numbers, which by then include a header taken in
+  // the T0 cycle.
   reg              end_timeout_q;
-  reg  [LANES-1:0] end_header_q;  // enabled lanes with a header, T0 cycle included
   reg  [TAG_W-1:0] stat_tag_q;
   reg              end_s1;
   wire [LANES-1:0] mismatch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_clean_q   <= {LANES{1'b0}};
-      end_crc_q     <= {LANES{1'b0}};
       end_timeout_q <= 1'b0;
-      end_header_q  <= {LANES{1'b0}};
       stat_tag_q    <= {TAG_W{1'b0}};
     end else if (region_end) begin
-      end_clean_q   <= clean & cfg_lane_mask;
-      end_crc_q     <= crc_err & cfg_lane_mask;
       end_timeout_q <= timeout;
-      end_header_q  <= (hdr_take | hdr_seen) & cfg_lane_mask;
       stat_tag_q    <= rx_t0_tag;
     end
   end
 
-  // Fallback number from the lowest lane with a header. It is selected in the
-  // cycle after T0 from the registered lane numbers, which by then also hold
-  // a header taken in the T0 cycle, to keep the input word off this select.
+  // Fallback number from the lowest lane with a header
   reg     [REGNUM_W-1:0] seen_num;
   integer                h;
 
   always @(*) begin
     seen_num = {REGNUM_W{1'b0}};
     for (h = LANES - 1; h >= 0; h = h - 1) begin
-      if (end_header_q[h]) seen_num = hdr_num[h*REGNUM_W+:REGNUM_W];
+      if (hdr_seen[h]) seen_num = hdr_num[h*REGNUM_W+:REGNUM_W];
     end
   end
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mismatch
-      assign mismatch[lane] = end_clean_q[lane] && (hdr_num[lane*REGNUM_W+:REGNUM_W] != ref_num_q);
+      assign mismatch[lane] = frame_clean[lane] && (hdr_num[lane*REGNUM_W+:REGNUM_W] != ref_num_q);
     end
   endgenerate
 
@@ -327,6 +320,8 @@ module avp_link_rx (
   reg                flag_regnum_q;
   reg                flag_timeout_q;
   reg [REGNUM_W-1:0] stat_num_q;
+  reg [   LANES-1:0] end_crc_q;
+  reg [   LANES-1:0] end_regnum_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,17 +329,15 @@ module avp_link_rx (
       flag_regnum_q  <= 1'b0;
       flag_timeout_q <= 1'b0;
       stat_num_q     <= {REGNUM_W{1'b0}};
-      rx_ev_regnum   <= {LANES{1'b0}};
-      rx_ev_watchdog <= 1'b0;
-    end else begin
-      if (end_s1) begin
-        flag_crc_q     <= |end_crc_q;
-        flag_regnum_q  <= |mismatch;
-        flag_timeout_q <= end_timeout_q;
-        stat_num_q     <= (ref_valid_q || end_header_q == {LANES{1'b0}}) ? ref_num_q : seen_num;
-      end
-      rx_ev_regnum   <= end_s1 ? mismatch : {LANES{1'b0}};
-      rx_ev_watchdog <= timeout;
+      end_crc_q      <= {LANES{1'b0}};
+      end_regnum_q   <= {LANES{1'b0}};
+    end else if (end_s1) begin
+      flag_crc_q     <= |frame_crc_err;
+      flag_regnum_q  <= |mismatch;
+      flag_timeout_q <= end_timeout_q;
+      stat_num_q     <= (ref_valid_q || hdr_seen == {LANES{1'b0}}) ? ref_num_q : seen_num;
+      end_crc_q      <= frame_crc_err;
+      end_regnum_q   <= mismatch;
     end
   end
 
@@ -464,14 +457,45 @@ module avp_link_rx (
     end
   end
 
-  always @(posedge clk) begin
-    rx_st_addr  <= index;
-    rx_st_data  <= cand_data_s1;
-    rx_hist_bin <= hist_bin;
-    rx_hist_inc <= hist_inc;
-  end
+  // One clock gate per lane for its store and histogram operands, opened
+  // by the candidate of the stage. The write enables qualify them downstream.
+  genvar gate;
+  generate
+    for (gate = 0; gate < LANES; gate = gate + 1) begin : g_write
+      reg  [    IDX_W-1:0] addr_q;
+      reg  [   DATA_W-1:0] data_q;
+      reg  [BIN_IDX_W-1:0] bin_q;
+      reg  [    BIN_W-1:0] inc_q;
+      wire                 write_gclk;
+
+      // Lane write clock gate
+      avp_clock_gate u_gate_write (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (cand_valid_s1[gate]),
+        .test_en(1'b0),
+        .gclk   (write_gclk)
+      );
+
+      always @(posedge write_gclk) begin
+        if (cand_valid_s1[gate]) begin
+          addr_q <= index[gate*IDX_W+:IDX_W];
+          data_q <= cand_data_s1[gate*DATA_W+:DATA_W];
+          bin_q  <= hist_bin[gate*BIN_IDX_W+:BIN_IDX_W];
+          inc_q  <= hist_inc[gate*BIN_W+:BIN_W];
+        end
+      end
+
+      assign rx_st_addr[gate*IDX_W+:IDX_W]          = addr_q;
+      assign rx_st_data[gate*DATA_W+:DATA_W]        = data_q;
+      assign rx_hist_bin[gate*BIN_IDX_W+:BIN_IDX_W] = bin_q;
+      assign rx_hist_inc[gate*BIN_W+:BIN_W]         = inc_q;
+    end
+  endgenerate
 
   // STATUS AT H
+  // The per-region events of the counters go out with the status, so that
+  // every counter of a region counts in one cycle.
   reg               end_s2;
   reg               end_s3;
   wire [STAT_W-1:0] stat_word;
@@ -487,15 +511,21 @@ module avp_link_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_s2        <= 1'b0;
-      end_s3        <= 1'b0;
-      rx_stat_valid <= 1'b0;
-      rx_stat_tag   <= {TAG_W{1'b0}};
-      rx_stat       <= {STAT_W{1'b0}};
+      end_s2         <= 1'b0;
+      end_s3         <= 1'b0;
+      rx_stat_valid  <= 1'b0;
+      rx_stat_tag    <= {TAG_W{1'b0}};
+      rx_stat        <= {STAT_W{1'b0}};
+      rx_ev_crc      <= {LANES{1'b0}};
+      rx_ev_regnum   <= {LANES{1'b0}};
+      rx_ev_watchdog <= 1'b0;
     end else begin
-      end_s2        <= end_s1;
-      end_s3        <= end_s2;
-      rx_stat_valid <= end_s3;
+      end_s2         <= end_s1;
+      end_s3         <= end_s2;
+      rx_stat_valid  <= end_s3;
+      rx_ev_crc      <= end_s3 ? end_crc_q : {LANES{1'b0}};
+      rx_ev_regnum   <= end_s3 ? end_regnum_q : {LANES{1'b0}};
+      rx_ev_watchdog <= end_s3 && end_timeout_q;
       if (end_s3) begin
         rx_stat_tag <= stat_tag_q;
         rx_stat     <= stat_word;

@@ -18,6 +18,10 @@ module avp_link_rx_chk (
   rx_hist_set,
   rx_stat_valid,
   rx_stat_tag,
+  rx_stat,
+  rx_ev_crc,
+  rx_ev_regnum,
+  rx_ev_watchdog,
   rx_ev_ch_drop,
   rx_ev_ne_drop,
   cand_valid_s1
@@ -25,6 +29,7 @@ module avp_link_rx_chk (
 
   `include "avp_params.vh"
   `include "avp_sched.vh"
+  `include "avp_rec.vh"
 
   parameter int LANES = AVP_LANES;
   parameter int WORD_W = AVP_WORD_W;
@@ -53,21 +58,35 @@ module avp_link_rx_chk (
   input logic rx_hist_set;
   input logic rx_stat_valid;
   input logic [TAG_W-1:0] rx_stat_tag;
+  input logic [AVP_RST_W-1:0] rx_stat;
+  input logic [LANES-1:0] rx_ev_crc;
+  input logic [LANES-1:0] rx_ev_regnum;
+  input logic rx_ev_watchdog;
   input logic [$clog2(LANES+1)-1:0] rx_ev_ch_drop;
   input logic [$clog2(LANES+1)-1:0] rx_ev_ne_drop;
   input logic [LANES-1:0] cand_valid_s1;  // candidate taken in the previous cycle
 
   // RESET
-  // Sampled without disable, so the edges inside reset are checked too
+  // Sampled without disable, so the edges inside reset are checked too. The
+  // check waits for an edge with the reset low, because a simulation that
+  // starts in reset has no reset edge and its first clock edge samples the
+  // random start values.
   logic started;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) started <= 1'b0;
     else started <= 1'b1;
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_ready_in_reset :
-  assert property (@(posedge clk) !started |-> rx_tready == '0)
+  assert property (@(posedge clk) reset_seen && !started |-> rx_tready == '0)
   else $error("tready high in reset or in the first cycle after it");
 
   // AXI4-STREAM PER LANE
@@ -139,6 +158,20 @@ module avp_link_rx_chk (
     rx_t0_tag, D_RX
   ))
   else $error("status without a T0 %0d cycles before", D_RX);
+
+  // REGION EVENTS AT H
+  // The counters of a region count with its status, so its lane events
+  // come in that cycle only and agree with the status flags.
+  a_events_at_h :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_ev_crc != '0 || rx_ev_regnum != '0 || rx_ev_watchdog |-> rx_stat_valid)
+  else $error("region event without a status");
+
+  a_events_match_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |->
+    (rx_ev_crc != '0) == rx_stat[AVP_RST_CRC] && (rx_ev_regnum != '0) == rx_stat[AVP_RST_REGNUM_ERR] &&
+      rx_ev_watchdog == rx_stat[AVP_RST_TIMEOUT])
+  else $error("region events differ from the status flags");
 
   // INTERVAL BETWEEN T0
   int unsigned since_t0;

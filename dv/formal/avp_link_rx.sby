@@ -12,7 +12,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang -I include avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_link_rx_fv.sv --top avp_link_rx_fv
+read_slang -I include avp_clock_gate_fv.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_link_rx_fv.sv --top avp_link_rx_fv
 prep -top avp_link_rx_fv
 
 [files]
@@ -21,6 +21,7 @@ include/avp_word.vh ../../rtl/include/avp_word.vh
 include/avp_frame.vh ../../rtl/include/avp_frame.vh
 include/avp_sched.vh ../../rtl/include/avp_sched.vh
 include/avp_rec.vh ../../rtl/include/avp_rec.vh
+avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_crc32_64.v ../../rtl/avp_crc32_64.v
 avp_lane_rx.v ../../rtl/avp_lane_rx.v
 avp_link_rx.v ../../rtl/avp_link_rx.v

@@ -224,8 +224,6 @@ class LinkRxModel:
                 else:
                     info.words.append(word)
                     candidates.append((lane, word))
-            if delivered_now[lane] and info.crc_err:
-                result.ev_crc |= 1 << lane
 
         for lane, number in header_now.items():
             self.lanes[lane].number = number
@@ -287,6 +285,9 @@ class LinkRxModel:
             seen = [lane for lane in enabled if self.lanes[lane].seen]
             status.regnum = self.lanes[seen[0]].number if seen else 0
         status.crc = any(self.lanes[lane].crc_err for lane in enabled if self.lanes[lane].delivered)
+        for lane in enabled:
+            if self.lanes[lane].delivered and self.lanes[lane].crc_err:
+                result.ev_crc |= 1 << lane
         status.nch = min(region.charged, NCH)
         status.nne = min(region.neutral, NNE)
         status.ch_trunc = region.charged > NCH

@@ -8,6 +8,7 @@ sys.path.insert(0, str(REPO_ROOT / "dv"))
 import simrun  # noqa: E402
 
 SOURCES = [
+    REPO_ROOT / "rtl" / "avp_clock_gate.v",
     REPO_ROOT / "rtl" / "avp_link_rx.v",
     REPO_ROOT / "rtl" / "avp_lane_rx.v",
     REPO_ROOT / "rtl" / "avp_crc32_64.v",

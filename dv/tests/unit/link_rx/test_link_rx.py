@@ -307,8 +307,9 @@ class Bench:
         self.statuses.append((self.cycle, region))
         self.live = [item for item in self.live if item is not region]
 
-    # Cycles from the model event to the receiver pulse
-    EVENT_LAG = {"crc": 1, "discard": 1, "watchdog": 1, "regnum": 2, "ch_drop": 2, "ne_drop": 2}
+    # Cycles from the model event to the receiver pulse. The region events
+    # come with the status at H.
+    EVENT_LAG = {"crc": D_RX, "discard": 1, "watchdog": D_RX, "regnum": D_RX, "ch_drop": 2, "ne_drop": 2}
 
     def check_events(self):
         dut = self.dut
