@@ -43,12 +43,15 @@ module avp_monitor (
   localparam integer CNT_W = 32;
   localparam integer CNT_IDX_W = 5;
   localparam integer INC_W = 8;  // largest increment is one array beat, ROWS * COLS
+  localparam integer TRUNC_W = 20;  // a region is open for at most 65536 cycles
+  localparam integer ADD_W = TRUNC_W;  // widest increment of a cycle
   localparam integer DROP_W = 3;
+  localparam integer DISC_W = 3;
   localparam integer NBR_W = 7;
   localparam integer NCH_W = AVP_RST_NCH_W;
   localparam integer NNE_W = AVP_RST_NNE_W;
   localparam integer OCC_W = NCH_W + NNE_W;
-  localparam [INC_W-1:0] ARRAY_INC = ROWS[INC_W-1:0] * COLS[INC_W-1:0];
+  localparam [ADD_W-1:0] ARRAY_INC = ROWS[ADD_W-1:0] * COLS[ADD_W-1:0];
   localparam integer CNT_SLOTS = 1 << CNT_IDX_W;
 
   // LAST_OCC fields
@@ -84,119 +87,335 @@ module avp_monitor (
   output wire [CNT_W-1:0] mon_cnt_rdata;
   output reg [CNT_W-1:0] mon_last_occ;
 
-  reg     [  CNT_NUM*INC_W-1:0] mon_inc;
-  reg     [  CNT_NUM*INC_W-1:0] mon_inc_s1;
-  reg     [        CNT_NUM-1:0] mon_clr_s1;
-  reg     [  CNT_NUM*CNT_W-1:0] mon_count_flat;
-  reg     [  CNT_NUM*CNT_W-1:0] mon_next_flat;
-  wire    [CNT_SLOTS*CNT_W-1:0] mon_count_padded;
-  reg     [     TAGS*OCC_W-1:0] mon_occ_rx;  // kept counts per tag from H
-  reg     [          INC_W-1:0] mon_discard_n;
-  reg     [            CNT_W:0] mon_sum;
-  wire                          mon_bad;
-  wire    [          OCC_W-1:0] mon_occ_sel;
+  // INPUT STAGE
+  // Event bits and the valids of the stage run on the free clock. The counts
+  // they qualify sit behind clock gates opened by the same valids.
+  reg                     stat_v_s1;
+  reg                     info_v_s1;
+  reg                     eng_v_s1;
+  reg                     arr_s1;
+  reg                     watchdog_s1;
+  reg     [   DISC_W-1:0] discard_s1;
+  reg     [OUT_LANES-1:0] drop_s1;
+  reg     [OUT_LANES-1:0] lost_s1;
+  reg     [OUT_LANES-1:0] bp_s1;
+  reg     [    LANES-1:0] crc_s1;
+  reg     [    LANES-1:0] regnum_s1;
+  reg     [  CNT_NUM-1:0] mon_clr_s1;
+  reg     [   DISC_W-1:0] discard_n;
+  wire                    stat_bad;
+  wire                    eng_load;
+  integer                 lane;
+  integer                 index;
 
-  integer                       lane;
-  integer                       index;
-
-  // INCREMENTS OF THIS CYCLE
-  assign mon_bad = rx_stat[AVP_RST_CRC] || rx_stat[AVP_RST_REGNUM_ERR] || rx_stat[AVP_RST_TIMEOUT];
+  assign stat_bad = rx_stat[AVP_RST_CRC] || rx_stat[AVP_RST_REGNUM_ERR] || rx_stat[AVP_RST_TIMEOUT];
+  assign eng_load = pw_eng_inc != {INC_W{1'b0}};
 
   always @(*) begin
-    mon_discard_n = {INC_W{1'b0}};
+    discard_n = {DISC_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mon_discard_n = mon_discard_n + {{(INC_W - 1) {1'b0}}, rx_ev_discard[lane]};
-    end
-
-    mon_inc                               = {CNT_NUM * INC_W{1'b0}};
-    mon_inc[AVP_CNT_REGIONS*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_stat_valid};
-    mon_inc[AVP_CNT_BAD*INC_W+:INC_W]     = {{(INC_W - 1) {1'b0}}, rx_stat_valid && mon_bad};
-    if (rx_stat_valid) begin
-      mon_inc[AVP_CNT_CH_KEPT*INC_W+:INC_W] = {{(INC_W - NCH_W) {1'b0}}, rx_stat[AVP_RST_NCH+:NCH_W]};
-      mon_inc[AVP_CNT_NE_KEPT*INC_W+:INC_W] = {{(INC_W - NNE_W) {1'b0}}, rx_stat[AVP_RST_NNE+:NNE_W]};
-    end
-    mon_inc[AVP_CNT_CH_TRUNC*INC_W+:INC_W] = {{(INC_W - DROP_W) {1'b0}}, rx_ev_ch_drop};
-    mon_inc[AVP_CNT_NE_TRUNC*INC_W+:INC_W] = {{(INC_W - DROP_W) {1'b0}}, rx_ev_ne_drop};
-    if (bc_info_v) begin
-      mon_inc[AVP_CNT_PV*INC_W+:INC_W] = {{(INC_W - NBR_W) {1'b0}}, bc_pv_n};
-    end
-    mon_inc[AVP_CNT_CAPPED*INC_W+:INC_W]   = {{(INC_W - 1) {1'b0}}, bc_info_v && bc_capped};
-    mon_inc[AVP_CNT_WATCHDOG*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_ev_watchdog};
-    mon_inc[AVP_CNT_DISCARD*INC_W+:INC_W]  = mon_discard_n;
-    for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
-      mon_inc[(AVP_CNT_DROP0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, pk_ev_drop[lane]};
-      mon_inc[(AVP_CNT_LOST0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, pk_ev_lost[lane]};
-      mon_inc[(AVP_CNT_BP0+lane)*INC_W+:INC_W]   = {{(INC_W - 1) {1'b0}}, pk_ev_bp[lane]};
-    end
-    mon_inc[AVP_CNT_ENGINE*INC_W+:INC_W] = pw_eng_inc;
-    if (pw_arr_inc) begin
-      mon_inc[AVP_CNT_ARRAY*INC_W+:INC_W] = ARRAY_INC;
-    end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mon_inc[(AVP_CNT_CRC0+lane)*INC_W+:INC_W]    = {{(INC_W - 1) {1'b0}}, rx_ev_crc[lane]};
-      mon_inc[(AVP_CNT_REGNUM0+lane)*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, rx_ev_regnum[lane]};
+      discard_n = discard_n + {{(DISC_W - 1) {1'b0}}, rx_ev_discard[lane]};
     end
   end
 
-  // INCREMENT AND CLEAR STAGE
-  // The clear is registered with the increments, so an event in the clear cycle is the new count.
+  // The clear is registered with the events, so an event in the clear cycle is the new count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_inc_s1 <= {CNT_NUM * INC_W{1'b0}};
-      mon_clr_s1 <= {CNT_NUM{1'b0}};
+      stat_v_s1   <= 1'b0;
+      info_v_s1   <= 1'b0;
+      eng_v_s1    <= 1'b0;
+      arr_s1      <= 1'b0;
+      watchdog_s1 <= 1'b0;
+      discard_s1  <= {DISC_W{1'b0}};
+      drop_s1     <= {OUT_LANES{1'b0}};
+      lost_s1     <= {OUT_LANES{1'b0}};
+      bp_s1       <= {OUT_LANES{1'b0}};
+      crc_s1      <= {LANES{1'b0}};
+      regnum_s1   <= {LANES{1'b0}};
+      mon_clr_s1  <= {CNT_NUM{1'b0}};
     end else begin
-      mon_inc_s1 <= mon_inc;
+      stat_v_s1   <= rx_stat_valid;
+      info_v_s1   <= bc_info_v;
+      eng_v_s1    <= eng_load;
+      arr_s1      <= pw_arr_inc;
+      watchdog_s1 <= rx_ev_watchdog;
+      discard_s1  <= discard_n;
+      drop_s1     <= pk_ev_drop;
+      lost_s1     <= pk_ev_lost;
+      bp_s1       <= pk_ev_bp;
+      crc_s1      <= rx_ev_crc;
+      regnum_s1   <= rx_ev_regnum;
       for (index = 0; index < CNT_NUM; index = index + 1) begin
         mon_clr_s1[index] <= cfg_cnt_clr && (cfg_cnt_clr_idx == index[CNT_IDX_W-1:0]);
       end
     end
   end
 
-  // COUNTERS
-  always @(*) begin
-    for (index = 0; index < CNT_NUM; index = index + 1) begin
-      mon_sum = {1'b0, mon_count_flat[index*CNT_W+:CNT_W]} +
-          {{(CNT_W + 1 - INC_W) {1'b0}}, mon_inc_s1[index*INC_W+:INC_W]};
-      if (mon_clr_s1[index]) begin
-        mon_next_flat[index*CNT_W+:CNT_W] = {{(CNT_W - INC_W) {1'b0}}, mon_inc_s1[index*INC_W+:INC_W]};
-      end else if (mon_sum[CNT_W]) begin
-        mon_next_flat[index*CNT_W+:CNT_W] = {CNT_W{1'b1}};
-      end else begin
-        mon_next_flat[index*CNT_W+:CNT_W] = mon_sum[CNT_W-1:0];
-      end
-    end
-  end
+  // TRUNCATED CANDIDATES
+  // The receiver reports a dropped candidate two cycles after the word was
+  // taken, so the drops of a region arrive by H - 2 and those of the next
+  // region from H - 1 on. The drops are held for a cycle and summed, and the
+  // sum up to H - 2 is counted with the region status.
+  reg  [ DROP_W-1:0] ch_drop_q;
+  reg  [ DROP_W-1:0] ne_drop_q;
+  reg  [TRUNC_W-1:0] ch_pend_q;
+  reg  [TRUNC_W-1:0] ne_pend_q;
+  wire               pend_load;
+  wire               pend_gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_count_flat <= {CNT_NUM * CNT_W{1'b0}};
+      ch_drop_q <= {DROP_W{1'b0}};
+      ne_drop_q <= {DROP_W{1'b0}};
     end else begin
-      mon_count_flat <= mon_next_flat;
+      ch_drop_q <= rx_ev_ch_drop;
+      ne_drop_q <= rx_ev_ne_drop;
     end
   end
+
+  assign pend_load = rx_stat_valid || (ch_drop_q != {DROP_W{1'b0}}) || (ne_drop_q != {DROP_W{1'b0}});
+
+  // Pending drops clock gate
+  avp_clock_gate u_gate_pend (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (pend_load),
+    .test_en(1'b0),
+    .gclk   (pend_gclk)
+  );
+
+  always @(posedge pend_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_pend_q <= {TRUNC_W{1'b0}};
+      ne_pend_q <= {TRUNC_W{1'b0}};
+    end else if (pend_load) begin
+      ch_pend_q <= (rx_stat_valid ? {TRUNC_W{1'b0}} : ch_pend_q) + {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q};
+      ne_pend_q <= (rx_stat_valid ? {TRUNC_W{1'b0}} : ne_pend_q) + {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q};
+    end
+  end
+
+  // STAGE DATA
+  reg  [  NCH_W-1:0] stat_nch_s1;
+  reg  [  NNE_W-1:0] stat_nne_s1;
+  reg                stat_bad_s1;
+  reg  [TRUNC_W-1:0] stat_ch_trunc_s1;
+  reg  [TRUNC_W-1:0] stat_ne_trunc_s1;
+  reg  [  NBR_W-1:0] info_pv_s1;
+  reg                info_capped_s1;
+  reg  [  INC_W-1:0] eng_inc_s1;
+  wire               stat_gclk;
+  wire               info_gclk;
+  wire               eng_gclk;
+
+  // Status clock gate
+  avp_clock_gate u_gate_stat (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (rx_stat_valid),
+    .test_en(1'b0),
+    .gclk   (stat_gclk)
+  );
+
+  always @(posedge stat_gclk) begin
+    if (rx_stat_valid) begin
+      stat_nch_s1      <= rx_stat[AVP_RST_NCH+:NCH_W];
+      stat_nne_s1      <= rx_stat[AVP_RST_NNE+:NNE_W];
+      stat_bad_s1      <= stat_bad;
+      stat_ch_trunc_s1 <= ch_pend_q;
+      stat_ne_trunc_s1 <= ne_pend_q;
+    end
+  end
+
+  // Occupancy clock gate
+  avp_clock_gate u_gate_info (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (bc_info_v),
+    .test_en(1'b0),
+    .gclk   (info_gclk)
+  );
+
+  always @(posedge info_gclk) begin
+    if (bc_info_v) begin
+      info_pv_s1     <= bc_pv_n;
+      info_capped_s1 <= bc_capped;
+    end
+  end
+
+  // Engine count clock gate
+  avp_clock_gate u_gate_eng (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (eng_load),
+    .test_en(1'b0),
+    .gclk   (eng_gclk)
+  );
+
+  always @(posedge eng_gclk) begin
+    if (eng_load) begin
+      eng_inc_s1 <= pw_eng_inc;
+    end
+  end
+
+  // INCREMENTS OF THE STAGE
+  // Each counter loads only in a cycle with its event or its clear.
+  reg [CNT_NUM*ADD_W-1:0] mon_inc_s1;
+  reg [      CNT_NUM-1:0] mon_load;
+
+  always @(*) begin
+    mon_inc_s1                                = {CNT_NUM * ADD_W{1'b0}};
+    mon_inc_s1[AVP_CNT_REGIONS*ADD_W+:ADD_W]  = {{(ADD_W - 1) {1'b0}}, stat_v_s1};
+    mon_inc_s1[AVP_CNT_BAD*ADD_W+:ADD_W]      = {{(ADD_W - 1) {1'b0}}, stat_v_s1 && stat_bad_s1};
+    mon_inc_s1[AVP_CNT_WATCHDOG*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, watchdog_s1};
+    mon_inc_s1[AVP_CNT_DISCARD*ADD_W+:ADD_W]  = {{(ADD_W - DISC_W) {1'b0}}, discard_s1};
+    mon_inc_s1[AVP_CNT_CAPPED*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, info_v_s1 && info_capped_s1};
+    if (stat_v_s1) begin
+      mon_inc_s1[AVP_CNT_CH_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NCH_W) {1'b0}}, stat_nch_s1};
+      mon_inc_s1[AVP_CNT_NE_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NNE_W) {1'b0}}, stat_nne_s1};
+      mon_inc_s1[AVP_CNT_CH_TRUNC*ADD_W+:ADD_W] = stat_ch_trunc_s1;
+      mon_inc_s1[AVP_CNT_NE_TRUNC*ADD_W+:ADD_W] = stat_ne_trunc_s1;
+    end
+    if (info_v_s1) begin
+      mon_inc_s1[AVP_CNT_PV*ADD_W+:ADD_W] = {{(ADD_W - NBR_W) {1'b0}}, info_pv_s1};
+    end
+    if (eng_v_s1) begin
+      mon_inc_s1[AVP_CNT_ENGINE*ADD_W+:ADD_W] = {{(ADD_W - INC_W) {1'b0}}, eng_inc_s1};
+    end
+    if (arr_s1) begin
+      mon_inc_s1[AVP_CNT_ARRAY*ADD_W+:ADD_W] = ARRAY_INC;
+    end
+    for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
+      mon_inc_s1[(AVP_CNT_DROP0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, drop_s1[lane]};
+      mon_inc_s1[(AVP_CNT_LOST0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, lost_s1[lane]};
+      mon_inc_s1[(AVP_CNT_BP0+lane)*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, bp_s1[lane]};
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      mon_inc_s1[(AVP_CNT_CRC0+lane)*ADD_W+:ADD_W]    = {{(ADD_W - 1) {1'b0}}, crc_s1[lane]};
+      mon_inc_s1[(AVP_CNT_REGNUM0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, regnum_s1[lane]};
+    end
+
+    mon_load                   = mon_clr_s1;
+    mon_load[AVP_CNT_REGIONS]  = mon_load[AVP_CNT_REGIONS] || stat_v_s1;
+    mon_load[AVP_CNT_BAD]      = mon_load[AVP_CNT_BAD] || stat_v_s1;
+    mon_load[AVP_CNT_CH_KEPT]  = mon_load[AVP_CNT_CH_KEPT] || stat_v_s1;
+    mon_load[AVP_CNT_CH_TRUNC] = mon_load[AVP_CNT_CH_TRUNC] || stat_v_s1;
+    mon_load[AVP_CNT_NE_KEPT]  = mon_load[AVP_CNT_NE_KEPT] || stat_v_s1;
+    mon_load[AVP_CNT_NE_TRUNC] = mon_load[AVP_CNT_NE_TRUNC] || stat_v_s1;
+    mon_load[AVP_CNT_PV]       = mon_load[AVP_CNT_PV] || info_v_s1;
+    mon_load[AVP_CNT_CAPPED]   = mon_load[AVP_CNT_CAPPED] || info_v_s1;
+    mon_load[AVP_CNT_WATCHDOG] = mon_load[AVP_CNT_WATCHDOG] || watchdog_s1;
+    mon_load[AVP_CNT_DISCARD]  = mon_load[AVP_CNT_DISCARD] || (discard_s1 != {DISC_W{1'b0}});
+    mon_load[AVP_CNT_ENGINE]   = mon_load[AVP_CNT_ENGINE] || eng_v_s1;
+    mon_load[AVP_CNT_ARRAY]    = mon_load[AVP_CNT_ARRAY] || arr_s1;
+    for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
+      mon_load[AVP_CNT_DROP0+lane] = mon_load[AVP_CNT_DROP0+lane] || drop_s1[lane];
+      mon_load[AVP_CNT_LOST0+lane] = mon_load[AVP_CNT_LOST0+lane] || lost_s1[lane];
+      mon_load[AVP_CNT_BP0+lane]   = mon_load[AVP_CNT_BP0+lane] || bp_s1[lane];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      mon_load[AVP_CNT_CRC0+lane]    = mon_load[AVP_CNT_CRC0+lane] || crc_s1[lane];
+      mon_load[AVP_CNT_REGNUM0+lane] = mon_load[AVP_CNT_REGNUM0+lane] || regnum_s1[lane];
+    end
+  end
+
+  // COUNTERS
+  wire [  CNT_NUM*CNT_W-1:0] mon_count_flat;
+  wire [CNT_SLOTS*CNT_W-1:0] mon_count_padded;
+
+  genvar counter;
+  generate
+    for (counter = 0; counter < CNT_NUM; counter = counter + 1) begin : g_count
+      reg  [CNT_W-1:0] count_q;
+      wire [  CNT_W:0] sum;
+      wire [CNT_W-1:0] next;
+      wire             count_gclk;
+
+      assign sum = {1'b0, count_q} + {{(CNT_W + 1 - ADD_W) {1'b0}}, mon_inc_s1[counter*ADD_W+:ADD_W]};
+      assign next = mon_clr_s1[counter] ? {{(CNT_W - ADD_W) {1'b0}}, mon_inc_s1[counter*ADD_W+:ADD_W]} :
+          sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
+
+      // Counter clock gate
+      avp_clock_gate u_gate_count (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (mon_load[counter]),
+        .test_en(1'b0),
+        .gclk   (count_gclk)
+      );
+
+      always @(posedge count_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CNT_W{1'b0}};
+        end else if (mon_load[counter]) begin
+          count_q <= next;
+        end
+      end
+
+      assign mon_count_flat[counter*CNT_W+:CNT_W] = count_q;
+    end
+  endgenerate
 
   // Unused read slots return zero
   assign mon_count_padded = {{(CNT_SLOTS - CNT_NUM) * CNT_W{1'b0}}, mon_count_flat};
   assign mon_cnt_rdata    = mon_count_padded[cfg_cnt_idx*CNT_W+:CNT_W];
 
   // LAST REGION OCCUPANCY
-  assign mon_occ_sel      = mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
+  // Kept counts per tag from H, read when the region's broadcast information
+  // arrives. Each tag and the register have their own clock gate.
+  wire [TAGS*OCC_W-1:0] mon_occ_rx;
+  wire [     OCC_W-1:0] mon_occ_sel;
+  wire                  last_gclk;
 
-  always @(posedge clk or negedge rst_n) begin
+  genvar tag;
+  generate
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_occ
+      reg  [OCC_W-1:0] occ_q;
+      wire             occ_load;
+      wire             occ_gclk;
+
+      assign occ_load = rx_stat_valid && (rx_stat_tag == tag);
+
+      // Tag clock gate
+      avp_clock_gate u_gate_occ (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (occ_load),
+        .test_en(1'b0),
+        .gclk   (occ_gclk)
+      );
+
+      always @(posedge occ_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          occ_q <= {OCC_W{1'b0}};
+        end else if (occ_load) begin
+          occ_q <= {rx_stat[AVP_RST_NNE+:NNE_W], rx_stat[AVP_RST_NCH+:NCH_W]};
+        end
+      end
+
+      assign mon_occ_rx[tag*OCC_W+:OCC_W] = occ_q;
+    end
+  endgenerate
+
+  assign mon_occ_sel = mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
+
+  // Occupancy register clock gate
+  avp_clock_gate u_gate_last (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (bc_info_v),
+    .test_en(1'b0),
+    .gclk   (last_gclk)
+  );
+
+  always @(posedge last_gclk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_occ_rx   <= {TAGS * OCC_W{1'b0}};
       mon_last_occ <= {CNT_W{1'b0}};
-    end else begin
-      if (rx_stat_valid) begin
-        mon_occ_rx[rx_stat_tag*OCC_W+:OCC_W] <= {rx_stat[AVP_RST_NNE+:NNE_W], rx_stat[AVP_RST_NCH+:NCH_W]};
-      end
-      if (bc_info_v) begin
-        mon_last_occ                 <= {CNT_W{1'b0}};
-        mon_last_occ[OCC_NCH+:NCH_W] <= mon_occ_sel[NCH_W-1:0];
-        mon_last_occ[OCC_NNE+:NNE_W] <= mon_occ_sel[OCC_W-1:NCH_W];
-        mon_last_occ[OCC_PV+:NBR_W]  <= bc_pv_n;
-        mon_last_occ[OCC_NBR+:NBR_W] <= bc_nbr_n;
-      end
+    end else if (bc_info_v) begin
+      mon_last_occ                 <= {CNT_W{1'b0}};
+      mon_last_occ[OCC_NCH+:NCH_W] <= mon_occ_sel[NCH_W-1:0];
+      mon_last_occ[OCC_NNE+:NNE_W] <= mon_occ_sel[OCC_W-1:NCH_W];
+      mon_last_occ[OCC_PV+:NBR_W]  <= bc_pv_n;
+      mon_last_occ[OCC_NBR+:NBR_W] <= bc_nbr_n;
     end
   end
 

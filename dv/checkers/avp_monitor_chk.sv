@@ -7,6 +7,7 @@ module avp_monitor_chk #(
 ) (
   input logic                     clk,
   input logic                     rst_n,
+  input logic                     rx_stat_valid,
   input logic                     cfg_cnt_clr,
   input logic [        IDX_W-1:0] cfg_cnt_clr_idx,
   input logic [        IDX_W-1:0] cfg_cnt_idx,
@@ -44,6 +45,19 @@ module avp_monitor_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clr && cfg_cnt_clr_idx == c |=> mon_clr_s1[c]);
   end
 
+  // COUNT CYCLE
+  // The counters of a region count in the cycle after its status, with the
+  // truncated candidates of the region.
+  a_region_count_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_inc_s1[0+:INC_W] == INC_W'($past(rx_stat_valid)))
+  else $error("region count increment without the status of the previous cycle");
+
+  a_trunc_with_status :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+    rx_stat_valid
+  ) |-> mon_inc_s1[3*INC_W+:INC_W] == '0 && mon_inc_s1[5*INC_W+:INC_W] == '0)
+  else $error("truncated candidates counted without a region status");
+
   a_clear_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mon_clr_s1));
 
@@ -55,11 +69,12 @@ endmodule
 bind avp_monitor avp_monitor_chk #(
   .CNT_NUM(CNT_NUM),
   .CNT_W  (CNT_W),
-  .INC_W  (INC_W),
+  .INC_W  (ADD_W),
   .IDX_W  (CNT_IDX_W)
 ) u_chk (
   .clk            (clk),
   .rst_n          (rst_n),
+  .rx_stat_valid  (rx_stat_valid),
   .cfg_cnt_clr    (cfg_cnt_clr),
   .cfg_cnt_clr_idx(cfg_cnt_clr_idx),
   .cfg_cnt_idx    (cfg_cnt_idx),

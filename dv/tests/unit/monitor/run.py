@@ -24,7 +24,7 @@ def main():
         result += simrun.run(
             sim=sim,
             toplevel=toplevel,
-            sources=[REPO_ROOT / "rtl" / f"{toplevel}.v"],
+            sources=[REPO_ROOT / "rtl" / "avp_clock_gate.v", REPO_ROOT / "rtl" / f"{toplevel}.v"],
             includes=[REPO_ROOT / "rtl" / "include"],
             test_module=test_module,
             build_dir=build_dir / sim / toplevel,

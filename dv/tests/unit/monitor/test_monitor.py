@@ -22,8 +22,11 @@ def bits(value):
     return bin(value).count("1")
 
 
-def increments(event):
-    """Per-counter increments of one cycle of events, as the counter table defines them."""
+def increments(event, truncated=(0, 0)):
+    """Per-counter increments of one cycle of events, as the counter table defines them.
+
+    truncated holds the candidates dropped in the region whose status comes in this cycle.
+    """
     inc = [0] * CNT_NUM
     stat = event["rx_stat"]
     if event["rx_stat_valid"]:
@@ -31,8 +34,7 @@ def increments(event):
         inc[1] = int(bool(stat >> CRC_BIT & 1 or stat >> REGNUM_BIT & 1 or stat >> TIMEOUT_BIT & 1))
         inc[2] = stat >> NCH_LSB & 0x7F
         inc[4] = stat >> NNE_LSB & 0x3F
-    inc[3] = event["rx_ev_ch_drop"]
-    inc[5] = event["rx_ev_ne_drop"]
+        inc[3], inc[5] = truncated
     if event["bc_info_v"]:
         inc[6] = event["bc_pv_n"]
         inc[7] = event["bc_capped"]
@@ -79,6 +81,10 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.counts = [0] * CNT_NUM
+        # The receiver reports a drop two cycles after the word, so the drops
+        # of a region arrive by two cycles before its status.
+        self.pending = [0, 0]
+        self.last_drops = (0, 0)
         self.occ_rx = [0] * 8
         self.last_occ = 0
 
@@ -100,7 +106,11 @@ class Bench:
             getattr(dut, name).value = value
         dut.cfg_cnt_clr.value = int(clear is not None)
         dut.cfg_cnt_clr_idx.value = clear or 0
-        inc = increments(event)
+        inc = increments(event, tuple(self.pending))
+        if event["rx_stat_valid"]:
+            self.pending = [0, 0]
+        self.pending = [self.pending[k] + self.last_drops[k] for k in range(2)]
+        self.last_drops = (event["rx_ev_ch_drop"], event["rx_ev_ne_drop"])
         for index in range(CNT_NUM):
             if index == clear:
                 self.counts[index] = inc[index]
@@ -170,11 +180,9 @@ async def test_saturation(dut):
     """Counters stop at all ones."""
     bench = Bench(dut)
     await bench.start()
-    start = 0
     for index in range(CNT_NUM):
         bench.counts[index] = FULL - 200
-        start |= (FULL - 200) << (32 * index)
-    dut.mon_count_flat.value = start
+        dut.g_count[index].count_q.value = FULL - 200
     await FallingEdge(dut.clk)
     rng = random.Random(403)
     for _ in range(40):
