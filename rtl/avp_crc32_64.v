@@ -18,7 +18,7 @@ module avp_crc32_64 (
   input wire clk;
   input wire rst_n;
   input wire crc_in_valid;  // word enters the CRC this cycle
-  input wire crc_in_load;  // word taken from the buffer, a superset of crc_in_valid
+  input wire crc_in_load;  // word present, a superset of crc_in_valid
   input wire crc_in_first;  // word starts a new frame
   input wire [WORD_W-1:0] crc_in_data;
   output wire [CRC_W-1:0] crc_value;  // over every word before this cycle, final XOR applied
@@ -96,8 +96,10 @@ module avp_crc32_64 (
     end
   end
 
-  // The word is gated on every word taken, without the header number check,
-  // so that the enable settles early. It is only used when data_valid_s1 is set.
+  // The word is gated on every word present, from a register in front of the
+  // receiver, so that the enable settles early and stays off the accept
+  // strobe. The register does not test the enable again, to keep 64 loads off
+  // the enable. It is only used when data_valid_s1 is set.
   avp_clock_gate u_gate_word (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -107,9 +109,7 @@ module avp_crc32_64 (
   );
 
   always @(posedge word_gclk) begin
-    if (crc_in_load) begin
-      data_word_s1 <= crc_in_data;
-    end
+    data_word_s1 <= crc_in_data;
   end
 
   // DATA AND STATE TERMS

@@ -126,7 +126,7 @@ module avp_lane_rx (
     .clk         (clk),
     .rst_n       (rst_n),
     .crc_in_valid(header || candidate),
-    .crc_in_load (accept),
+    .crc_in_load (ln_tvalid),
     .crc_in_first(header),
     .crc_in_data (ln_tdata),
     .crc_value   (crc_value)
@@ -220,19 +220,20 @@ module avp_lane_rx (
     end
   end
 
-  // Candidate clock gate
+  // The candidate word is gated on the buffer's valid, which comes straight
+  // from a register, so the gate enable settles early. The register does not
+  // test the enable again, to keep 58 loads off tvalid. The word is read only
+  // with ln_cand_valid_s1, so an ungated clock gives the same results.
   avp_clock_gate u_gate_cand (
     .clk    (clk),
     .rst_n  (rst_n),
-    .en     (candidate),
+    .en     (ln_tvalid),
     .test_en(1'b0),
     .gclk   (cand_gclk)
   );
 
   always @(posedge cand_gclk) begin
-    if (candidate) begin
-      ln_cand_data_s1 <= ln_tdata[DATA_W-1:0];
-    end
+    ln_cand_data_s1 <= ln_tdata[DATA_W-1:0];
   end
 
   // EVENTS

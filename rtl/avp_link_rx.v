@@ -113,6 +113,7 @@ module avp_link_rx (
   reg                       wd_hit_q;
   reg                       ref_valid_q;
   reg  [      REGNUM_W-1:0] ref_num_q;
+  reg                       end_s1;  // cycle after T0
 
   wire                      region_end;
   wire                      timeout;
@@ -286,7 +287,6 @@ module avp_link_rx (
   // the T0 cycle.
   reg              end_timeout_q;
   reg  [TAG_W-1:0] stat_tag_q;
-  reg              end_s1;
   wire [LANES-1:0] mismatch;
 
   always @(posedge clk or negedge rst_n) begin
