@@ -160,6 +160,8 @@ module avp_monitor (
   reg  [ DROP_W-1:0] ne_drop_q;
   reg  [TRUNC_W-1:0] ch_pend_q;
   reg  [TRUNC_W-1:0] ne_pend_q;
+  wire [TRUNC_W-1:0] ch_pend_sum;
+  wire [TRUNC_W-1:0] ne_pend_sum;
   wire               pend_load;
   wire               pend_gclk;
 
@@ -173,7 +175,9 @@ module avp_monitor (
     end
   end
 
-  assign pend_load = rx_stat_valid || (ch_drop_q != {DROP_W{1'b0}}) || (ne_drop_q != {DROP_W{1'b0}});
+  assign ch_pend_sum = ch_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q};
+  assign ne_pend_sum = ne_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q};
+  assign pend_load   = rx_stat_valid || (ch_drop_q != {DROP_W{1'b0}}) || (ne_drop_q != {DROP_W{1'b0}});
 
   // Pending drops clock gate
   avp_clock_gate u_gate_pend (
@@ -189,8 +193,8 @@ module avp_monitor (
       ch_pend_q <= {TRUNC_W{1'b0}};
       ne_pend_q <= {TRUNC_W{1'b0}};
     end else if (pend_load) begin
-      ch_pend_q <= (rx_stat_valid ? {TRUNC_W{1'b0}} : ch_pend_q) + {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q};
-      ne_pend_q <= (rx_stat_valid ? {TRUNC_W{1'b0}} : ne_pend_q) + {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q};
+      ch_pend_q <= rx_stat_valid ? {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q} : ch_pend_sum;
+      ne_pend_q <= rx_stat_valid ? {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q} : ne_pend_sum;
     end
   end
 
@@ -258,64 +262,62 @@ module avp_monitor (
   end
 
   // INCREMENTS OF THE STAGE
-  // Each counter loads only in a cycle with its event or its clear.
+  // Each counter loads only in a cycle with its event or its clear. The adder
+  // takes the addend without its valid, which is set whenever the counter loads
+  // without a clear, and only the clear path sees the qualified increment.
+  reg [CNT_NUM*ADD_W-1:0] mon_add_s1;
+  reg [      CNT_NUM-1:0] mon_valid_s1;
   reg [CNT_NUM*ADD_W-1:0] mon_inc_s1;
   reg [      CNT_NUM-1:0] mon_load;
 
   always @(*) begin
-    mon_inc_s1                                = {CNT_NUM * ADD_W{1'b0}};
-    mon_inc_s1[AVP_CNT_REGIONS*ADD_W+:ADD_W]  = {{(ADD_W - 1) {1'b0}}, stat_v_s1};
-    mon_inc_s1[AVP_CNT_BAD*ADD_W+:ADD_W]      = {{(ADD_W - 1) {1'b0}}, stat_v_s1 && stat_bad_s1};
-    mon_inc_s1[AVP_CNT_WATCHDOG*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, watchdog_s1};
-    mon_inc_s1[AVP_CNT_DISCARD*ADD_W+:ADD_W]  = {{(ADD_W - DISC_W) {1'b0}}, discard_s1};
-    mon_inc_s1[AVP_CNT_CAPPED*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, info_v_s1 && info_capped_s1};
-    if (stat_v_s1) begin
-      mon_inc_s1[AVP_CNT_CH_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NCH_W) {1'b0}}, stat_nch_s1};
-      mon_inc_s1[AVP_CNT_NE_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NNE_W) {1'b0}}, stat_nne_s1};
-      mon_inc_s1[AVP_CNT_CH_TRUNC*ADD_W+:ADD_W] = stat_ch_trunc_s1;
-      mon_inc_s1[AVP_CNT_NE_TRUNC*ADD_W+:ADD_W] = stat_ne_trunc_s1;
-    end
-    if (info_v_s1) begin
-      mon_inc_s1[AVP_CNT_PV*ADD_W+:ADD_W] = {{(ADD_W - NBR_W) {1'b0}}, info_pv_s1};
-    end
-    if (eng_v_s1) begin
-      mon_inc_s1[AVP_CNT_ENGINE*ADD_W+:ADD_W] = {{(ADD_W - INC_W) {1'b0}}, eng_inc_s1};
-    end
-    if (arr_s1) begin
-      mon_inc_s1[AVP_CNT_ARRAY*ADD_W+:ADD_W] = ARRAY_INC;
-    end
+    mon_add_s1                                = {CNT_NUM * ADD_W{1'b0}};
+    mon_add_s1[AVP_CNT_REGIONS*ADD_W+:ADD_W]  = {{(ADD_W - 1) {1'b0}}, 1'b1};
+    mon_add_s1[AVP_CNT_BAD*ADD_W+:ADD_W]      = {{(ADD_W - 1) {1'b0}}, stat_bad_s1};
+    mon_add_s1[AVP_CNT_CH_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NCH_W) {1'b0}}, stat_nch_s1};
+    mon_add_s1[AVP_CNT_CH_TRUNC*ADD_W+:ADD_W] = stat_ch_trunc_s1;
+    mon_add_s1[AVP_CNT_NE_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NNE_W) {1'b0}}, stat_nne_s1};
+    mon_add_s1[AVP_CNT_NE_TRUNC*ADD_W+:ADD_W] = stat_ne_trunc_s1;
+    mon_add_s1[AVP_CNT_PV*ADD_W+:ADD_W]       = {{(ADD_W - NBR_W) {1'b0}}, info_pv_s1};
+    mon_add_s1[AVP_CNT_CAPPED*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, info_capped_s1};
+    mon_add_s1[AVP_CNT_WATCHDOG*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, 1'b1};
+    mon_add_s1[AVP_CNT_DISCARD*ADD_W+:ADD_W]  = {{(ADD_W - DISC_W) {1'b0}}, discard_s1};
+    mon_add_s1[AVP_CNT_ENGINE*ADD_W+:ADD_W]   = {{(ADD_W - INC_W) {1'b0}}, eng_inc_s1};
+    mon_add_s1[AVP_CNT_ARRAY*ADD_W+:ADD_W]    = ARRAY_INC;
+
+    mon_valid_s1                              = {CNT_NUM{1'b0}};
+    mon_valid_s1[AVP_CNT_REGIONS]             = stat_v_s1;
+    mon_valid_s1[AVP_CNT_BAD]                 = stat_v_s1;
+    mon_valid_s1[AVP_CNT_CH_KEPT]             = stat_v_s1;
+    mon_valid_s1[AVP_CNT_CH_TRUNC]            = stat_v_s1;
+    mon_valid_s1[AVP_CNT_NE_KEPT]             = stat_v_s1;
+    mon_valid_s1[AVP_CNT_NE_TRUNC]            = stat_v_s1;
+    mon_valid_s1[AVP_CNT_PV]                  = info_v_s1;
+    mon_valid_s1[AVP_CNT_CAPPED]              = info_v_s1;
+    mon_valid_s1[AVP_CNT_WATCHDOG]            = watchdog_s1;
+    mon_valid_s1[AVP_CNT_DISCARD]             = discard_s1 != {DISC_W{1'b0}};
+    mon_valid_s1[AVP_CNT_ENGINE]              = eng_v_s1;
+    mon_valid_s1[AVP_CNT_ARRAY]               = arr_s1;
+
     for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
-      mon_inc_s1[(AVP_CNT_DROP0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, drop_s1[lane]};
-      mon_inc_s1[(AVP_CNT_LOST0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, lost_s1[lane]};
-      mon_inc_s1[(AVP_CNT_BP0+lane)*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, bp_s1[lane]};
+      mon_add_s1[(AVP_CNT_DROP0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, 1'b1};
+      mon_add_s1[(AVP_CNT_LOST0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, 1'b1};
+      mon_add_s1[(AVP_CNT_BP0+lane)*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, 1'b1};
+      mon_valid_s1[AVP_CNT_DROP0+lane]              = drop_s1[lane];
+      mon_valid_s1[AVP_CNT_LOST0+lane]              = lost_s1[lane];
+      mon_valid_s1[AVP_CNT_BP0+lane]                = bp_s1[lane];
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mon_inc_s1[(AVP_CNT_CRC0+lane)*ADD_W+:ADD_W]    = {{(ADD_W - 1) {1'b0}}, crc_s1[lane]};
-      mon_inc_s1[(AVP_CNT_REGNUM0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, regnum_s1[lane]};
+      mon_add_s1[(AVP_CNT_CRC0+lane)*ADD_W+:ADD_W]    = {{(ADD_W - 1) {1'b0}}, 1'b1};
+      mon_add_s1[(AVP_CNT_REGNUM0+lane)*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, 1'b1};
+      mon_valid_s1[AVP_CNT_CRC0+lane]                 = crc_s1[lane];
+      mon_valid_s1[AVP_CNT_REGNUM0+lane]              = regnum_s1[lane];
     end
 
-    mon_load                   = mon_clr_s1;
-    mon_load[AVP_CNT_REGIONS]  = mon_load[AVP_CNT_REGIONS] || stat_v_s1;
-    mon_load[AVP_CNT_BAD]      = mon_load[AVP_CNT_BAD] || stat_v_s1;
-    mon_load[AVP_CNT_CH_KEPT]  = mon_load[AVP_CNT_CH_KEPT] || stat_v_s1;
-    mon_load[AVP_CNT_CH_TRUNC] = mon_load[AVP_CNT_CH_TRUNC] || stat_v_s1;
-    mon_load[AVP_CNT_NE_KEPT]  = mon_load[AVP_CNT_NE_KEPT] || stat_v_s1;
-    mon_load[AVP_CNT_NE_TRUNC] = mon_load[AVP_CNT_NE_TRUNC] || stat_v_s1;
-    mon_load[AVP_CNT_PV]       = mon_load[AVP_CNT_PV] || info_v_s1;
-    mon_load[AVP_CNT_CAPPED]   = mon_load[AVP_CNT_CAPPED] || info_v_s1;
-    mon_load[AVP_CNT_WATCHDOG] = mon_load[AVP_CNT_WATCHDOG] || watchdog_s1;
-    mon_load[AVP_CNT_DISCARD]  = mon_load[AVP_CNT_DISCARD] || (discard_s1 != {DISC_W{1'b0}});
-    mon_load[AVP_CNT_ENGINE]   = mon_load[AVP_CNT_ENGINE] || eng_v_s1;
-    mon_load[AVP_CNT_ARRAY]    = mon_load[AVP_CNT_ARRAY] || arr_s1;
-    for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin
-      mon_load[AVP_CNT_DROP0+lane] = mon_load[AVP_CNT_DROP0+lane] || drop_s1[lane];
-      mon_load[AVP_CNT_LOST0+lane] = mon_load[AVP_CNT_LOST0+lane] || lost_s1[lane];
-      mon_load[AVP_CNT_BP0+lane]   = mon_load[AVP_CNT_BP0+lane] || bp_s1[lane];
+    for (index = 0; index < CNT_NUM; index = index + 1) begin
+      mon_inc_s1[index*ADD_W+:ADD_W] = mon_valid_s1[index] ? mon_add_s1[index*ADD_W+:ADD_W] : {ADD_W{1'b0}};
     end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      mon_load[AVP_CNT_CRC0+lane]    = mon_load[AVP_CNT_CRC0+lane] || crc_s1[lane];
-      mon_load[AVP_CNT_REGNUM0+lane] = mon_load[AVP_CNT_REGNUM0+lane] || regnum_s1[lane];
-    end
+    mon_load = mon_clr_s1 | mon_valid_s1;
   end
 
   // COUNTERS
@@ -330,7 +332,7 @@ module avp_monitor (
       wire [CNT_W-1:0] next;
       wire             count_gclk;
 
-      assign sum = {1'b0, count_q} + {{(CNT_W + 1 - ADD_W) {1'b0}}, mon_inc_s1[counter*ADD_W+:ADD_W]};
+      assign sum = {1'b0, count_q} + {{(CNT_W + 1 - ADD_W) {1'b0}}, mon_add_s1[counter*ADD_W+:ADD_W]};
       assign next = mon_clr_s1[counter] ? {{(CNT_W - ADD_W) {1'b0}}, mon_inc_s1[counter*ADD_W+:ADD_W]} :
           sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
 
