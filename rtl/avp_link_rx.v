@@ -477,9 +477,19 @@ module avp_link_rx (
         .gclk   (write_gclk)
       );
 
+      // The address has a reset, because the store decodes it with a shift
+      // whatever its write enable, and an unknown address would spoil every
+      // entry of the bank in a four-state simulation.
+      always @(posedge write_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          addr_q <= {IDX_W{1'b0}};
+        end else if (cand_valid_s1[gate]) begin
+          addr_q <= index[gate*IDX_W+:IDX_W];
+        end
+      end
+
       always @(posedge write_gclk) begin
         if (cand_valid_s1[gate]) begin
-          addr_q <= index[gate*IDX_W+:IDX_W];
           data_q <= cand_data_s1[gate*DATA_W+:DATA_W];
           bin_q  <= hist_bin[gate*BIN_IDX_W+:BIN_IDX_W];
           inc_q  <= hist_inc[gate*BIN_W+:BIN_W];
