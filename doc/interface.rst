@@ -750,13 +750,11 @@ engine row enabled in that beat (a row with a slot, in a beat with at least
 one neighbor entry). The engine enable duty is counter 16 divided by counter
 17.
 
-A read returns the events counted up to and including the cycle two cycles
-before the one in which the read data is taken (see Transfer timing). For a
-region whose counters count in T0 + 5, a read whose data is taken in T0 + 7 or
-later sees them, and one whose data is taken in T0 + 6 or earlier does not.
-A clearing write clears its counter in the cycle W that Transfer timing gives.
-The counter then holds exactly the events counted in W and later, so an event
-counted in W is kept and one counted in W - 1 is lost.
+A read whose data is taken in cycle A (see Transfer timing) returns the events
+counted up to cycle A - 2. The counters of a region that count in T0 + 5 are
+therefore seen by a read whose data is taken in T0 + 7 or later. A write that
+clears a counter in cycle W (see Transfer timing) leaves exactly the events
+counted in W and later.
 
 Requests that meet
 ------------------
