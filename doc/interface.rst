@@ -711,47 +711,83 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value clears a
-counter. An event in the same cycle as the clearing write is counted, so the
-counter then reads as the number of events of that cycle.
+counter.
+
+Every event is counted in one cycle, its count cycle, given in the table below
+as a port cycle. T0 is the T0 of the region the event belongs to. The
+counters of a region that the receiver decides (the region count, the bad
+regions, the kept and truncated candidates, the watchdog closures and the CRC
+and region number errors of the lanes) are all counted in T0 + 5, also for a
+region closed by the watchdog. A truncated candidate is counted with its
+region in T0 + 5 and not when it arrives.
 
 .. list-table::
    :header-rows: 1
 
    * - Index
      - Counter
+     - Count cycle
    * - 0
      - Regions completed
+     - T0 + 5
    * - 1
      - Bad regions
+     - T0 + 5
    * - 2, 3
      - Charged kept, charged truncated
+     - T0 + 5
    * - 4, 5
      - Neutral kept, neutral truncated
+     - T0 + 5
    * - 6
      - PV charged
+     - T0 + 47
    * - 7
      - Regions with a capped neighbor list
+     - T0 + 47
    * - 8
      - Watchdog closures
+     - T0 + 5
    * - 9
      - Input frames discarded after reset, by the recovery rules and by lane
        mask entry
+     - The cycle after the one in which the frame's tlast is taken from the
+       input buffer
    * - 10, 11
      - Output candidate words dropped, lane 0 and 1
+     - The cycle after the one in which the word would have been written to
+       the output FIFO
    * - 12, 13
      - Output frames lost, lane 0 and 1
+     - The cycle after the one in which the trailer would have been written
+       to the output FIFO
    * - 14, 15
      - Sustained-backpressure events, lane 0 and 1
+     - The cycle in which the flag is set
    * - 16
      - Enabled engine-cycles (engines enabled, summed over cycles)
+     - T0 + 49 + 12g + b
    * - 17
      - Scheduled engine-cycles (128 per broadcast beat, 4,608 per region)
+     - T0 + 49 + 12g + b
    * - 18 to 23
      - CRC errors, lanes 0 to 5
+     - T0 + 5
    * - 24 to 29
      - Region number errors, lanes 0 to 5
+     - T0 + 5
 
-The engine enable duty is counter 16 divided by counter 17.
+A region has 36 broadcast beats, beat b = 0 to 11 of group g = 0 to 2.
+Counter 17 adds 128 in each of them, and counter 16 adds eight for every
+engine row enabled in that beat (a row with a slot, in a beat with at least
+one neighbor entry). The engine enable duty is counter 16 divided by counter
+17.
+
+A read whose data is taken in cycle A (see Transfer timing) returns the events
+counted up to cycle A - 2. The counters of a region that count in T0 + 5 are
+therefore seen by a read whose data is taken in T0 + 7 or later. A write that
+clears a counter in cycle W (see Transfer timing) leaves exactly the events
+counted in W and later.
 
 Requests that meet
 ------------------
