@@ -1,3 +1,4 @@
+from collections import deque
 from dataclasses import dataclass, field as dc_field
 
 from . import fields as F
@@ -9,6 +10,10 @@ WATCHDOG_OFFSET = -1
 
 # Whether the frames that lanes drop after reset count as discarded frames.
 COUNT_RESET_DISCARDS = True
+
+BUFFER_WORDS = 2
+BEHIND = (-1, -2)
+AHEAD = (1, 2)
 
 
 def ahead(number, reference):
@@ -24,18 +29,31 @@ def highest(numbers):
     return best
 
 
+def distance(number, expected):
+    step = (number - expected) % 256
+    return step - 256 if step >= 128 else step
+
+
 class LaneState:
     def __init__(self):
+        self.buffer = deque()
+        self.ready = True
+        self.taken = 0
         self.discarding = True
         self.after_reset = True
-        self.reset_frame()
+        self.holding = None
         self.delivered = False
+        self.reset_frame()
 
     def reset_frame(self):
         self.started = False
         self.header = None
         self.crc = Crc32()
         self.crc_ok = False
+
+    def pop(self):
+        self.taken += 1
+        return self.buffer.popleft()
 
 
 @dataclass
@@ -55,6 +73,7 @@ class ClosedRegion:
     timeout: bool
     any_crc_clean: bool
     headers: dict = dc_field(default_factory=dict)
+    taken: tuple = ()
 
     @property
     def bad(self):
@@ -62,7 +81,11 @@ class ClosedRegion:
 
 
 class Receiver:
-    """Region formation from the words accepted on the six input lanes."""
+    """Input buffers and region formation on the six input lanes.
+
+    Cycles are the port cycles of the interface note: the words that the
+    receiver takes in cycle c + 1 are handled here in the step of cycle c.
+    """
 
     def __init__(self, config):
         self.config = config
@@ -72,6 +95,7 @@ class Receiver:
     def reset(self):
         self.lanes = [LaneState() for _ in range(F.LANES)]
         self.open = False
+        self.opened_now = False
         self.open_cycle = None
         self.record = None
         self.mask = None
@@ -88,19 +112,25 @@ class Receiver:
         self.neutral_truncated = 0
         for lane in self.lanes:
             lane.delivered = False
+            lane.holding = None
 
     def error(self, cycle, text):
         self.errors.append(f"cycle {cycle}: {text}")
 
-    # TREADY RULES
+    @property
+    def expected(self):
+        return None if self.reference is None else (self.reference + 1) % 256
+
+    @property
+    def ready(self):
+        return [lane.ready for lane in self.lanes]
+
+    # TREADY
     def check_ready(self, cycle, ready):
-        mask = self.config.lane_mask
         for index, lane in enumerate(self.lanes):
-            if not (mask >> index) & 1:
-                if not ready[index]:
-                    self.error(cycle, f"lane {index} is outside the mask and tready is low")
-            elif self.open and lane.delivered and ready[index]:
-                self.error(cycle, f"lane {index} delivered its trailer and tready is high before T0")
+            if bool(ready[index]) != lane.ready:
+                self.error(cycle, f"lane {index} tready is {int(bool(ready[index]))}, expected {int(lane.ready)} "
+                                  f"with {len(lane.buffer)} words left in its buffer")
 
     def _open(self, cycle):
         self.open = True
@@ -110,7 +140,7 @@ class Receiver:
         self.watchdog = self.config.watchdog
         self.opened_now = True
 
-    def _store(self, cycle, lane_index, word):
+    def _store(self, lane_index, word):
         cand = F.Candidate(word, lane=lane_index)
         if cand.charged:
             if len(self.charged) < F.NCH:
@@ -125,59 +155,29 @@ class Receiver:
             else:
                 self.neutral_truncated += 1
 
-    def _trailer_time(self, cycle, lane_index):
-        if self.last_t0 is not None and cycle < self.last_t0 + F.INTERVAL:
-            self.error(cycle, f"lane {lane_index} trailer accepted {cycle - self.last_t0} cycles after T0")
+    def _too_early(self, cycle):
+        return self.last_t0 is not None and cycle < self.last_t0 + F.INTERVAL
 
     def step(self, cycle, accepted):
         """Accepted holds (word, last) or None per lane. Returns a ClosedRegion or None."""
         self.opened_now = False
 
-        # WORDS IN LANE ORDER
+        # PORT BUFFERS
         for index, item in enumerate(accepted):
-            if item is None or not (self.config.lane_mask >> index) & 1:
+            if item is None:
                 continue
-            word, last = item
             lane = self.lanes[index]
-            if lane.after_reset:
-                lane.after_reset = False
-                if COUNT_RESET_DISCARDS:
-                    self.config.count(9)
-            if lane.discarding:
-                if last:
-                    lane.discarding = False
+            if len(lane.buffer) >= BUFFER_WORDS:
+                self.error(cycle, f"word accepted on lane {index} with a full buffer")
                 continue
-            if lane.delivered:
-                self.error(cycle, f"word accepted on held lane {index}")
-                continue
-            if not lane.started:
-                if last:
-                    self._trailer_time(cycle, index)
-                    if not self.open:
-                        self._open(cycle)
-                    lane.delivered = True
-                    lane.crc_ok = False
-                    continue
-                number = word & 0xFF
-                if self.reference is not None and not ahead(number, self.reference):
-                    lane.discarding = True
-                    self.discarded_frames += 1
-                    self.config.count(9)
-                    continue
-                lane.started = True
-                lane.header = number
-                lane.crc.add(word)
-                if not self.open:
-                    self._open(cycle)
-                continue
-            if last:
-                self._trailer_time(cycle, index)
-                lane.crc_ok = (word & 0xFFFFFFFF) == lane.crc.value
-                lane.delivered = True
-                lane.started = False
-                continue
-            lane.crc.add(word)
-            self._store(cycle, index, word)
+            lane.buffer.append(item)
+        for lane in self.lanes:
+            lane.ready = len(lane.buffer) < BUFFER_WORDS
+
+        # WORDS TAKEN IN LANE ORDER
+        for index, lane in enumerate(self.lanes):
+            if lane.buffer:
+                self._take(cycle, index, lane)
 
         if not self.open:
             return None
@@ -191,22 +191,118 @@ class Receiver:
         earliest = expiry if self.last_t0 is None else max(expiry, self.last_t0 + F.INTERVAL)
         if cycle >= earliest:
             for index in waiting:
-                self.lanes[index].discarding = True
-                self.lanes[index].started = False
-                self.discarded_frames += 1
-                self.config.count(9)
+                lane = self.lanes[index]
+                if lane.started:
+                    lane.discarding = True
+                    lane.started = False
+                    self.discarded_frames += 1
+                    self.config.count(9)
             return self._close(cycle, timeout=True)
         return None
+
+    def _take(self, cycle, index, lane):
+        word, last = lane.buffer[0]
+        if not (self.config.lane_mask >> index) & 1:
+            lane.pop()
+            return
+        if lane.after_reset:
+            lane.after_reset = False
+            if COUNT_RESET_DISCARDS:
+                self.config.count(9)
+        if lane.discarding:
+            lane.pop()
+            if last:
+                lane.discarding = False
+            return
+        if lane.delivered:
+            return
+
+        # CANDIDATES AND TRAILER
+        if lane.started:
+            if last:
+                if self._too_early(cycle):
+                    return
+                lane.pop()
+                lane.crc_ok = (word & 0xFFFFFFFF) == lane.crc.value
+                lane.delivered = True
+                lane.started = False
+                return
+            lane.pop()
+            lane.crc.add(word)
+            self._store(index, word)
+            return
+
+        # HEADER, judged against the expected number
+        number = word & 0xFF
+        step = None if self.reference is None else distance(number, self.expected)
+        if step in BEHIND:
+            lane.pop()
+            if not last:
+                lane.discarding = True
+            self.discarded_frames += 1
+            self.config.count(9)
+            return
+        if step in AHEAD:
+            if self._too_early(cycle):
+                return
+            lane.holding = number
+            lane.delivered = True
+            if not self.open:
+                self._open(cycle)
+            return
+        if last:
+            # A one-word frame counts as the lane's trailer, with a CRC error
+            if self._too_early(cycle):
+                return
+            lane.pop()
+            lane.header = number
+            lane.delivered = True
+            lane.crc_ok = False
+            if not self.open:
+                self._open(cycle)
+            return
+        lane.pop()
+        lane.started = True
+        lane.header = number
+        lane.crc.add(word)
+        if not self.open:
+            self._open(cycle)
+
+    def _region_number(self, clean, mask):
+        expected = self.expected
+        if expected is not None and any(number == expected for _, number in clean):
+            return expected
+        if clean:
+            return highest([number for _, number in clean])
+        if expected is not None:
+            return expected
+        for index in range(F.LANES):
+            lane = self.lanes[index]
+            if not (mask >> index) & 1:
+                continue
+            if lane.holding is not None:
+                return lane.holding
+            if lane.delivered and lane.header is not None:
+                return lane.header
+        # No lane delivered a frame, which only a watchdog close can leave
+        for index in range(F.LANES):
+            if (mask >> index) & 1 and self.lanes[index].header is not None:
+                return self.lanes[index].header
+        return 0
 
     def _close(self, cycle, timeout):
         mask = self.mask
         flags = set()
-        crc_lanes, regnum_lanes = [], []
+        crc_lanes, held_lanes = [], []
         clean, headers = [], {}
         for index in range(F.LANES):
             if not (mask >> index) & 1:
                 continue
             lane = self.lanes[index]
+            if lane.holding is not None:
+                headers[index] = lane.holding
+                held_lanes.append(index)
+                continue
             if lane.header is not None:
                 headers[index] = lane.header
             if lane.delivered:
@@ -214,17 +310,12 @@ class Receiver:
                     clean.append((index, lane.header))
                 else:
                     crc_lanes.append(index)
-        if clean:
-            number = highest([n for _, n in clean])
-        elif headers:
-            number = headers[min(headers)]
-        else:
-            number = 0
+        number = self._region_number(clean, mask)
+        regnum_lanes = sorted([i for i, n in clean if n != number] + held_lanes)
         if crc_lanes:
             flags.add(F.FLG_CRC)
-        if any(n != number for _, n in clean):
+        if regnum_lanes:
             flags.add(F.FLG_REGNUM)
-            regnum_lanes = [i for i, n in clean if n != number]
         if timeout:
             flags.add(F.FLG_TIMEOUT)
         if self.charged_truncated:
@@ -237,7 +328,7 @@ class Receiver:
             record=self.record, charged=self.charged, neutrals=self.neutrals,
             charged_truncated=self.charged_truncated, neutral_truncated=self.neutral_truncated,
             flags=flags, crc_lanes=crc_lanes, regnum_lanes=regnum_lanes, timeout=timeout,
-            any_crc_clean=bool(clean), headers=headers,
+            any_crc_clean=bool(clean), headers=headers, taken=tuple(lane.taken for lane in self.lanes),
         )
         self.reference = number if clean else None
         self.last_t0 = cycle

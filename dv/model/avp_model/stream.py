@@ -4,27 +4,8 @@ from . import fields as F
 from .model import ApbAccess
 
 
-def ready_by_rule(model, cycle, heads):
-    """Input tready as the interface rules allow it at the most, for model-only runs."""
-    receiver = model.receiver
-    mask = model.config.lane_mask
-    ready = []
-    for index, head in enumerate(heads):
-        lane = receiver.lanes[index]
-        if not (mask >> index) & 1:
-            ready.append(True)
-        elif receiver.open and lane.delivered:
-            ready.append(False)
-        elif (head is not None and head[1] and not lane.discarding and receiver.last_t0 is not None
-              and cycle < receiver.last_t0 + F.INTERVAL):
-            ready.append(False)
-        else:
-            ready.append(True)
-    return ready
-
-
 class StreamRunner:
-    """Feeds word queues and APB accesses to the model with rule-based flow control."""
+    """Feeds word queues and APB accesses to the model, a word whenever tready is high."""
 
     def __init__(self, model, cycle=0):
         self.model = model
@@ -58,7 +39,7 @@ class StreamRunner:
 
     def step(self):
         heads = [queue[0] if queue else None for queue in self.queues]
-        ready = ready_by_rule(self.model, self.cycle, heads)
+        ready = self.model.receiver.ready
         accepted = []
         for index, head in enumerate(heads):
             if head is not None and ready[index]:

@@ -92,7 +92,7 @@ def test_corrupted_header_number_with_crc_error():
     assert not second.bad and second.number == 5
 
 
-def test_region_number_mismatch_and_realignment_after_lost_frame():
+def test_lost_frame_holds_the_lane_for_one_region():
     runner = fresh_runner()
     for number in range(3):
         frames = [frame(number, []) for _ in range(F.LANES)]
@@ -101,13 +101,12 @@ def test_region_number_mismatch_and_realignment_after_lost_frame():
         runner.send_frames([frame(number, []) for _ in range(F.LANES)])
     runner.run_until_idle()
     regions = runner.model.regions
-    assert regions[0].number == 0 and not regions[0].bad
-    assert F.FLG_REGNUM in regions[1].flags and regions[1].number == 2
-    assert runner.model.config.counters[C.CNT_REGNUM0] == 1
-    assert [r.number for r in regions[2:]] == [3, 4, 5]
-    assert not any(r.bad for r in regions[2:])
-    # five realignment discards and the six after reset
-    assert runner.model.config.counters[C.CNT_DISCARD] == 11
+    assert [r.number for r in regions] == [0, 1, 2, 3, 4, 5]
+    assert regions[1].flags & {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT} == {F.FLG_REGNUM}
+    assert not any(r.bad for r in regions[2:]) and not regions[0].bad
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 5] == 1
+    # only the six discards after reset
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
 
 
 def test_watchdog_closes_silent_lane_then_mask_off():
@@ -215,14 +214,18 @@ def test_output_backpressure_drops_and_loses_frames():
     assert not runner.model.config.lost[0]
 
 
-def test_input_lane_held_after_trailer():
+def test_input_buffer_fills_behind_a_held_lane():
     runner = fresh_runner()
     frames = [frame(1, [charged_word(5)] * (2 if lane else 20)) for lane in range(F.LANES)]
     runner.send_frames(frames)
     runner.send_frames([frame(2, [charged_word(5)]) for _ in range(F.LANES)])
     runner.run_until_idle()
-    first = runner.model.regions[0]
-    assert runner.accept_cycles[1][5] == first.t0 + 1
+    first, second = runner.model.regions[:2]
+    # sync word, frame 1 of four words, frame 2 of three
+    accepts = runner.accept_cycles[1]
+    assert accepts[5] == accepts[4] + 1 and accepts[6] == accepts[5] + 1
+    assert accepts[7] == first.t0 + 3
+    assert second.closed.open_cycle == first.t0 + 1
 
 
 def test_candidates_in_cycle_before_t0_are_kept():
@@ -248,12 +251,13 @@ def test_watchdog_and_mask_entry_discards_are_counted():
     runner.run(5)
     runner.send_frames([frame(1, [])] * 4)
     runner.run(120)
-    # one watchdog discard and the six after reset
-    assert runner.model.config.counters[C.CNT_DISCARD] == 7
+    # the silent lane was outside a frame, so only the six after reset
+    assert runner.model.regions[0].closed.timeout
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
     runner.write(C.LANE_MASK, 0x3F)
     runner.write(C.COMMIT, 1)
     runner.run(5)
-    assert runner.model.config.counters[C.CNT_DISCARD] == 8
+    assert runner.model.config.counters[C.CNT_DISCARD] == 7
     assert runner.model.receiver.lanes[5].discarding
 
 
