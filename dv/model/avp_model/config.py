@@ -1,3 +1,4 @@
+from collections import deque
 from dataclasses import replace
 
 from .region import Record
@@ -31,6 +32,10 @@ COUNTERS = 30
 CDF_ENTRIES = 1024
 CONE2_MAX = 14400
 COUNTER_MAX = 0xFFFFFFFF
+
+# A counter read returns the events counted up to two cycles before the cycle
+# in which its read data is taken.
+COUNTER_READ_LAG = 2
 
 SHADOW_RESET = {
     CTRL: 0x00004001,
@@ -110,6 +115,9 @@ class Config:
         self.active_bank = 0
         self.table_written = False
         self.counters = [0] * COUNTERS
+        self.scheduled = []
+        self.history = deque([[0] * COUNTERS] * COUNTER_READ_LAG, maxlen=COUNTER_READ_LAG)
+        self.cycle = 0
         self.lost = [False, False]
         self.backpressure = [False, False]
         self.region_open = False
@@ -166,8 +174,22 @@ class Config:
         return self.active[LANE_MASK] & ~old_mask
 
     # COUNTERS
-    def count(self, index, amount=1):
-        self.counters[index] = min(self.counters[index] + amount, COUNTER_MAX)
+    def count(self, index, amount=1, cycle=None):
+        """Count an event in its count cycle, by default the current one."""
+        if amount:
+            self.scheduled.append((self.cycle if cycle is None else cycle, index, amount))
+
+    def settle(self, cycle):
+        """Apply the events counted up to the end of this cycle."""
+        later = []
+        for item in self.scheduled:
+            when, index, amount = item
+            if when <= cycle:
+                self.counters[index] = min(self.counters[index] + amount, COUNTER_MAX)
+            else:
+                later.append(item)
+        self.scheduled = later
+        self.history.append(list(self.counters))
 
     # APB
     def status_word(self):
@@ -208,7 +230,7 @@ class Config:
         if PU_RIVAR0 <= address < PU_RIVAR0 + 16:
             return self.estimate[1][(address - PU_RIVAR0) // 4], False
         if self.is_counter(address):
-            return self.counters[(address - CNT0) // 4], False
+            return self.history[0][(address - CNT0) // 4], False
         if self.is_table(address):
             value = self.cdf_banks[self.active_bank ^ 1][(address - CDF0) // 4]
             return value, False

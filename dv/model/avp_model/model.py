@@ -10,6 +10,11 @@ from .receiver import Receiver
 
 FIRST_WRITE = F.LATENCY - 1
 
+# COUNT CYCLES AFTER T0
+COUNT_RECEIVER = 5
+COUNT_CLASSIFY = 47
+COUNT_FIRST_BEAT = 49
+
 
 @dataclass
 class ApbAccess:
@@ -43,6 +48,7 @@ class AvpModel:
 
     def step(self, cycle, accepted, in_ready=None, out_ready=(True, True), access=None):
         """Returns (apb_result, transfers, closed_region)."""
+        self.config.cycle = cycle
         apb_result = self.apb(access) if access is not None else None
         if in_ready is not None:
             self.receiver.check_ready(cycle, in_ready)
@@ -57,13 +63,13 @@ class AvpModel:
             for index in range(F.LANES):
                 if (entering >> index) & 1:
                     self.receiver.lanes[index].discarding = True
-                    self.config.count(9)
 
         transfers = [lane.step(cycle, out_ready[i]) for i, lane in enumerate(self.outputs)]
 
         # ESTIMATE REGISTERS, new values from the cycle after the fold slot
         self.estimator.step(cycle)
         self.config.estimate = self.estimator.visible
+        self.config.settle(cycle)
         return apb_result, transfers, result
 
     def _complete(self, closed):
@@ -78,24 +84,27 @@ class AvpModel:
 
         # COUNTERS
         config = self.config
-        config.count(CNT_REGIONS)
+        decided = closed.t0 + COUNT_RECEIVER
+        config.count(CNT_REGIONS, cycle=decided)
         if closed.bad:
-            config.count(CNT_BAD)
-        config.count(CNT_CH_KEPT, len(closed.charged))
-        config.count(CNT_CH_TRUNC, closed.charged_truncated)
-        config.count(CNT_NE_KEPT, len(closed.neutrals))
-        config.count(CNT_NE_TRUNC, closed.neutral_truncated)
-        config.count(CNT_PV, len(result.pv))
-        if result.capped:
-            config.count(CNT_CAPPED)
+            config.count(CNT_BAD, cycle=decided)
+        config.count(CNT_CH_KEPT, len(closed.charged), cycle=decided)
+        config.count(CNT_CH_TRUNC, closed.charged_truncated, cycle=decided)
+        config.count(CNT_NE_KEPT, len(closed.neutrals), cycle=decided)
+        config.count(CNT_NE_TRUNC, closed.neutral_truncated, cycle=decided)
         if closed.timeout:
-            config.count(CNT_WATCHDOG)
+            config.count(CNT_WATCHDOG, cycle=decided)
         for lane in closed.crc_lanes:
-            config.count(CNT_CRC0 + lane)
+            config.count(CNT_CRC0 + lane, cycle=decided)
         for lane in closed.regnum_lanes:
-            config.count(CNT_REGNUM0 + lane)
-        config.count(CNT_ENGINE, R.engine_cycles(result))
-        config.count(CNT_ARRAY, F.ENGINE_CYCLES_PER_REGION)
+            config.count(CNT_REGNUM0 + lane, cycle=decided)
+        config.count(CNT_PV, len(result.pv), cycle=closed.t0 + COUNT_CLASSIFY)
+        if result.capped:
+            config.count(CNT_CAPPED, cycle=closed.t0 + COUNT_CLASSIFY)
+        for beat, enabled in enumerate(R.engine_beats(result)):
+            cycle = closed.t0 + COUNT_FIRST_BEAT + beat
+            config.count(CNT_ENGINE, enabled, cycle=cycle)
+            config.count(CNT_ARRAY, F.ROWS * F.COLS, cycle=cycle)
         config.last_occ = (len(closed.charged) | len(closed.neutrals) << 8
                            | len(result.pv) << 16 | len(result.neighbors) << 24)
 

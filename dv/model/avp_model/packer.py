@@ -65,7 +65,7 @@ class OutputLane:
         if head is not None and not ready:
             self.stall_run += 1
             if self.stall_run > self.config.bp_limit and not self.flag:
-                self.config.count(14 + self.lane)
+                self.config.count(14 + self.lane, cycle=cycle + 1)
         else:
             self.stall_run = 0
         return transfer
@@ -81,14 +81,14 @@ class OutputLane:
                 state["written"] += 1
                 return (frame.words[position], False)
             state["dropped"] = True
-            self.config.count(10 + self.lane)
+            self.config.count(10 + self.lane, cycle=cycle + 1)
             return None
 
         self.current = None
         if free < 1:
             self.lost_since_trailer = True
             self.config.lost[self.lane] = True
-            self.config.count(12 + self.lane)
+            self.config.count(12 + self.lane, cycle=cycle + 1)
             return None
         region = frame.region
         flags = set(region.flags)

@@ -8,8 +8,9 @@ from .crc import Crc32
 # in cycle o with limit W has been open for W cycles in cycle o + W - 1.
 WATCHDOG_OFFSET = -1
 
-# Whether the frames that lanes drop after reset count as discarded frames.
-COUNT_RESET_DISCARDS = True
+# A discarded frame counts in the cycle after its tlast leaves the buffer, one
+# cycle after the receiver's cycle of that word.
+COUNT_DISCARD_DELAY = 2
 
 BUFFER_WORDS = 2
 BEHIND = (-1, -2)
@@ -196,7 +197,6 @@ class Receiver:
                     lane.discarding = True
                     lane.started = False
                     self.discarded_frames += 1
-                    self.config.count(9)
             return self._close(cycle, timeout=True)
         return None
 
@@ -205,14 +205,12 @@ class Receiver:
         if not (self.config.lane_mask >> index) & 1:
             lane.pop()
             return
-        if lane.after_reset:
-            lane.after_reset = False
-            if COUNT_RESET_DISCARDS:
-                self.config.count(9)
+        lane.after_reset = False
         if lane.discarding:
             lane.pop()
             if last:
                 lane.discarding = False
+                self.config.count(9, cycle=cycle + COUNT_DISCARD_DELAY)
             return
         if lane.delivered:
             return
@@ -237,10 +235,11 @@ class Receiver:
         step = None if self.reference is None else distance(number, self.expected)
         if step in BEHIND:
             lane.pop()
-            if not last:
-                lane.discarding = True
             self.discarded_frames += 1
-            self.config.count(9)
+            if last:
+                self.config.count(9, cycle=cycle + COUNT_DISCARD_DELAY)
+            else:
+                lane.discarding = True
             return
         if step in AHEAD:
             if self._too_early(cycle):

@@ -220,10 +220,12 @@ def process_region(number, charged, neutrals, record, flags=(), bad=False, const
     )
 
 
-def engine_cycles(result):
-    """Enabled engine-cycles of one region under the row-enable rule."""
-    if result.record.bypass:
-        return 0
-    slots = len(result.neutrals) + len(result.pileup)
+def engine_beats(result):
+    """Enabled engine-cycles of each broadcast beat, group by group."""
+    slots = 0 if result.record.bypass else len(result.neutrals) + len(result.pileup)
     beats = -(-len(result.neighbors) // F.COLS)
-    return F.COLS * slots * beats
+    counts = []
+    for group in range(F.GROUPS):
+        rows = min(F.ROWS, max(0, slots - F.ROWS * group))
+        counts += [F.COLS * rows if beat < beats else 0 for beat in range(F.BEATS)]
+    return counts

@@ -257,8 +257,11 @@ def test_watchdog_and_mask_entry_discards_are_counted():
     runner.write(C.LANE_MASK, 0x3F)
     runner.write(C.COMMIT, 1)
     runner.run(5)
-    assert runner.model.config.counters[C.CNT_DISCARD] == 7
     assert runner.model.receiver.lanes[5].discarding
+    # the entry discard counts once its frame has ended
+    runner.send(5, frame(2, [charged_word(3)]))
+    runner.run(10)
+    assert runner.model.config.counters[C.CNT_DISCARD] == 7
 
 
 def test_last_occupancy_register():

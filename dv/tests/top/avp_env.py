@@ -368,7 +368,7 @@ class Scoreboard(uvm_component):
         self.last_t0 = result.t0
         self.results.append(result)
         self.t0_cycles.append(result.t0)
-        self.invariants.region(result.number, result.closed.open_cycle, result.t0)
+        self.invariants.region(result.number, result.closed.open_cycle, result.t0, result.closed.taken)
         sample_region(result, spacing)
         self.plan_coverage.region(result, spacing)
 

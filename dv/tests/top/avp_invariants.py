@@ -95,6 +95,8 @@ class Invariants:
         self.table_written = False
         self.commits = [self._snapshot(cycle)]
         self.lane_in_frame = [None] * 6  # None until the first tlast after reset
+        self.buffered = [deque() for _ in range(6)]
+        self.taken = [0] * 6
         self.pool = []
         self.queues = [deque() for _ in range(OUT_LANES)]
         self.open_frames = [[] for _ in range(OUT_LANES)]
@@ -140,17 +142,26 @@ class Invariants:
     # INPUT LANES
     def inputs(self, accepted):
         for lane, item in enumerate(accepted):
-            if item is None:
-                continue
-            word, last = item
-            if last:
-                self.lane_in_frame[lane] = False
-            elif self.lane_in_frame[lane] is False:
-                self.lane_in_frame[lane] = True
-            else:
-                self.pool.append(word)
+            if item is not None:
+                self.buffered[lane].append(item)
 
-    def region(self, number, open_cycle, t0):
+    def _collect(self, taken):
+        # Words leave the input buffers at the model's count, so a word of the
+        # next frame that waits in a buffer is not pooled with this region.
+        for lane, count in enumerate(taken):
+            queue = self.buffered[lane]
+            while count > self.taken[lane] and queue:
+                self.taken[lane] += 1
+                word, last = queue.popleft()
+                if last:
+                    self.lane_in_frame[lane] = False
+                elif self.lane_in_frame[lane] is False:
+                    self.lane_in_frame[lane] = True
+                else:
+                    self.pool.append(word)
+
+    def region(self, number, open_cycle, t0, taken):
+        self._collect(taken)
         entry = RegionEntry(number, open_cycle, t0, self.pool, self.config_for(open_cycle))
         self.pool = []
         self.pending.append(entry)
