@@ -13,6 +13,7 @@ WATCHDOG_OFFSET = -1
 COUNT_DISCARD_DELAY = 2
 
 BUFFER_WORDS = 2
+READY_ERRORS_SHOWN = 3
 BEHIND = (-1, -2)
 AHEAD = (1, 2)
 
@@ -95,6 +96,8 @@ class Receiver:
 
     def reset(self):
         self.lanes = [LaneState() for _ in range(F.LANES)]
+        self.ready_mismatches = [0] * F.LANES
+        self.overflows = [0] * F.LANES
         self.open = False
         self.opened_now = False
         self.open_cycle = None
@@ -128,8 +131,12 @@ class Receiver:
 
     # TREADY
     def check_ready(self, cycle, ready):
+        # Only the first mismatches of a lane are reported, the rest are counted
         for index, lane in enumerate(self.lanes):
-            if bool(ready[index]) != lane.ready:
+            if bool(ready[index]) == lane.ready:
+                continue
+            self.ready_mismatches[index] += 1
+            if self.ready_mismatches[index] <= READY_ERRORS_SHOWN:
                 self.error(cycle, f"lane {index} tready is {int(bool(ready[index]))}, expected {int(lane.ready)} "
                                   f"with {len(lane.buffer)} words left in its buffer")
 
@@ -168,9 +175,11 @@ class Receiver:
             if item is None:
                 continue
             lane = self.lanes[index]
+            # A word beyond the buffer is kept, so that the frames stay whole for the comparison
             if len(lane.buffer) >= BUFFER_WORDS:
-                self.error(cycle, f"word accepted on lane {index} with a full buffer")
-                continue
+                self.overflows[index] += 1
+                if self.overflows[index] <= READY_ERRORS_SHOWN:
+                    self.error(cycle, f"word accepted on lane {index} with a full buffer")
             lane.buffer.append(item)
         for lane in self.lanes:
             lane.ready = len(lane.buffer) < BUFFER_WORDS

@@ -214,6 +214,10 @@ class Scoreboard(uvm_component):
         self.results = []
         self.commit_writes = []
         self.check_commit_reads = False
+        self.trailer_accepts = [[] for _ in range(F.LANES)]
+        self.header_accepts = [[] for _ in range(F.LANES)]
+        self.first_access = []
+        self.in_frame = [False] * F.LANES
         self.invariants = Invariants(self.error)
         self.plan_coverage = PlanCoverage()
 
@@ -239,6 +243,7 @@ class Scoreboard(uvm_component):
         self.apb_read_sample = None
         self.invariants.reset(self.cycle)
         self.plan_coverage.reset()
+        self.in_frame = [False] * F.LANES
 
     def quiet_check(self):
         bench = self.bench
@@ -281,6 +286,7 @@ class Scoreboard(uvm_component):
                 accepted.append((as_int(bench.in_data[lane]), bool(as_int(bench.in_last[lane]))))
             else:
                 accepted.append(None)
+        self._port_log(accepted)
         self.invariants.inputs(accepted)
 
         # OUTPUT LANES
@@ -317,8 +323,10 @@ class Scoreboard(uvm_component):
                 if self.apb_waits == waits + 1 and not ready:
                     self.error(f"APB access to register {address:#06x} took more than {waits} wait states")
 
-                # register reads return the state of their first access cycle
-                if not write and self.apb_waits == 1:
+            # register reads return the state of their first access cycle
+            if self.apb_waits == 1:
+                self.first_access.append((self.cycle, address, write))
+                if self.apb_setup_seen and not write and not self.model.config.is_table(address):
                     self.apb_read_sample = self.model.config.read(address)
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
             self.apb_waits = 0
@@ -362,6 +370,16 @@ class Scoreboard(uvm_component):
                 self.observed[lane].append(transfers[lane])
                 self.invariants.output(lane, *transfers[lane])
             self._compare(lane)
+
+    def _port_log(self, accepted):
+        for lane, item in enumerate(accepted):
+            if item is None:
+                continue
+            if not self.in_frame[lane]:
+                self.header_accepts[lane].append((self.cycle, item[0] & 0xFF))
+            self.in_frame[lane] = not item[1]
+            if item[1]:
+                self.trailer_accepts[lane].append(self.cycle)
 
     def _region(self, result):
         spacing = None if self.last_t0 is None else result.t0 - self.last_t0
@@ -598,6 +616,10 @@ class AvpTest(uvm_test):
         self.logger.info(board.invariants.summary())
         if any(board.leftovers()):
             board.error(f"output words left unmatched (expected, observed): {board.leftovers()}")
+        receiver = board.model.receiver
+        if any(receiver.ready_mismatches) or any(receiver.overflows):
+            board.error(f"input tready differed from the buffer rule in {receiver.ready_mismatches} cycles and "
+                        f"words were accepted into full buffers {receiver.overflows} times, lanes 0 to 5")
         self.logger.info(f"{len(board.results)} regions, {board.frames_checked} frames, "
                          f"{board.words_checked} words, {board.latency_checked} latency checks")
         for name in COVER_POINTS:

@@ -1,0 +1,340 @@
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiStreamFrame
+
+from avp_env import AvpTest
+from avp_model import config as C
+from avp_model import fields as F
+from avp_sources import (bad_numbers, cycle_after, lane_frames, lane_steps, play, renumber, set_lane, source_done,
+                         timeouts)
+
+TIMEOUT_US = 2000
+FAULTY = 2
+FIRST = 240
+STEPS = 24
+WATCHDOG = 150
+
+
+def step_of(number):
+    return (number - FIRST) % 256
+
+
+class RecoveryTest(AvpTest):
+    """Regions on six lanes with faults on one lane, judged against the recovery rules."""
+
+    lockstep = False
+    gaps = 0.05
+    count = STEPS
+
+    async def body(self):
+        await self.registers.write(C.WATCHDOG, WATCHDOG)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        if self.gaps:
+            self.bench.source_gaps(self.gaps, self.seed)
+        self.bench.sink_backpressure(0.05, self.seed)
+        self.start = len(self.scoreboard.results)
+        steps = lane_steps(self, FIRST, self.count)
+        self.faults = self.inject(steps)
+        await self.traffic(steps)
+        await self.drain()
+        self.judge(self.scoreboard.results[self.start:])
+
+    async def traffic(self, steps):
+        await play(self, steps, self.lockstep, self.custom())
+
+    def custom(self):
+        return None
+
+    def inject(self, steps):
+        raise NotImplementedError
+
+    def replace(self, steps, changes):
+        """Give the faulty lane other numbers, or no frame where the number is None."""
+        frames = lane_frames(steps, FAULTY)
+        for number, sent in changes.items():
+            step = step_of(number)
+            frames[step] = None if sent is None else renumber(frames[step], sent % 256)
+        set_lane(steps, FAULTY, frames)
+        return list(changes)
+
+    # CHECKS
+    def judge(self, results, watchdog_numbers=()):
+        board = self.scoreboard
+        numbers = [result.number for result in results]
+        expected = [(FIRST + step) % 256 for step in range(self.count)]
+        bad = bad_numbers(results)
+        self.logger.info(f"regions {numbers}, bad {bad}, closed by the watchdog {timeouts(results)}")
+        if numbers != expected:
+            board.error(f"region numbers {numbers}, expected one region for each of {expected}")
+        allowed = {(number + offset) % 256 for number in self.faults for offset in range(2)}
+        outside = [number for number in bad if number not in allowed]
+        if outside:
+            board.error(f"bad regions {outside} outside the two regions after a fault at {self.faults}")
+        late = [number for number in timeouts(results) if number not in watchdog_numbers]
+        if late:
+            board.error(f"regions {late} were closed by the watchdog")
+
+
+# LOST FRAME
+class LostFrame(RecoveryTest):
+    def inject(self, steps):
+        return self.replace(steps, {245: None, 255: None})
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentLostFrame(LostFrame):
+    seed = 301
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepLostFrame(LostFrame):
+    seed = 302
+    lockstep = True
+
+
+# DUPLICATE FRAME
+class DuplicateFrame(RecoveryTest):
+    def inject(self, steps):
+        frames = lane_frames(steps, FAULTY)
+        for number in (255, 245):
+            step = step_of(number)
+            frames.insert(step + 1, frames[step])
+        set_lane(steps, FAULTY, frames)
+        return [245, 255]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentDuplicateFrame(DuplicateFrame):
+    seed = 303
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepDuplicateFrame(DuplicateFrame):
+    seed = 304
+    lockstep = True
+
+
+# FAR-AHEAD NUMBER, THEN RIGHT NUMBERS
+class FarAheadNumber(RecoveryTest):
+    def inject(self, steps):
+        return self.replace(steps, {245: 345, 255: 355})
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentFarAheadNumber(FarAheadNumber):
+    seed = 305
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepFarAheadNumber(FarAheadNumber):
+    seed = 306
+    lockstep = True
+
+
+# WRONG NUMBER NEAR THE EXPECTED ONE, THEN RIGHT NUMBERS
+class WrongNumber(RecoveryTest):
+    def inject(self, steps):
+        return self.replace(steps, {245: 246, 249: 248, 252: 250, 255: 256, 1: 255})
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentWrongNumber(WrongNumber):
+    seed = 307
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepWrongNumber(WrongNumber):
+    seed = 308
+    lockstep = True
+
+
+class TwoAheadNumber(RecoveryTest):
+    def inject(self, steps):
+        return self.replace(steps, {245: 247, 254: 256})
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentTwoAheadNumber(TwoAheadNumber):
+    seed = 309
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepTwoAheadNumber(TwoAheadNumber):
+    seed = 310
+    lockstep = True
+
+
+# SOURCE THAT ALONE RESTARTS ITS NUMBERING
+class RestartedNumbering(RecoveryTest):
+    def inject(self, steps):
+        wrong = {244 + offset: offset for offset in range(4)}
+        self.replace(steps, wrong)
+        return list(wrong)
+
+    def judge(self, results, watchdog_numbers=()):
+        super().judge(results, watchdog_numbers)
+        bad = set(bad_numbers(results))
+        missing = [number for number in self.faults if number not in bad]
+        if missing:
+            self.scoreboard.error(f"regions {missing} are good while the lane's numbers were wrong")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentRestartedNumbering(RestartedNumbering):
+    seed = 311
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepRestartedNumbering(RestartedNumbering):
+    seed = 312
+    lockstep = True
+
+
+# WATCHDOG CLOSE WITH A HEADER IN THE CLOSING CYCLE
+class HeaderAtWatchdogClose(RecoveryTest):
+    gaps = 0
+    late = 245
+
+    def inject(self, steps):
+        return [self.late]
+
+    def custom(self):
+        return {(FAULTY, step_of(self.late)): self.send_at_close}
+
+    async def send_at_close(self, source, words):
+        # The frame waits paused in the source until the closing cycle of its own region
+        while not source_done(source):
+            await RisingEdge(self.dut.clk)
+        source.pause = True
+        source.send_nowait(AxiStreamFrame(list(words)))
+        receiver = self.scoreboard.model.receiver
+        while not (receiver.open and len(self.scoreboard.results) == self.start + step_of(self.late)):
+            await RisingEdge(self.dut.clk)
+        closing = max(receiver.open_cycle + WATCHDOG - 1, receiver.last_t0 + F.INTERVAL)
+        await cycle_after(self, closing - 1)
+        source.pause = False
+        self.closing = closing
+
+    def judge(self, results, watchdog_numbers=()):
+        super().judge(results, watchdog_numbers=(self.late,))
+        headers = self.scoreboard.header_accepts[FAULTY]
+        if (self.closing, self.late) not in headers:
+            seen = [cycle for cycle, number in headers if number == self.late]
+            self.scoreboard.error(f"header {self.late} of lane {FAULTY} accepted in {seen}, "
+                                  f"not in the closing cycle {self.closing}")
+        if self.late not in timeouts(results):
+            self.scoreboard.error(f"region {self.late} was not closed by the watchdog")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentHeaderAtWatchdogClose(HeaderAtWatchdogClose):
+    seed = 313
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepHeaderAtWatchdogClose(HeaderAtWatchdogClose):
+    seed = 314
+    lockstep = True
+
+
+# STOPPED LANE, THEN DROPPED BY THE LANE MASK
+class StoppedLane(RecoveryTest):
+    stop = 245
+    closed_before_mask = 3
+
+    def inject(self, steps):
+        self.replace(steps, {number % 256: None for number in range(self.stop, FIRST + self.count)})
+        return []
+
+    async def traffic(self, steps):
+        stream = cocotb.start_soon(play(self, steps, self.lockstep))
+        while len(timeouts(self.scoreboard.results[self.start:])) < self.closed_before_mask:
+            await RisingEdge(self.dut.clk)
+        await self.registers.write(C.LANE_MASK, 0x3F & ~(1 << FAULTY))
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        self.masked_after = len(self.scoreboard.results)
+        await stream
+
+    def judge(self, results, watchdog_numbers=()):
+        board = self.scoreboard
+        closed = timeouts(results)
+        numbers = [result.number for result in results]
+        self.logger.info(f"regions {numbers}, closed by the watchdog {closed}")
+        before = numbers[step_of(self.stop):self.masked_after - self.start]
+        if closed != before:
+            board.error(f"regions closed by the watchdog {closed}, expected every region from {self.stop} "
+                        f"until the mask took effect: {before}")
+        if bad_numbers(results) != closed:
+            board.error(f"bad regions {bad_numbers(results)} besides the watchdog closes {closed}")
+        expected = [(FIRST + step) % 256 for step in range(self.count)]
+        if numbers != expected:
+            board.error(f"region numbers {numbers}, expected {expected}")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentStoppedLane(StoppedLane):
+    seed = 315
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepStoppedLane(StoppedLane):
+    seed = 316
+    lockstep = True
+
+
+# RESET WITH LANES IN DIFFERENT PHASES, THEN LANE MASK CHANGES
+class ResetAndMask(RecoveryTest):
+    count = 40
+
+    def inject(self, steps):
+        return []
+
+    async def traffic(self, steps):
+        board = self.scoreboard
+        receiver = board.model.receiver
+        stream = cocotb.start_soon(play(self, steps, self.lockstep))
+        await self.wait_regions(self.start + 6)
+        while not (receiver.open and any(lane.delivered for lane in receiver.lanes)
+                   and any(lane.started for lane in receiver.lanes)):
+            await RisingEdge(self.dut.clk)
+        phases = [("delivered" if lane.delivered else "in frame" if lane.started else "between", len(lane.buffer))
+                  for lane in receiver.lanes]
+        self.logger.info(f"reset with lanes in phases {phases}")
+        await self.reset(sync=False)
+        self.marks = [len(board.results)]
+        await self.wait_regions(self.marks[0] + 5)
+        for mask in (0x3F & ~(1 << FAULTY), 0x3F):
+            await self.registers.write(C.LANE_MASK, mask)
+            await self.registers.write(C.COMMIT, 1)
+            await self.registers.wait_commit()
+            self.marks.append(len(board.results))
+            await self.wait_regions(self.marks[-1] + 5)
+        await stream
+
+    def judge(self, results, watchdog_numbers=()):
+        board = self.scoreboard
+        results = board.results
+        self.logger.info(f"regions (number, bad) {[(r.number, r.bad) for r in results[self.start:]]}, "
+                         f"reset and mask changes after {self.marks}")
+        for mark, event in zip(self.marks, ["reset", "lane mask drop", "lane mask entry"]):
+            after = results[mark:mark + 5]
+            late = [result.number for result in after[2:] if result.bad]
+            if late or len(after) < 5:
+                board.error(f"lanes did not agree within two regions after the {event}: "
+                            f"{[(r.number, sorted(r.flags)) for r in after]}")
+        if timeouts(results[self.start:]):
+            board.error(f"regions {timeouts(results[self.start:])} were closed by the watchdog")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class IndependentResetAndMask(ResetAndMask):
+    seed = 317
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepResetAndMask(ResetAndMask):
+    seed = 318
+    lockstep = True
