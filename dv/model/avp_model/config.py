@@ -112,6 +112,9 @@ class Config:
         self.shadow = dict(SHADOW_RESET)
         self.active = dict(SHADOW_RESET)
         self.pending = False
+        self.requested = False
+        self.pending_until = None
+        self.deferred = []
         self.active_bank = 0
         self.table_written = False
         self.counters = [0] * COUNTERS
@@ -119,6 +122,7 @@ class Config:
         self.history = deque([[0] * COUNTERS] * COUNTER_READ_LAG, maxlen=COUNTER_READ_LAG)
         self.cycle = 0
         self.lost = [False, False]
+        self.lost_pending = []
         self.backpressure = [False, False]
         self.region_open = False
         self.last_occ = 0
@@ -162,12 +166,17 @@ class Config:
 
     # COMMIT
     def try_commit(self):
-        """Apply a pending commit. Returns the lanes that enter the mask."""
-        if not self.pending:
+        """Put a requested commit in force for the receiver. Returns the lanes that enter the mask.
+
+        The shadow registers are copied at the end of the receiver's cycle c, and
+        APB sees the commit done at the end of cycle c + 1.
+        """
+        if not self.requested:
             return 0
         old_mask = self.active[LANE_MASK]
         self.active = dict(self.shadow)
-        self.pending = False
+        self.requested = False
+        self.pending_until = self.cycle + 1
         if self.table_written:
             self.active_bank ^= 1
             self.table_written = False
@@ -179,8 +188,20 @@ class Config:
         if amount:
             self.scheduled.append((self.cycle if cycle is None else cycle, index, amount))
 
+    def set_lost(self, lane, cycle):
+        """Set STATUS.LOST of a lane at the end of the given cycle."""
+        self.lost_pending.append((cycle, lane))
+
     def settle(self, cycle):
-        """Apply the events counted up to the end of this cycle."""
+        """Apply the write effects and the events counted up to the end of this cycle."""
+        self._deferred(cycle, "end")
+        if self.pending_until is not None and self.pending_until <= cycle:
+            self.pending = False
+            self.pending_until = None
+        for item in list(self.lost_pending):
+            if item[0] <= cycle:
+                self.lost[item[1]] = True
+                self.lost_pending.remove(item)
         later = []
         for item in self.scheduled:
             when, index, amount = item
@@ -236,34 +257,55 @@ class Config:
             return value, False
         return 0, True
 
-    def write(self, address, data):
-        """Returns slverr. A commit write leaves the request pending in this cycle."""
+    def refused(self, address):
+        """Whether a write would complete with PSLVERR, judged in its first access cycle."""
+        address &= 0x1FFC
+        if self.is_shadow(address) or self.is_table(address):
+            return self.pending
+        return not (address in (COMMIT, STATUS) or self.is_counter(address))
+
+    def write(self, address, data, refused=None):
+        """Returns slverr. The write acts in the next cycle, its effect cycle."""
         address &= 0x1FFC
         data &= 0xFFFFFFFF
+        if self.refused(address) if refused is None else refused:
+            return True
+        effect = self.cycle + 1
         if address == COMMIT:
-            if data & 1:
-                self.pending = True
+            if data & 1 and not self.pending and not self.requested:
+                self.requested = True
+                self.deferred.append((effect, "begin", address, data))
             return False
+        # A clear keeps the events counted in its effect cycle
+        phase = "begin" if self.is_counter(address) else "end"
+        self.deferred.append((effect, phase, address, data))
+        return False
+
+    def _deferred(self, cycle, phase):
+        for item in [item for item in self.deferred if item[0] <= cycle and item[1] == phase]:
+            self.deferred.remove(item)
+            self._apply(item[2], item[3])
+
+    def begin(self, cycle):
+        """Start a cycle with the pending commits and counter clears of its effect cycle."""
+        self.cycle = cycle
+        self._deferred(cycle, "begin")
+
+    def _apply(self, address, data):
+        if address == COMMIT:
+            self.pending = self.pending_until is None or self.pending_until >= self.cycle
+            return
         if self.is_shadow(address):
-            if self.pending:
-                return True
             self.shadow[address] = store_value(address, data)
-            return False
-        if self.is_table(address):
-            if self.pending:
-                return True
+        elif self.is_table(address):
             self.cdf_banks[self.active_bank ^ 1][(address - CDF0) // 4] = min(data & 0x1FF, 256)
             self.table_written = True
-            return False
-        if address == STATUS:
+        elif address == STATUS:
             for lane in range(2):
                 if data >> (4 + lane) & 1:
                     self.lost[lane] = False
-            return False
-        if self.is_counter(address):
+        elif self.is_counter(address):
             self.counters[(address - CNT0) // 4] = 0
-            return False
-        return True
 
 
 def record_with(record, **changes):

@@ -8,7 +8,7 @@ from .config import Config, CNT_REGIONS, CNT_BAD, CNT_CH_KEPT, CNT_CH_TRUNC, CNT
 from .packer import OutputLane
 from .receiver import Receiver
 
-FIRST_WRITE = F.LATENCY - 1
+FIRST_WRITE = F.LATENCY - 2
 
 # COUNT CYCLES AFTER T0
 COUNT_RECEIVER = 5
@@ -21,6 +21,7 @@ class ApbAccess:
     address: int
     write: bool
     data: int = 0
+    refused: bool = None  # judged in the first access cycle, None to judge at completion
 
 
 class AvpModel:
@@ -43,12 +44,12 @@ class AvpModel:
 
     def apb(self, access):
         if access.write:
-            return 0, self.config.write(access.address, access.data)
+            return 0, self.config.write(access.address, access.data, access.refused)
         return self.config.read(access.address)
 
     def step(self, cycle, accepted, in_ready=None, out_ready=(True, True), access=None):
         """Returns (apb_result, transfers, closed_region)."""
-        self.config.cycle = cycle
+        self.config.begin(cycle)
         apb_result = self.apb(access) if access is not None else None
         if in_ready is not None:
             self.receiver.check_ready(cycle, in_ready)
@@ -63,6 +64,7 @@ class AvpModel:
             for index in range(F.LANES):
                 if (entering >> index) & 1:
                     self.receiver.lanes[index].discarding = True
+                    self.receiver.lanes[index].lateness = 0
 
         transfers = [lane.step(cycle, out_ready[i]) for i, lane in enumerate(self.outputs)]
 

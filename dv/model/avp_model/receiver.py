@@ -14,8 +14,7 @@ COUNT_DISCARD_DELAY = 2
 
 BUFFER_WORDS = 2
 READY_ERRORS_SHOWN = 3
-BEHIND = (-1, -2)
-AHEAD = (1, 2)
+LATENESS_MAX = 126
 
 
 def ahead(number, reference):
@@ -31,6 +30,13 @@ def highest(numbers):
     return best
 
 
+def plurality(numbers):
+    """Number carried by the most frames, the highest of them on a tie."""
+    counts = {number: numbers.count(number) for number in numbers}
+    top = max(counts.values())
+    return highest([number for number in numbers if counts[number] == top])
+
+
 def distance(number, expected):
     step = (number - expected) % 256
     return step - 256 if step >= 128 else step
@@ -44,6 +50,8 @@ class LaneState:
         self.discarding = True
         self.after_reset = True
         self.holding = None
+        self.held_once = False
+        self.lateness = 0
         self.delivered = False
         self.reset_frame()
 
@@ -55,6 +63,7 @@ class LaneState:
 
     def pop(self):
         self.taken += 1
+        self.held_once = False
         return self.buffer.popleft()
 
 
@@ -202,6 +211,7 @@ class Receiver:
         if cycle >= earliest:
             for index in waiting:
                 lane = self.lanes[index]
+                lane.lateness = min(lane.lateness + 1, LATENESS_MAX)
                 if lane.started:
                     lane.discarding = True
                     lane.started = False
@@ -242,7 +252,7 @@ class Receiver:
         # HEADER, judged against the expected number
         number = word & 0xFF
         step = None if self.reference is None else distance(number, self.expected)
-        if step in BEHIND:
+        if step is not None and -1 - lane.lateness <= step <= -1:
             lane.pop()
             self.discarded_frames += 1
             if last:
@@ -250,10 +260,12 @@ class Receiver:
             else:
                 lane.discarding = True
             return
-        if step in AHEAD:
+        if step == 1 and not lane.held_once:
             if self._too_early(cycle):
                 return
             lane.holding = number
+            lane.held_once = True
+            lane.lateness = 0
             lane.delivered = True
             if not self.open:
                 self._open(cycle)
@@ -264,6 +276,7 @@ class Receiver:
                 return
             lane.pop()
             lane.header = number
+            lane.lateness = 0
             lane.delivered = True
             lane.crc_ok = False
             if not self.open:
@@ -272,6 +285,7 @@ class Receiver:
         lane.pop()
         lane.started = True
         lane.header = number
+        lane.lateness = 0
         lane.crc.add(word)
         if not self.open:
             self._open(cycle)
@@ -281,7 +295,7 @@ class Receiver:
         if expected is not None and any(number == expected for _, number in clean):
             return expected
         if clean:
-            return highest([number for _, number in clean])
+            return plurality([number for _, number in clean])
         if expected is not None:
             return expected
         for index in range(F.LANES):
@@ -322,7 +336,7 @@ class Receiver:
         regnum_lanes = sorted([i for i, n in clean if n != number] + held_lanes)
         if crc_lanes:
             flags.add(F.FLG_CRC)
-        if regnum_lanes:
+        if regnum_lanes or (self.expected is not None and number != self.expected):
             flags.add(F.FLG_REGNUM)
         if timeout:
             flags.add(F.FLG_TIMEOUT)
@@ -338,7 +352,8 @@ class Receiver:
             flags=flags, crc_lanes=crc_lanes, regnum_lanes=regnum_lanes, timeout=timeout,
             any_crc_clean=bool(clean), headers=headers, taken=tuple(lane.taken for lane in self.lanes),
         )
-        self.reference = number if clean else None
+        if clean or self.reference is not None:
+            self.reference = number
         self.last_t0 = cycle
         self.tag = (self.tag + 1) % 8
         self.open = False

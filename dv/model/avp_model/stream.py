@@ -13,6 +13,8 @@ class StreamRunner:
         self.queues = [deque() for _ in range(F.LANES)]
         self.apb = deque()
         self.apb_results = []
+        self.apb_next = cycle
+        self.first_access = None
         self.transfers = [[], []]
         self.transfer_cycles = [[], []]
         self.accept_cycles = [[] for _ in range(F.LANES)]
@@ -37,6 +39,23 @@ class StreamRunner:
     def idle(self):
         return not any(self.queues) and not self.apb
 
+    def _apb_cycle(self):
+        """Register timing: the first access cycle samples, the next completes, the one after is the next setup."""
+        if not self.apb or self.cycle < self.apb_next:
+            return None, None
+        head = self.apb[0]
+        config = self.model.config
+        if self.first_access is None:
+            self.first_access = config.refused(head.address) if head.write else config.read(head.address)
+            return None, None
+        access = self.apb.popleft()
+        sample, self.first_access = self.first_access, None
+        self.apb_next = self.cycle + 2
+        if access.write:
+            access.refused = sample
+            return access, None
+        return access, sample
+
     def step(self):
         heads = [queue[0] if queue else None for queue in self.queues]
         ready = self.model.receiver.ready
@@ -47,11 +66,11 @@ class StreamRunner:
                 self.accept_cycles[index].append(self.cycle)
             else:
                 accepted.append(None)
-        access = self.apb.popleft() if self.apb else None
+        access, sample = self._apb_cycle()
         out_ready = [self.out_ready(self.cycle, lane) for lane in range(F.OUT_LANES)]
         result, transfers, _ = self.model.step(self.cycle, accepted, ready, out_ready, access)
         if access is not None:
-            self.apb_results.append((access, result))
+            self.apb_results.append((access, sample if sample is not None else result))
         for lane, transfer in enumerate(transfers):
             if transfer is not None:
                 self.transfers[lane].append(transfer)

@@ -5,19 +5,21 @@ from workload import RegionGenerator, frame
 
 
 def read_at(runner, cycle, index):
-    """Counter value of a read whose data is taken in the given cycle."""
+    """Counter value of a read whose data is taken in the given cycle, its first access cycle."""
     while runner.cycle < cycle:
         runner.step()
+    assert runner.apb_next <= cycle and not runner.apb
     runner.read(C.CNT0 + 4 * index)
-    runner.step()
+    runner.run(2)
     return runner.apb_results[-1][1][0]
 
 
 def write_at(runner, cycle, index):
-    while runner.cycle < cycle:
+    """A clearing write whose effect cycle is the given cycle."""
+    while runner.cycle < cycle - 2:
         runner.step()
     runner.write(C.CNT0 + 4 * index, 0)
-    runner.step()
+    runner.run(2)
 
 
 def region_t0(runner, count):
@@ -27,10 +29,13 @@ def region_t0(runner, count):
 
 
 def test_region_counters_count_in_t0_plus_5():
-    runner = fresh_runner()
-    runner.send_frames([frame(1, [F.pack(5, 0, 0, 0, F.ID_CHHAD)] * 3) for _ in range(F.LANES)])
-    t0 = region_t0(runner, 1)
-    assert [read_at(runner, t0 + offset, C.CNT_REGIONS) for offset in (6, 7)] == [0, 1]
+    seen = []
+    for offset in (6, 7):
+        runner = fresh_runner()
+        runner.send_frames([frame(1, [F.pack(5, 0, 0, 0, F.ID_CHHAD)] * 3) for _ in range(F.LANES)])
+        t0 = region_t0(runner, 1)
+        seen.append(read_at(runner, t0 + offset, C.CNT_REGIONS))
+    assert seen == [0, 1]
 
 
 def test_kept_charged_before_and_after():
@@ -52,6 +57,7 @@ def test_classify_and_beat_counters():
     assert read_at(runner, t0 + 48, C.CNT_PV) == 0
     assert read_at(runner, t0 + 51, C.CNT_ARRAY) == 128
     assert read_at(runner, t0 + 54, C.CNT_PV) == len(result.pv)
+    assert [item[0] for item in runner.apb_results[-3:]] and runner.cycle == t0 + 56
     runner.run_until_idle()
     assert runner.model.config.counters[C.CNT_ARRAY] == F.ENGINE_CYCLES_PER_REGION
     slots = len(result.neutrals) + len(result.pileup)
@@ -69,13 +75,15 @@ def test_clear_keeps_the_events_of_its_own_cycle():
 
 
 def test_discard_counts_after_its_tlast_is_taken():
-    runner = fresh_runner()
-    runner.send_frames([frame(1, [])] * F.LANES)
-    runner.run_until_idle(tail=5)
-    before = runner.model.config.counters[C.CNT_DISCARD]
-    start = runner.cycle
-    runner.send(2, frame(1, [F.pack(1, 0, 0, 0, F.ID_CHHAD)] * 3))
-    # five words from start on, the tlast taken by the receiver in start + 5
-    assert read_at(runner, start + 7, C.CNT_DISCARD) == before
-    assert read_at(runner, start + 8, C.CNT_DISCARD) == before + 1
-    assert runner.accept_cycles[2][-5] == start
+    seen = []
+    for offset in (7, 8):
+        runner = fresh_runner()
+        runner.send_frames([frame(1, [])] * F.LANES)
+        runner.run_until_idle(tail=5)
+        before = runner.model.config.counters[C.CNT_DISCARD]
+        start = runner.cycle
+        runner.send(2, frame(1, [F.pack(1, 0, 0, 0, F.ID_CHHAD)] * 3))
+        # five words from start on, the tlast taken by the receiver in start + 5
+        seen.append(read_at(runner, start + offset, C.CNT_DISCARD) - before)
+        assert runner.accept_cycles[2][-5] == start
+    assert seen == [0, 1]

@@ -113,7 +113,7 @@ def test_watchdog_closes_silent_lane_then_mask_off():
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 100)
     runner.write(C.COMMIT, 1)
-    runner.run(3)
+    runner.run(8)
     frames = [frame(1, [charged_word(20)]) for _ in range(F.LANES)]
     runner.send_frames(frames[:5])
     runner.run(200)
@@ -122,7 +122,7 @@ def test_watchdog_closes_silent_lane_then_mask_off():
     assert result.t0 == result.closed.open_cycle + 99
     runner.write(C.LANE_MASK, 0x1F)
     runner.write(C.COMMIT, 1)
-    runner.run(3)
+    runner.run(8)
     runner.send_frames([frame(2, [charged_word(20)]) for _ in range(5)])
     runner.run_until_idle()
     assert not runner.model.regions[1].bad and runner.model.regions[1].count == 5
@@ -132,7 +132,7 @@ def test_watchdog_close_waits_for_interval():
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 20)
     runner.write(C.COMMIT, 1)
-    runner.run(3)
+    runner.run(8)
     runner.send_frames([frame(1, []) for _ in range(F.LANES)])
     runner.run(5)
     runner.send_frames([frame(2, [])] * 5)
@@ -185,7 +185,7 @@ def test_default_mode_region_and_cdf_bank_swap():
     assert all(not r.record.bypass for r in runner.model.regions)
     runner.write(C.CTRL, 0x4000)
     runner.write(C.COMMIT, 1)
-    runner.run(5)
+    runner.run(10)
     status, _ = runner.model.config.read(C.STATUS)
     assert status & 4
 
@@ -210,7 +210,7 @@ def test_output_backpressure_drops_and_loses_frames():
     assert F.FLG_LOST in trailers[4]["flags"] and F.FLG_LOST not in trailers[3]["flags"]
     assert runner.model.config.lost[0]
     runner.write(C.STATUS, 0x10)
-    runner.run(2)
+    runner.run(4)
     assert not runner.model.config.lost[0]
 
 
@@ -248,7 +248,7 @@ def test_watchdog_and_mask_entry_discards_are_counted():
     runner.write(C.WATCHDOG, 50)
     runner.write(C.LANE_MASK, 0x1F)
     runner.write(C.COMMIT, 1)
-    runner.run(5)
+    runner.run(10)
     runner.send_frames([frame(1, [])] * 4)
     runner.run(120)
     # the silent lane was outside a frame, so only the six after reset
@@ -256,7 +256,7 @@ def test_watchdog_and_mask_entry_discards_are_counted():
     assert runner.model.config.counters[C.CNT_DISCARD] == 6
     runner.write(C.LANE_MASK, 0x3F)
     runner.write(C.COMMIT, 1)
-    runner.run(5)
+    runner.run(10)
     assert runner.model.receiver.lanes[5].discarding
     # the entry discard counts once its frame has ended
     runner.send(5, frame(2, [charged_word(3)]))

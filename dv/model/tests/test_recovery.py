@@ -51,10 +51,10 @@ def test_duplicate_frame_is_skipped(base):
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1
 
 
-def test_frame_two_behind_is_discarded():
+def test_frame_two_behind_is_taken_and_costs_its_region():
     regions = lane_numbers(range(20, 25), [20, 21, 20, 22, 23])
     runner = run_lanes(regions, extra=[(2, frame(24, []))])
-    assert summary(runner) == [(n, []) for n in range(20, 25)]
+    assert summary(runner) == [(20, []), (21, []), (22, [F.FLG_REGNUM]), (23, []), (24, [])]
     assert runner.model.config.counters[C.CNT_DISCARD] == 7
 
 
@@ -69,12 +69,11 @@ def test_lost_frame_costs_one_region(base):
     assert runner.model.regions[1].count == 0
 
 
-def test_two_lost_frames_cost_two_regions():
+def test_two_lost_frames_leave_the_lane_two_ahead():
     regions = lane_numbers(range(60, 67), [60, None, None, 63, 64, 65, 66])
-    runner = run_lanes(regions)
-    assert summary(runner) == [(60, []), (61, [F.FLG_REGNUM]), (62, [F.FLG_REGNUM])] + \
-        [(n, []) for n in range(63, 67)]
-    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 2
+    runner = run_lanes(regions, extra=[(2, frame(67, [])), (2, frame(68, []))])
+    assert summary(runner) == [(60, [])] + [(n, [F.FLG_REGNUM]) for n in range(61, 67)]
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 6
 
 
 def test_held_header_opens_the_region():
@@ -118,7 +117,29 @@ def test_corrupted_reference_frame_is_not_the_region_number():
 
 def test_all_lanes_jump_together():
     runner = run_lanes(lane_numbers([5, 6, 77, 78], [5, 6, 77, 78]))
-    assert summary(runner) == [(5, []), (6, []), (77, []), (78, [])]
+    assert summary(runner) == [(5, []), (6, []), (77, [F.FLG_REGNUM]), (78, [])]
+
+
+def test_two_ahead_is_taken_once():
+    regions = lane_numbers(range(90, 96), [90, 91, 94, 93, 94, 95])
+    runner = run_lanes(regions)
+    assert summary(runner) == [(90, []), (91, []), (92, [F.FLG_REGNUM]), (93, []), (94, []), (95, [])]
+
+
+def test_region_number_is_the_plurality():
+    regions = lane_numbers(range(10, 13), [10, 11, 12])
+    regions[1] = [frame(n, []) for n in (40, 40, 40, 41, 41, 30)]
+    runner = run_lanes(regions)
+    # R was valid and the region number is not E, so the region is bad as well
+    assert summary(runner)[1] == (40, [F.FLG_REGNUM])
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 3] == 1
+
+
+def test_reference_stays_valid_after_a_region_without_clean_frames():
+    regions = lane_numbers(range(50, 53), [50, 51, 52])
+    regions[1] = [frame(51, [], corrupt=True) for _ in range(F.LANES)]
+    runner = run_lanes(regions)
+    assert summary(runner) == [(50, []), (51, [F.FLG_CRC]), (52, [])]
 
 
 # WATCHDOG
@@ -126,7 +147,7 @@ def test_silent_lane_outside_a_frame_does_not_discard():
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 100)
     runner.write(C.COMMIT, 1)
-    runner.run(3)
+    runner.run(8)
     runner.send_frames([frame(1, [])] * F.LANES)
     runner.send_frames([frame(2, []) if lane != 3 else [] for lane in range(F.LANES)])
     runner.run(300)
@@ -162,6 +183,26 @@ def test_header_in_the_closing_cycle_is_discarded():
     assert runner.model.config.counters[C.CNT_DISCARD] == 7
 
 
+def test_lane_late_through_watchdog_closes_rejoins():
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 80)
+    runner.write(C.COMMIT, 1)
+    runner.run(8)
+    runner.send_frames([frame(1, [])] * F.LANES)
+    for number in (2, 3, 4):
+        runner.send_frames([frame(number, []) if lane != 3 else [] for lane in range(F.LANES)])
+    while len(runner.model.regions) < 4:
+        runner.step()
+    assert runner.model.receiver.lanes[3].lateness == 3
+    # the stalled source resumes with its frames 2, 3 and 4, all behind
+    for number in (2, 3, 4, 5):
+        runner.send(3, frame(number, []))
+    runner.send_frames([frame(5, []) if lane != 3 else [] for lane in range(F.LANES)])
+    runner.run_until_idle()
+    assert summary(runner) == [(1, []), (2, [F.FLG_TIMEOUT]), (3, [F.FLG_TIMEOUT]), (4, [F.FLG_TIMEOUT]), (5, [])]
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 3
+
+
 # PORT BUFFERS
 def test_trailer_held_until_the_interval():
     runner = fresh_runner()
@@ -194,7 +235,7 @@ def test_lane_outside_the_mask_drains_its_buffer():
     runner = fresh_runner()
     runner.write(C.LANE_MASK, 0x1F)
     runner.write(C.COMMIT, 1)
-    runner.run(5)
+    runner.run(10)
     runner.send(5, [charged_word(1)] * 30)
     runner.send_frames([frame(4, []) for _ in range(5)])
     runner.run_until_idle()

@@ -32,7 +32,7 @@ SYNC_EDGES = 3
 
 # Wait states of a register access (interface, section Registers)
 REGISTER_READ_WAITS = 1
-REGISTER_WRITE_WAITS = 0
+REGISTER_WRITE_WAITS = 1
 STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
 
 
@@ -206,6 +206,8 @@ class Scoreboard(uvm_component):
         self.apb_waits = 0
         self.apb_setup_seen = False
         self.apb_read_sample = None
+        self.apb_write_refused = None
+        self.pready_before = False
         self.frames_checked = 0
         self.words_checked = 0
         self.latency_checked = 0
@@ -218,6 +220,7 @@ class Scoreboard(uvm_component):
         self.header_accepts = [[] for _ in range(F.LANES)]
         self.first_access = []
         self.in_frame = [False] * F.LANES
+        self.first_accepts = [None] * F.LANES
         self.invariants = Invariants(self.error)
         self.plan_coverage = PlanCoverage()
 
@@ -241,9 +244,11 @@ class Scoreboard(uvm_component):
         self.apb_waits = 0
         self.apb_setup_seen = False
         self.apb_read_sample = None
+        self.pready_before = False
         self.invariants.reset(self.cycle)
         self.plan_coverage.reset()
         self.in_frame = [False] * F.LANES
+        self.first_accepts = [None] * F.LANES
 
     def quiet_check(self):
         bench = self.bench
@@ -326,13 +331,22 @@ class Scoreboard(uvm_component):
             # register reads return the state of their first access cycle
             if self.apb_waits == 1:
                 self.first_access.append((self.cycle, address, write))
+                self.apb_write_refused = self.model.config.refused(address) if write else None
                 if self.apb_setup_seen and not write and not self.model.config.is_table(address):
                     self.apb_read_sample = self.model.config.read(address)
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
             self.apb_waits = 0
             write = bool(as_int(dut.apb_pwrite))
-            access = ApbAccess(as_int(dut.apb_paddr), write, as_int(dut.apb_pwdata) if write else 0)
+            access = ApbAccess(as_int(dut.apb_paddr), write, as_int(dut.apb_pwdata) if write else 0,
+                               self.apb_write_refused if write and self.apb_setup_seen else None)
             dut_result = (0 if write else as_int(dut.apb_prdata), bool(as_int(dut.apb_pslverr)))
+
+        pready = as_int(dut.apb_pready) == 1
+        if pready and self.pready_before:
+            self.error("apb_pready is high in two cycles in a row")
+        if as_int(dut.apb_pslverr) == 1 and not pready:
+            self.error("apb_pslverr is high without apb_pready")
+        self.pready_before = pready
 
         # MODEL
         pending_before = self.model.config.pending or (access is not None and access.write
@@ -357,8 +371,8 @@ class Scoreboard(uvm_component):
             self._region(result)
         for lane, lane_model in enumerate(self.model.outputs):
             while lane_model.first_words:
-                t0, cycle = lane_model.first_words.popitem()
-                self.latency_checks.append((cycle + 1, lane, t0, lane_model.fifo[-1][0] if lane_model.fifo else None))
+                t0, (cycle, word) = lane_model.first_words.popitem()
+                self.latency_checks.append((cycle + 1, lane, t0, word))
         if access is not None:
             self._apb(access, dut_result, apb_result)
 
@@ -375,6 +389,8 @@ class Scoreboard(uvm_component):
         for lane, item in enumerate(accepted):
             if item is None:
                 continue
+            if self.first_accepts[lane] is None:
+                self.first_accepts[lane] = self.cycle
             if not self.in_frame[lane]:
                 self.header_accepts[lane].append((self.cycle, item[0] & 0xFF))
             self.in_frame[lane] = not item[1]
