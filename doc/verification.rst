@@ -17,18 +17,32 @@ The top-level testbench is written in cocotb with pyuvm. Six cocotbext-axi
 sources drive the input lanes, two sinks with random backpressure take the
 output lanes, and a cocotbext-apb master drives the register port. A
 scoreboard compares every output frame with the model, and a latency monitor
-checks that the first output word of every region is presented exactly 180
-cycles after its last input word. Functional coverage is collected with
+checks that the first output word of every region is presented exactly in
+cycle T0 + 180. Functional coverage is collected with
 cocotb-coverage. Workloads are generated regions: a hard-scatter jet over many
 pileup vertices with Gaussian z spread and power-law pT, at chosen
 occupancies. Inputs that the project writes itself are kept in
 ``dv/tests/cases``.
 
+The model holds the two-word input buffer of each lane. It predicts
+``tready`` in every cycle from the buffer occupancy at the end of the cycle
+before, takes the words from the buffers by the rules of the interface note
+and names the receiver's cycles as the note does, so T0 is a port cycle. A
+trailer held in a buffer by the 36-cycle rule therefore moves T0 and not the
+acceptance cycle, and the latency is checked from T0. The scoreboard reports
+the first tready mismatches of each lane and counts the rest. On the output
+side the model holds the FIFO with its registered ``tready``, the port
+register and the backpressure flag, and on the APB side the wait states, the
+effect cycle of every write and the commit cycle. Every counter event is
+counted in its count cycle, and a counter read returns the events counted up
+to two cycles before its read data is taken.
+
 Beside the comparison with the model, the scoreboard checks the rules of
 the interface note on its own in every top-level test, so that a fault
 shared by the model and the RTL still shows. It reads only the ports and the
 APB writes that completed without an error, and takes the region boundaries
-(first word and T0) from the model.
+(first word, T0 and the number of words each lane has taken from its buffer)
+from the model.
 
 - Every output candidate matches an input candidate of its region, and no
   input candidate is matched twice. Charged candidates and every candidate in
@@ -109,6 +123,37 @@ Test plan
        with the accuracy figures (``RunningLongRun``); the fold at the limits
        of every field, the use rule with gaps and bad regions in the
        estimator unit test
+   * - Ports
+     - All six lanes at one word a cycle for a full region, alone and for six
+       regions back to back, with T0 and the latency from the last trailer's
+       acceptance checked against the held cycles (``FullRateLanes``); random
+       output ``tready`` throttling at 10, 30 and 60% over 36 regions
+       (``OutputThrottling``); reset in mid-traffic followed by a word on every
+       input lane with both output ``tready`` low, an APB read and an APB
+       write, each in the first cycle after reset (``FirstCycleOnEveryPort``).
+       The scoreboard checks the Reset section in every cycle of every test:
+       ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
+       after reset, and ``tready`` high in that cycle.
+   * - Recovery
+     - Each case runs twice, with lanes that stream on their own
+       (``Independent...``) and with sources that hold each lane's next frame
+       until every lane has finished the current one (``Lockstep...``): a lost
+       frame and a repeated frame at region 245 and across the wrap at 255; a
+       CRC-clean number 100 ahead, then right numbers; wrong numbers E + 1,
+       E - 1 and E - 2, also across the wrap; a number two ahead; a source
+       that restarts at 0 alone for four regions; a header accepted in the
+       closing cycle of a watchdog close; a stopped lane that the lane mask
+       drops after three watchdog closes; a reset with lanes in different
+       phases, then the lane dropped from and returned to the mask. Every
+       region is compared with the model. A test also fails when a region of
+       the other lanes is missing, when a region is bad outside the two regions
+       that follow a fault, or when the watchdog closes a region that the note
+       does not close.
+   * - Counters
+     - Reads in mid-traffic whose data is taken one cycle before, in and one
+       cycle after the first cycle that shows the count of a region, for the
+       counters counted in T0 + 5, T0 + 47 and in the broadcast beats
+       (``CountersAtTheirCycle``)
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region

@@ -7,6 +7,7 @@ from workload import frame
 
 BAD_FLAGS = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
 QUEUED_FRAMES = 2
+WAIT_LIMIT = 20000
 
 
 def lane_steps(test, first, count, occupancy="quarter"):
@@ -45,6 +46,16 @@ async def cycle_after(test, cycle):
         await Timer(1, unit="ps")
 
 
+async def wait_until(test, predicate, what, limit=WAIT_LIMIT):
+    """Wait for a condition, and end the test when it does not come within the limit."""
+    for _ in range(limit):
+        if predicate():
+            return
+        await RisingEdge(test.dut.clk)
+    test.scoreboard.error(f"{what} did not happen within {limit} cycles")
+    raise AssertionError(f"{what} did not happen within {limit} cycles")
+
+
 def source_done(source):
     return source.empty() and not source.active
 
@@ -68,14 +79,14 @@ async def play(test, steps, lockstep=False, custom=None):
             tasks = [cocotb.start_soon(send(lane, step, words)) for lane, words in enumerate(frames)]
             for task in tasks:
                 await task
-            while not all(source_done(source) for source in sources):
-                await RisingEdge(test.dut.clk)
+            await wait_until(test, lambda: all(source_done(source) for source in sources),
+                             f"every lane finishing step {step}")
         return
 
     async def stream(lane):
         for step, frames in enumerate(steps):
-            while sources[lane].queue_occupancy_frames >= QUEUED_FRAMES:
-                await RisingEdge(test.dut.clk)
+            await wait_until(test, lambda: sources[lane].queue_occupancy_frames < QUEUED_FRAMES,
+                             f"lane {lane} taking frame {step}")
             await send(lane, step, frames[lane])
 
     tasks = [cocotb.start_soon(stream(lane)) for lane in range(F.LANES)]

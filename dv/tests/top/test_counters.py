@@ -1,11 +1,10 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import model as M
-from avp_sources import cycle_after, lane_steps, play
+from avp_sources import cycle_after, lane_steps, play, wait_until
 
 TIMEOUT_US = 2000
 
@@ -39,8 +38,7 @@ class CountersAtTheirCycle(AvpTest):
             # a read sees the events counted up to two cycles before its data is taken
             for offset in (count_cycle + 1, count_cycle + 2, count_cycle + 3):
                 done = len(board.results)
-                while len(board.results) == done:
-                    await RisingEdge(self.dut.clk)
+                await wait_until(self, lambda: len(board.results) > done, "the next region")
                 target = board.results[-1].t0 + offset
                 await cycle_after(self, target - CALL_TO_FIRST_ACCESS)
                 await self.registers.read_checked(C.CNT0 + 4 * index, f"counter {index} at T0 + {offset}")

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from avp_env import SYNC_EDGES, AvpTest
 from avp_model import config as C
 from avp_model import fields as F
-from avp_sources import lane_steps, play
+from avp_sources import lane_steps, play, wait_until
 from workload import frame
 
 TIMEOUT_US = 2000
@@ -96,8 +96,8 @@ class FirstCycleOnEveryPort(PortTest):
         cocotb.start_soon(play(self, steps))
         receiver = self.scoreboard.model.receiver
         done = len(self.scoreboard.results)
-        while not (len(self.scoreboard.results) >= done + 2 and receiver.open):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: len(self.scoreboard.results) >= done + 2 and receiver.open,
+                         "two regions and an open one")
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, 4)

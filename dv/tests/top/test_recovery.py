@@ -1,13 +1,12 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
 from avp_sources import (bad_numbers, cycle_after, lane_frames, lane_steps, play, renumber, set_lane, source_done,
-                         timeouts)
+                         timeouts, wait_until)
 
 TIMEOUT_US = 2000
 FAULTY = 2
@@ -205,13 +204,12 @@ class HeaderAtWatchdogClose(RecoveryTest):
 
     async def send_at_close(self, source, words):
         # The frame waits paused in the source until the closing cycle of its own region
-        while not source_done(source):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: source_done(source), f"lane {FAULTY} finishing its frame")
         source.pause = True
         source.send_nowait(AxiStreamFrame(list(words)))
         receiver = self.scoreboard.model.receiver
-        while not (receiver.open and len(self.scoreboard.results) == self.start + step_of(self.late)):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: receiver.open and len(self.scoreboard.results) == self.start + step_of(self.late),
+                         f"region {self.late} opening")
         closing = max(receiver.open_cycle + WATCHDOG - 1, receiver.last_t0 + F.INTERVAL)
         await cycle_after(self, closing - 1)
         source.pause = False
@@ -250,8 +248,8 @@ class StoppedLane(RecoveryTest):
 
     async def traffic(self, steps):
         stream = cocotb.start_soon(play(self, steps, self.lockstep))
-        while len(timeouts(self.scoreboard.results[self.start:])) < self.closed_before_mask:
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: len(timeouts(self.scoreboard.results[self.start:])) >= self.closed_before_mask,
+                         f"{self.closed_before_mask} watchdog closes")
         await self.registers.write(C.LANE_MASK, 0x3F & ~(1 << FAULTY))
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
@@ -297,9 +295,8 @@ class ResetAndMask(RecoveryTest):
         receiver = board.model.receiver
         stream = cocotb.start_soon(play(self, steps, self.lockstep))
         await self.wait_regions(self.start + 6)
-        while not (receiver.open and any(lane.delivered for lane in receiver.lanes)
-                   and any(lane.started for lane in receiver.lanes)):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: receiver.open and any(lane.delivered for lane in receiver.lanes)
+                         and any(lane.started for lane in receiver.lanes), "lanes in different phases")
         phases = [("delivered" if lane.delivered else "in frame" if lane.started else "between", len(lane.buffer))
                   for lane in receiver.lanes]
         self.logger.info(f"reset with lanes in phases {phases}")
