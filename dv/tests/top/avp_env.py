@@ -32,7 +32,7 @@ SYNC_EDGES = 3
 
 # Wait states of a register access (interface, section Registers)
 REGISTER_READ_WAITS = 1
-REGISTER_WRITE_WAITS = 0
+REGISTER_WRITE_WAITS = 1
 STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
 
 
@@ -206,6 +206,8 @@ class Scoreboard(uvm_component):
         self.apb_waits = 0
         self.apb_setup_seen = False
         self.apb_read_sample = None
+        self.apb_write_refused = None
+        self.pready_before = False
         self.frames_checked = 0
         self.words_checked = 0
         self.latency_checked = 0
@@ -214,6 +216,11 @@ class Scoreboard(uvm_component):
         self.results = []
         self.commit_writes = []
         self.check_commit_reads = False
+        self.trailer_accepts = [[] for _ in range(F.LANES)]
+        self.header_accepts = [[] for _ in range(F.LANES)]
+        self.first_access = []
+        self.in_frame = [False] * F.LANES
+        self.first_accepts = [None] * F.LANES
         self.invariants = Invariants(self.error)
         self.plan_coverage = PlanCoverage()
 
@@ -237,8 +244,11 @@ class Scoreboard(uvm_component):
         self.apb_waits = 0
         self.apb_setup_seen = False
         self.apb_read_sample = None
+        self.pready_before = False
         self.invariants.reset(self.cycle)
         self.plan_coverage.reset()
+        self.in_frame = [False] * F.LANES
+        self.first_accepts = [None] * F.LANES
 
     def quiet_check(self):
         bench = self.bench
@@ -281,6 +291,7 @@ class Scoreboard(uvm_component):
                 accepted.append((as_int(bench.in_data[lane]), bool(as_int(bench.in_last[lane]))))
             else:
                 accepted.append(None)
+        self._port_log(accepted)
         self.invariants.inputs(accepted)
 
         # OUTPUT LANES
@@ -317,14 +328,25 @@ class Scoreboard(uvm_component):
                 if self.apb_waits == waits + 1 and not ready:
                     self.error(f"APB access to register {address:#06x} took more than {waits} wait states")
 
-                # register reads return the state of their first access cycle
-                if not write and self.apb_waits == 1:
+            # register reads return the state of their first access cycle
+            if self.apb_waits == 1:
+                self.first_access.append((self.cycle, address, write))
+                self.apb_write_refused = self.model.config.refused(address) if write else None
+                if self.apb_setup_seen and not write and not self.model.config.is_table(address):
                     self.apb_read_sample = self.model.config.read(address)
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
             self.apb_waits = 0
             write = bool(as_int(dut.apb_pwrite))
-            access = ApbAccess(as_int(dut.apb_paddr), write, as_int(dut.apb_pwdata) if write else 0)
+            access = ApbAccess(as_int(dut.apb_paddr), write, as_int(dut.apb_pwdata) if write else 0,
+                               self.apb_write_refused if write and self.apb_setup_seen else None)
             dut_result = (0 if write else as_int(dut.apb_prdata), bool(as_int(dut.apb_pslverr)))
+
+        pready = as_int(dut.apb_pready) == 1
+        if pready and self.pready_before:
+            self.error("apb_pready is high in two cycles in a row")
+        if as_int(dut.apb_pslverr) == 1 and not pready:
+            self.error("apb_pslverr is high without apb_pready")
+        self.pready_before = pready
 
         # MODEL
         pending_before = self.model.config.pending or (access is not None and access.write
@@ -349,8 +371,8 @@ class Scoreboard(uvm_component):
             self._region(result)
         for lane, lane_model in enumerate(self.model.outputs):
             while lane_model.first_words:
-                t0, cycle = lane_model.first_words.popitem()
-                self.latency_checks.append((cycle + 1, lane, t0, lane_model.fifo[-1][0] if lane_model.fifo else None))
+                t0, (cycle, word) = lane_model.first_words.popitem()
+                self.latency_checks.append((cycle + 1, lane, t0, word))
         if access is not None:
             self._apb(access, dut_result, apb_result)
 
@@ -363,12 +385,24 @@ class Scoreboard(uvm_component):
                 self.invariants.output(lane, *transfers[lane])
             self._compare(lane)
 
+    def _port_log(self, accepted):
+        for lane, item in enumerate(accepted):
+            if item is None:
+                continue
+            if self.first_accepts[lane] is None:
+                self.first_accepts[lane] = self.cycle
+            if not self.in_frame[lane]:
+                self.header_accepts[lane].append((self.cycle, item[0] & 0xFF))
+            self.in_frame[lane] = not item[1]
+            if item[1]:
+                self.trailer_accepts[lane].append(self.cycle)
+
     def _region(self, result):
         spacing = None if self.last_t0 is None else result.t0 - self.last_t0
         self.last_t0 = result.t0
         self.results.append(result)
         self.t0_cycles.append(result.t0)
-        self.invariants.region(result.number, result.closed.open_cycle, result.t0)
+        self.invariants.region(result.number, result.closed.open_cycle, result.t0, result.closed.taken)
         sample_region(result, spacing)
         self.plan_coverage.region(result, spacing)
 
@@ -598,6 +632,10 @@ class AvpTest(uvm_test):
         self.logger.info(board.invariants.summary())
         if any(board.leftovers()):
             board.error(f"output words left unmatched (expected, observed): {board.leftovers()}")
+        receiver = board.model.receiver
+        if any(receiver.ready_mismatches) or any(receiver.overflows):
+            board.error(f"input tready differed from the buffer rule in {receiver.ready_mismatches} cycles and "
+                        f"words were accepted into full buffers {receiver.overflows} times, lanes 0 to 5")
         self.logger.info(f"{len(board.results)} regions, {board.frames_checked} frames, "
                          f"{board.words_checked} words, {board.latency_checked} latency checks")
         for name in COVER_POINTS:
