@@ -17,6 +17,12 @@ All ports are synchronous to ``clk``. Lanes ``s0`` to ``s5`` are inputs and
 ``m0`` and ``m1`` are outputs, each an AXI4-Stream port without tkeep, tstrb,
 tid, tdest or tuser.
 
+Every input port goes into a register before any logic, and every output port
+is driven from a register, so no combinational path runs from an input to an
+output. The input lanes have a buffer of two words (see Regions), the output
+lanes have a register stage behind their FIFOs (see Latency and output flow),
+and the APB port is registered on both sides (see Transfer timing).
+
 .. list-table::
    :header-rows: 1
 
@@ -101,15 +107,16 @@ Reset
 -----
 
 The block has one clock domain and one reset. ``rst_n`` clears every control
-register, every region in flight, the output FIFOs, the counters and the
-configuration, which returns to the reset values of the register map (bypass
-mode). The CDF table RAMs are not cleared and their contents are undefined
+register, the input buffers, every region in flight, the output FIFOs, the
+counters and the configuration, which returns to the reset values of the
+register map (bypass mode). The CDF table RAMs are not cleared and their contents are undefined
 after reset. The release of ``rst_n`` is synchronized inside the block. The
 internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises,
 and the registers leave their reset state on the third. Before the cycle that
 follows the third rising edge no input lane asserts tready, no output lane
-asserts tvalid and no APB transfer completes (``apb_pready`` low). A request presented in the first cycle
-after reset ends is held by its master and completes normally.
+asserts tvalid and no APB transfer completes (``apb_pready`` low). A request
+presented in the first cycle after reset ends is held by its master and
+completes normally.
 
 After reset each input lane discards its words up to and including its first
 tlast, because the block cannot tell whether the source was in mid-frame. An
@@ -352,20 +359,32 @@ Latency and output flow
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The first word of a region (a candidate, or the trailer of an empty frame) is
-presented with tvalid in cycle T0 + 180 on both lanes, provided that the lane's
-output FIFO holds no word of an earlier frame. The block writes the words of a
-frame into the lane's output FIFO at one per cycle from T0 + 179. Each lane has
-an eight-word elastic FIFO.
+presented with tvalid in cycle T0 + 180 on both lanes, provided that every
+word of earlier frames on the lane was transferred before that cycle. The
+block writes the words of a frame into the lane's output FIFO at one per cycle
+from T0 + 178, and a word written in cycle c is presented in cycle c + 2 at
+the earliest. Each lane has an eight-word elastic FIFO, and its words leave in
+the order they were written.
+
+The FIFO sees ``tready`` through a register, so it learns of a transfer one
+cycle late. A word therefore holds its entry from the cycle after it is
+written until the cycle after it is transferred. In cycle c the FIFO holds the
+words written before c that were not transferred before c - 1, and the
+entries it does not hold are free.
 
 - A candidate word is written only when the FIFO has at least two free
   entries. Otherwise it is dropped, counted, and trailer bit 39 is set.
 - The trailer is written when the FIFO has at least one free entry. Otherwise
   the whole frame is lost (no word of it was written), the lost-frame counter
-  counts it, the sticky ``STATUS.LOST`` bit of the lane is set, and the lane's
-  next trailer carries bit 40.
-- The sustained-backpressure flag of a lane is set in the cycle after the
-  (``BP_LIMIT`` + 1)-th consecutive cycle with tvalid high and tready low, and
-  it is cleared in the cycle after the next transfer. Each rise is counted.
+  counts it, the sticky ``STATUS.LOST`` bit of the lane is set at the end of
+  the next cycle, and the lane's next trailer carries bit 40.
+- The sustained-backpressure flag of a lane is set in cycle c + 2 when cycle c
+  is the (``BP_LIMIT`` + 1)-th or a later one of consecutive cycles with
+  tvalid high and tready low, and it is clear otherwise. ``BP_LIMIT`` is the
+  value in force in cycle c + 1. The flag therefore rises in the second cycle
+  after the (``BP_LIMIT`` + 1)-th stalled cycle and falls in the second cycle
+  after the next transfer. Each rise is counted. Trailer bit 41 is the flag in
+  the cycle in which the trailer is written.
 
 Errors and recovery
 -------------------
@@ -457,8 +476,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Unused bits read as
-zero and are ignored on write. A register read takes one wait state and a
-register write none, and table accesses take more (see Transfer timing below).
+zero and are ignored on write. A register read or write takes one wait
+state, and table accesses take more (see Transfer timing below).
 An access to an unmapped address, a write to a read-only register and a write
 that the commit rule refuses complete with ``apb_pslverr`` high, change nothing
 and read as zero.
@@ -591,9 +610,12 @@ Transfer timing
 
 A transfer starts with a setup cycle (``apb_psel`` high, ``apb_penable`` low)
 and completes in the access cycle in which ``apb_pready`` is high. A wait state
-is an access cycle with ``apb_pready`` low. The block registers the address in
-the setup cycle and selects the read data from that register in the first
-access cycle.
+is an access cycle with ``apb_pready`` low. The block registers every APB input
+at the end of each cycle and drives ``apb_prdata``, ``apb_pready`` and
+``apb_pslverr`` from registers. It decodes the address of the setup cycle in
+the first access cycle, and it learns that a transfer has completed in the
+cycle after the completing access cycle, which we call the transfer's effect
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -603,14 +625,14 @@ access cycle.
      - When the data is taken or written
    * - Register read, also of an unmapped address
      - 1
-     - Read data is the register or status value of the first access cycle,
-       registered at its end
+     - Read data is taken in the first access cycle. It is the register,
+       counter or status value of that cycle, registered at its end.
    * - Register write
-     - 0
-     - At the end of the completing access cycle, which is the first
+     - 1
+     - At the end of the effect cycle
    * - Refused write (unmapped, read-only, refused by the commit rule, or a
        table write while a commit is pending)
-     - 0
+     - 1
      - Nothing is written
    * - Table read
      - 4 + n
@@ -618,25 +640,32 @@ access cycle.
        which the bank is free, and the transfer completes three cycles later
    * - Table write
      - 1 + n
-     - The shadow bank is written in the cycle after the completing access
-       cycle
+     - The shadow bank is written in the effect cycle
 
 Here n is the number of access cycles, counted from the first, in which the
 shadow bank is still read by a region in flight (see CDF table below). It is 0
 unless the banks were swapped shortly before. A counter write clears its
-counter in the completing access cycle.
+counter in the effect cycle. Whether a write is refused is decided in its
+first access cycle, so a write is refused by the commit rule when the commit
+is pending in that cycle.
 
 A setup cycle may follow the completing access cycle directly, with no idle
 cycle between the transfers (``apb_psel`` stays high). The new transfer then
 has exactly the timing given above, and it completes with the same data,
 ``apb_pslverr`` and effect as it would after an idle cycle, for reads, writes
-and table accesses in any order.
+and table accesses in any order. Its setup cycle is then the effect cycle of
+the transfer before it, whose effect it sees.
 
 A master must keep ``apb_psel`` high from the setup cycle until the transfer
 completes. Dropping it earlier is a protocol error, and the block abandons the
-transfer. ``apb_pready`` is high only while ``apb_psel`` and ``apb_penable``
-are high, so an abandoned transfer never completes, and it changes no register,
-counter, table entry, commit request or STATUS bit. The block is idle in the
+transfer. A transfer completes only in a cycle with ``apb_psel``,
+``apb_penable`` and ``apb_pready`` high, and a transfer that did not complete
+changes no register, counter, table entry, commit request or STATUS bit. This
+also holds for a transfer whose ``apb_psel`` is low in the cycle in which
+``apb_pready`` is high. ``apb_pready`` is never high in two cycles in a row,
+and ``apb_pslverr`` is high only together with it. Because ``apb_pready`` comes
+from a register, it can be high in the cycle after the one in which
+``apb_psel`` was dropped, where it completes nothing. The block is idle in the
 cycle after the one in which ``apb_psel`` was low, and that cycle may be the
 setup cycle of a new transfer.
 
@@ -644,24 +673,29 @@ Commit
 ~~~~~~
 
 Software writes the shadow registers and the shadow CDF table and then writes
-COMMIT. The request is pending from the cycle in which the COMMIT write completes
-until the end of a cycle in which no region is open, which is before a
-region's first word or at its T0. A commit written while no region is open
-therefore takes effect at the end of the write's own cycle. At that point the
-shadow registers become the configuration in force. The receiver decides tready
-for a first word from the configuration in force, and a region copies its
-record from that same configuration when it opens, so every region runs with
-one configuration from its first word to its last output word. A commit that is
-pending in the cycle a region's first word is accepted waits for that region's
-T0. A region stuck open is closed by the watchdog, so a commit never waits
-forever. ``BP_LIMIT`` and ``LANE_MASK`` act from the commit on, and
-``WATCHDOG`` from the next region.
+COMMIT. The request is pending from the effect cycle of the COMMIT write until
+the commit takes effect. Let c be the first cycle, from the completing access
+cycle of the write on, in which no region is open, or which is the T0 of the
+open region while no other region opens. Both are cycles of the receiver as
+named in Regions. The configuration unit acts one cycle after those names,
+like the receiver, so the commit takes effect at the end of cycle c + 1. A
+commit written while no region is open therefore takes effect at the end of
+its effect cycle. At that point the shadow registers become the configuration
+in force. The receiver decides whether to take a first word with the
+configuration in force, and a region copies its record from that same
+configuration when it opens, so every region runs with one configuration from
+its first word to its last output word. A commit that is pending in a region's
+opening cycle waits for that region's T0. A region stuck open is closed by the
+watchdog, so a commit never waits forever. ``LANE_MASK`` and ``BP_LIMIT`` are
+in force from cycle c + 2, which the receiver names c + 1, and ``WATCHDOG``
+from the next region.
 
 While a commit is pending, writes to the shadow registers (CTRL and 0x010 to
 0x074) and to the CDF table are refused with ``apb_pslverr`` and change
 nothing, so a commit covers exactly the writes made before it. COMMIT reads 1
-and STATUS bit 0 is set until the commit takes effect. Writing COMMIT again
-while pending has no further effect.
+and STATUS bit 0 is set in a read whose data is taken after the effect cycle of
+the COMMIT write and no later than cycle c + 1. Writing COMMIT again while
+pending has no further effect.
 
 CDF table
 ~~~~~~~~~
@@ -728,12 +762,12 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - Commit takes effect and a first word is accepted
-     - Cannot happen. A commit pending in that cycle waits for the region's T0,
-       and the region uses the old configuration.
-   * - Commit and T0
-     - The commit takes effect at the end of the T0 cycle. The next region
-       uses the new configuration.
+   * - Commit pending and a region's opening cycle
+     - The commit waits for the region's T0, and the region uses the old
+       configuration.
+   * - Commit pending and T0
+     - The commit takes effect at the end of the cycle after T0. The next
+       region uses the new configuration.
    * - Last trailer and watchdog expiry
      - The region completes normally without the timeout flag.
    * - A trailer of another lane and watchdog expiry
@@ -745,8 +779,9 @@ Requests that meet
        meet the swap.
    * - Table write and a region reading the same bank
      - The write waits with ``apb_pready`` low until the bank is free.
-   * - STATUS.LOST clear and a new lost frame
-     - The bit stays set.
+   * - STATUS.LOST clear and a frame lost in the completing access cycle of
+       the clearing write
+     - The bit stays set, as it does for a frame lost later.
    * - Read of ``PU_RMEAN`` or ``PU_RIVAR`` and the last cycle of a fold slot
      - A read whose first access cycle is the last cycle of a fold slot
        (H + 143) returns the values from before the fold. A read whose first
