@@ -2,6 +2,7 @@
 module avp_pack (
   clk,
   rst_n,
+  test_en,
   so_dr_v,
   so_dr_tag,
   so_dr_pair,
@@ -67,6 +68,7 @@ module avp_pack (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire so_dr_v;
   input wire [TAG_W-1:0] so_dr_tag;
   input wire [PAIR_W-1:0] so_dr_pair;
@@ -98,7 +100,13 @@ module avp_pack (
   reg  [    TAGS*PASS_W-1:0] pk_tab_pass;
   reg  [           TAGS-1:0] pk_tab_capped;
 
+  // DRAIN STAGE
+  reg  [         SLOT_W-1:0] pk_dr_slot_q;
+  reg  [         PAIR_W-1:0] pk_dr_pair_q;
+  reg  [          LANES-1:0] pk_dr_lane_v_q;
+
   // FRAME START
+  reg  [          TAG_W-1:0] pk_tag_q;
   wire [         STAT_W-1:0] pk_stat;
   wire [            K_W-1:0] pk_k;
   wire                       pk_bypass;
@@ -106,11 +114,12 @@ module avp_pack (
   wire                       pk_bad;
   wire [        COUNT_W-1:0] pk_n;
   reg                        pk_go_s1;
-  reg  [         SLOT_W-1:0] pk_slot_s1;
-  reg  [        COUNT_W-1:0] pk_n_s1;
-  reg  [   AVP_REGNUM_W-1:0] pk_regnum_s1;
-  reg  [         PASS_W-1:0] pk_pass_s1;
-  reg  [AVP_FLG_DROPPED-1:0] pk_flags_s1;
+  wire                       pk_frame_gclk;
+  reg  [         SLOT_W-1:0] pk_frame_slot;
+  reg  [        COUNT_W-1:0] pk_frame_n;
+  reg  [   AVP_REGNUM_W-1:0] pk_frame_regnum;
+  reg  [         PASS_W-1:0] pk_frame_pass;
+  reg  [AVP_FLG_DROPPED-1:0] pk_frame_flags;
 
   // READ AND WRITE STEPS
   reg                        pk_rd_run;
@@ -138,34 +147,66 @@ module avp_pack (
     end
   end
 
-  // FRAME START
-  assign pk_stat   = sq_stat_flat[sq_outrd_tag*STAT_W+:STAT_W];
-  assign pk_k      = cfg_rec_flat[sq_outrd_tag*REC_W+AVP_REC_K+:K_W];
-  assign pk_bypass = cfg_rec_flat[sq_outrd_tag*REC_W+AVP_REC_BYPASS];
-  assign pk_held   = pk_tab_count[sq_outrd_tag*COUNT_W+:COUNT_W];
-  assign pk_bad    = pk_stat[AVP_RST_CRC] | pk_stat[AVP_RST_REGNUM_ERR] | pk_stat[AVP_RST_TIMEOUT];
-  assign pk_n      = pk_bad ? {COUNT_W{1'b0}} : ((pk_k < pk_held) ? pk_k[COUNT_W-1:0] : pk_held);
-
+  // DRAIN STAGE
+  // Each pair is registered before its delay buffer write, so the write
+  // enables of the buffers come from registers. A word register is clocked
+  // only with a valid rank on its lane.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_go_s1 <= 1'b0;
+      pk_dr_slot_q   <= {SLOT_W{1'b0}};
+      pk_dr_pair_q   <= {PAIR_W{1'b0}};
+      pk_dr_lane_v_q <= {LANES{1'b0}};
     end else begin
-      pk_go_s1 <= sq_outrd_v;
+      pk_dr_lane_v_q <= {so_dr_v1, so_dr_v0} & {LANES{so_dr_v}};
+      if (so_dr_v) begin
+        pk_dr_slot_q <= so_dr_tag[SLOT_W-1:0];
+        pk_dr_pair_q <= so_dr_pair;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (sq_outrd_v) begin
-      pk_slot_s1 <= sq_outrd_tag[SLOT_W-1:0];
-      pk_n_s1 <= pk_n;
-      pk_regnum_s1 <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
-      pk_pass_s1 <= pk_tab_pass[sq_outrd_tag*PASS_W+:PASS_W];
-      pk_flags_s1 <= {
+  // FRAME START
+  // The tag is registered at outrd and the frame fields one cycle later,
+  // from the record and status of that tag, in a bank clocked only then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_go_s1 <= 1'b0;
+      pk_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      pk_go_s1 <= sq_outrd_v;
+      if (sq_outrd_v) begin
+        pk_tag_q <= sq_outrd_tag;
+      end
+    end
+  end
+
+  assign pk_stat   = sq_stat_flat[pk_tag_q*STAT_W+:STAT_W];
+  assign pk_k      = cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_K+:K_W];
+  assign pk_bypass = cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_BYPASS];
+  assign pk_held   = pk_tab_count[pk_tag_q*COUNT_W+:COUNT_W];
+  assign pk_bad    = pk_stat[AVP_RST_CRC] | pk_stat[AVP_RST_REGNUM_ERR] | pk_stat[AVP_RST_TIMEOUT];
+  assign pk_n      = pk_bad ? {COUNT_W{1'b0}} : ((pk_k < pk_held) ? pk_k[COUNT_W-1:0] : pk_held);
+
+  avp_clock_gate u_gate_frame (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (pk_go_s1),
+    .test_en(test_en),
+    .gclk   (pk_frame_gclk)
+  );
+
+  always @(posedge pk_frame_gclk) begin
+    if (pk_go_s1) begin
+      pk_frame_slot <= pk_tag_q[SLOT_W-1:0];
+      pk_frame_n <= pk_n;
+      pk_frame_regnum <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
+      pk_frame_pass <= pk_tab_pass[pk_tag_q*PASS_W+:PASS_W];
+      pk_frame_flags <= {
         pk_bypass,
         pk_stat[AVP_RST_TIMEOUT],
         pk_stat[AVP_RST_REGNUM_ERR],
         pk_stat[AVP_RST_CRC],
-        pk_tab_capped[sq_outrd_tag],
+        pk_tab_capped[pk_tag_q],
         pk_stat[AVP_RST_NE_TRUNC],
         pk_stat[AVP_RST_CH_TRUNC]
       };
@@ -174,7 +215,8 @@ module avp_pack (
 
   // STEPS
   // Step s reads pair s of the region's slot and writes it one cycle later,
-  // with the trailer at the step after the lane's last candidate.
+  // with the trailer at the step after the lane's last candidate. The frame
+  // fields are loaded in the cycle before step 0.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pk_rd_run  <= 1'b0;
@@ -196,7 +238,7 @@ module avp_pack (
     end
   end
 
-  assign pk_raddr = {pk_slot_s1, pk_rd_step[PAIR_W-1:0]};
+  assign pk_raddr = {pk_frame_slot, pk_rd_step[PAIR_W-1:0]};
 
   // LANES
   genvar lane;
@@ -205,8 +247,8 @@ module avp_pack (
       wire [COUNT_W-1:0] pk_lane_n;
       wire               pk_rd_en;
       wire [ WORD_W-1:0] pk_rdata;
-      wire [ DATA_W-1:0] pk_dr_word;
-      wire               pk_dr_we;
+      wire               pk_word_gclk;
+      reg  [ DATA_W-1:0] pk_dr_word_q;
       wire [ OCNT_W-1:0] pk_count;
       wire               pk_is_cand;
       wire               pk_is_trl;
@@ -221,12 +263,26 @@ module avp_pack (
       reg                pk_dropped;
       reg                pk_lost_pend;
       reg  [  RUN_W-1:0] pk_run;
+      reg                pk_stall_q;
 
       // Lane 0 takes ranks 0, 2, 4 and lane 1 ranks 1, 3, 5.
-      assign pk_lane_n  = (lane == 0) ? ((pk_n_s1 + 1'b1) >> 1) : (pk_n_s1 >> 1);
-      assign pk_dr_word = (lane == 0) ? so_dr_word0 : so_dr_word1;
-      assign pk_dr_we   = so_dr_v & ((lane == 0) ? so_dr_v0 : so_dr_v1);
-      assign pk_rd_en   = pk_rd_run & (pk_rd_step < pk_lane_n);
+      assign pk_lane_n = (lane == 0) ? ((pk_frame_n + 1'b1) >> 1) : (pk_frame_n >> 1);
+      assign pk_rd_en  = pk_rd_run & (pk_rd_step < pk_lane_n);
+
+      // DRAIN WORD
+      avp_clock_gate u_gate_word (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     ((lane == 0) ? so_dr_v0 : so_dr_v1),
+        .test_en(test_en),
+        .gclk   (pk_word_gclk)
+      );
+
+      always @(posedge pk_word_gclk) begin
+        if ((lane == 0) ? so_dr_v0 : so_dr_v1) begin
+          pk_dr_word_q <= (lane == 0) ? so_dr_word0 : so_dr_word1;
+        end
+      end
 
       // DELAY BUFFER
       avp_ram_1r1w #(
@@ -235,9 +291,9 @@ module avp_pack (
         .ADDR_W(ADDR_W)
       ) u_obuf (
         .clk  (clk),
-        .we   (pk_dr_we),
-        .waddr({so_dr_tag[SLOT_W-1:0], so_dr_pair}),
-        .wdata({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word}),
+        .we   (pk_dr_lane_v_q[lane]),
+        .waddr({pk_dr_slot_q, pk_dr_pair_q}),
+        .wdata({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word_q}),
         .re   (pk_rd_en),
         .raddr(pk_raddr),
         .rdata(pk_rdata)
@@ -254,11 +310,11 @@ module avp_pack (
 
       always @(*) begin
         pk_trailer                                    = {WORD_W{1'b0}};
-        pk_trailer[AVP_OTR_REGNUM_LSB+:AVP_REGNUM_W]  = pk_regnum_s1;
+        pk_trailer[AVP_OTR_REGNUM_LSB+:AVP_REGNUM_W]  = pk_frame_regnum;
         pk_trailer[AVP_OTR_LCNT_LSB+:CNT_W]           = pk_lcnt;
-        pk_trailer[AVP_OTR_RCNT_LSB+:CNT_W]           = {{(CNT_W - COUNT_W) {1'b0}}, pk_n_s1};
-        pk_trailer[AVP_OTR_PASS_LSB+:CNT_W]           = pk_pass_s1;
-        pk_trailer[AVP_OTR_FLAG_LSB+:AVP_FLG_DROPPED] = pk_flags_s1;
+        pk_trailer[AVP_OTR_RCNT_LSB+:CNT_W]           = {{(CNT_W - COUNT_W) {1'b0}}, pk_frame_n};
+        pk_trailer[AVP_OTR_PASS_LSB+:CNT_W]           = pk_frame_pass;
+        pk_trailer[AVP_OTR_FLAG_LSB+:AVP_FLG_DROPPED] = pk_frame_flags;
         pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED]  = pk_dropped;
         pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_LOST]     = pk_lost_pend;
         pk_trailer[AVP_OTR_FLAG_LSB+AVP_FLG_BP]       = pk_bp_flag[lane];
@@ -298,6 +354,7 @@ module avp_pack (
       ) u_ofifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .test_en   (test_en),
         .of_wr_en  (pk_wr_en),
         .of_wr_data(pk_is_trl ? pk_trailer : pk_rdata),
         .of_wr_last(pk_is_trl),
@@ -309,16 +366,20 @@ module avp_pack (
       );
 
       // SUSTAINED BACKPRESSURE
+      // The stall of the port is registered first, so the flag rises two
+      // cycles after the stalled cycle that reaches the limit.
       assign pk_stall     = m_tvalid[lane] & ~m_tready[lane];
-      assign pk_run_next  = pk_stall ? (pk_run + {{(RUN_W - 1) {1'b0}}, ~&pk_run}) : {RUN_W{1'b0}};
+      assign pk_run_next  = pk_stall_q ? (pk_run + {{(RUN_W - 1) {1'b0}}, ~&pk_run}) : {RUN_W{1'b0}};
       assign pk_flag_next = (pk_run_next > {1'b0, cfg_bp_limit});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          pk_stall_q       <= 1'b0;
           pk_run           <= {RUN_W{1'b0}};
           pk_bp_flag[lane] <= 1'b0;
           pk_ev_bp[lane]   <= 1'b0;
         end else begin
+          pk_stall_q       <= pk_stall;
           pk_run           <= pk_run_next;
           pk_bp_flag[lane] <= pk_flag_next;
           pk_ev_bp[lane]   <= pk_flag_next & ~pk_bp_flag[lane];

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/avp_reset_sync.v
 rtl/avp_clock_gate.v
+rtl/avp_axis_buf.v
 rtl/avp_ram_1r1w.v
 rtl/avp_ram_1rw.v
 rtl/avp_config.v

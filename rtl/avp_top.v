@@ -130,6 +130,10 @@ module avp_top (
   assign dft_test_en = 1'b0;
 
   // LANE BUSES
+  wire [ LANES*WORD-1:0] s_tdata;
+  wire [      LANES-1:0] s_tvalid;
+  wire [      LANES-1:0] s_tready;
+  wire [      LANES-1:0] s_tlast;
   wire [ LANES*WORD-1:0] rx_tdata;
   wire [      LANES-1:0] rx_tvalid;
   wire [      LANES-1:0] rx_tready;
@@ -139,23 +143,47 @@ module avp_top (
   wire [     OLANES-1:0] pk_tready;
   wire [     OLANES-1:0] pk_tlast;
 
-  assign rx_tdata = {s5_axis_tdata, s4_axis_tdata, s3_axis_tdata, s2_axis_tdata, s1_axis_tdata, s0_axis_tdata};
-  assign rx_tvalid = {s5_axis_tvalid, s4_axis_tvalid, s3_axis_tvalid, s2_axis_tvalid, s1_axis_tvalid, s0_axis_tvalid};
-  assign rx_tlast = {s5_axis_tlast, s4_axis_tlast, s3_axis_tlast, s2_axis_tlast, s1_axis_tlast, s0_axis_tlast};
-  assign s0_axis_tready = rx_tready[0];
-  assign s1_axis_tready = rx_tready[1];
-  assign s2_axis_tready = rx_tready[2];
-  assign s3_axis_tready = rx_tready[3];
-  assign s4_axis_tready = rx_tready[4];
-  assign s5_axis_tready = rx_tready[5];
+  assign s_tdata = {s5_axis_tdata, s4_axis_tdata, s3_axis_tdata, s2_axis_tdata, s1_axis_tdata, s0_axis_tdata};
+  assign s_tvalid = {s5_axis_tvalid, s4_axis_tvalid, s3_axis_tvalid, s2_axis_tvalid, s1_axis_tvalid, s0_axis_tvalid};
+  assign s_tlast = {s5_axis_tlast, s4_axis_tlast, s3_axis_tlast, s2_axis_tlast, s1_axis_tlast, s0_axis_tlast};
+  assign s0_axis_tready = s_tready[0];
+  assign s1_axis_tready = s_tready[1];
+  assign s2_axis_tready = s_tready[2];
+  assign s3_axis_tready = s_tready[3];
+  assign s4_axis_tready = s_tready[4];
+  assign s5_axis_tready = s_tready[5];
 
-  assign m0_axis_tdata = pk_tdata[0+:WORD];
-  assign m1_axis_tdata = pk_tdata[WORD+:WORD];
+  // INPUT BUFFERS
+  // Every lane word is registered here before the receiver decodes it, and
+  // tready comes from a register of the buffer.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_in_buf
+      avp_axis_buf #(
+        .WIDTH(WORD)
+      ) u_in_buf (
+        .clk      (clk),
+        .rst_n    (sys_rst_n),
+        .test_en  (dft_test_en),
+        .in_data  (s_tdata[lane*WORD+:WORD]),
+        .in_last  (s_tlast[lane]),
+        .in_valid (s_tvalid[lane]),
+        .in_ready (s_tready[lane]),
+        .out_data (rx_tdata[lane*WORD+:WORD]),
+        .out_last (rx_tlast[lane]),
+        .out_valid(rx_tvalid[lane]),
+        .out_ready(rx_tready[lane])
+      );
+    end
+  endgenerate
+
+  assign m0_axis_tdata  = pk_tdata[0+:WORD];
+  assign m1_axis_tdata  = pk_tdata[WORD+:WORD];
   assign m0_axis_tvalid = pk_tvalid[0];
   assign m1_axis_tvalid = pk_tvalid[1];
-  assign m0_axis_tlast = pk_tlast[0];
-  assign m1_axis_tlast = pk_tlast[1];
-  assign pk_tready = {m1_axis_tready, m0_axis_tready};
+  assign m0_axis_tlast  = pk_tlast[0];
+  assign m1_axis_tlast  = pk_tlast[1];
+  assign pk_tready      = {m1_axis_tready, m0_axis_tready};
 
   // CONFIGURATION
   wire [   TAGS*REC-1:0] cfg_rec_flat;
@@ -706,6 +734,7 @@ module avp_top (
   avp_pack u_pack (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .test_en     (dft_test_en),
     .cfg_rec_flat(cfg_rec_flat),
     .cfg_bp_limit(cfg_bp_limit),
     .sq_stat_flat(sq_stat_flat),

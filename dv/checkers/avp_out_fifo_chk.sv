@@ -1,4 +1,4 @@
-// Output FIFO checks: no write when full, AXI4-Stream hold rules, quiet in reset
+// Output FIFO checks: no write when full, count covers the words held, AXI4-Stream hold rules
 module avp_out_fifo_chk #(
   parameter int DEPTH = 8,
   parameter int WIDTH = 64,
@@ -8,6 +8,7 @@ module avp_out_fifo_chk #(
   input logic             rst_n,
   input logic             of_wr_en,
   input logic [CNT_W-1:0] of_count,
+  input logic [CNT_W-1:0] of_mem_count,
   input logic [WIDTH-1:0] of_tdata,
   input logic             of_tvalid,
   input logic             of_tready,
@@ -21,6 +22,13 @@ module avp_out_fifo_chk #(
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(of_count) <= DEPTH);
+
+  // The count lags the port by one transfer at most, so it covers every word
+  // still in the memory or the output registers.
+  a_count_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(of_mem_count) + 32'(of_tvalid) + 32'(u_out_buf.skid_v) <= 32'(of_count))
+  else $error("output FIFO holds more words than its count");
 
   // STREAM
   a_hold :

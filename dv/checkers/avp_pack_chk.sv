@@ -15,13 +15,16 @@ module avp_pack_chk #(
   input logic [       PAIR_W-1:0] so_dr_pair,
   input logic                     so_dr_v0,
   input logic                     so_dr_v1,
+  input logic [        LANES-1:0] pk_dr_lane_v_q,  // delay buffer write of each lane
+  input logic [       SLOT_W-1:0] pk_dr_slot_q,
+  input logic [       PAIR_W-1:0] pk_dr_pair_q,
   input logic                     sq_outrd_v,
   input logic [        TAG_W-1:0] sq_outrd_tag,
-  input logic [        LANES-1:0] pk_rd_en,      // delay buffer read of each lane
+  input logic [        LANES-1:0] pk_rd_en,        // delay buffer read of each lane
   input logic [SLOT_W+PAIR_W-1:0] pk_raddr,
   input logic                     pk_rd_run,
   input logic                     pk_wr_run,
-  input logic [       SLOT_W-1:0] pk_slot_s1,
+  input logic [       SLOT_W-1:0] pk_frame_slot,
   input logic [ LANES*WORD_W-1:0] m_tdata,
   input logic [        LANES-1:0] m_tvalid,
   input logic [        LANES-1:0] m_tready,
@@ -40,17 +43,20 @@ module avp_pack_chk #(
   else $error("output frame started while the previous one runs");
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) so_dr_v && pk_rd_run |-> so_dr_tag[SLOT_W-1:0] != pk_slot_s1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pk_dr_lane_v_q != '0 && pk_rd_run |-> pk_dr_slot_q != pk_frame_slot)
   else $error("drain writes the delay buffer slot being read");
 
   // DELAY BUFFER OWNERSHIP
   // An entry forgets its writer when a new drain of its slot begins, so a read
-  // passes only on a word that the drain of its own region wrote.
+  // passes only on a word that the drain of its own region wrote. The buffer
+  // is written one cycle after the drain presents the pair.
   localparam int ENTRIES = 1 << (SLOT_W + PAIR_W);
 
   logic [LANES*ENTRIES-1:0] own_v;
-  logic [        TAG_W-1:0] own_tag   [LANES*ENTRIES];
+  logic [        TAG_W-1:0] own_tag                                       [LANES*ENTRIES];
   logic [        TAG_W-1:0] frame_tag;
+  logic [        TAG_W-1:0] drain_tag_q;  // tag of the pair being written
   logic [        LANES-1:0] read_bad;
 
   always @(posedge clk or negedge rst_n) begin
@@ -65,9 +71,9 @@ module avp_pack_chk #(
         end
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        if (so_dr_v && (lane == 0 ? so_dr_v0 : so_dr_v1)) begin
-          own_v[lane*ENTRIES+int'({so_dr_tag[SLOT_W-1:0], so_dr_pair})]   <= 1'b1;
-          own_tag[lane*ENTRIES+int'({so_dr_tag[SLOT_W-1:0], so_dr_pair})] <= so_dr_tag;
+        if (pk_dr_lane_v_q[lane]) begin
+          own_v[lane*ENTRIES+int'({pk_dr_slot_q, pk_dr_pair_q})]   <= 1'b1;
+          own_tag[lane*ENTRIES+int'({pk_dr_slot_q, pk_dr_pair_q})] <= drain_tag_q;
         end
       end
     end
@@ -75,6 +81,7 @@ module avp_pack_chk #(
 
   always @(posedge clk) begin
     if (sq_outrd_v) frame_tag <= sq_outrd_tag;
+    if (so_dr_v) drain_tag_q <= so_dr_tag;
   end
 
   always_comb begin
@@ -122,14 +129,14 @@ module avp_pack_chk #(
   end
 
   // FIRST WORD
-  // A lane whose FIFO is empty three cycles after outrd shows the frame's
-  // first word in the next cycle.
+  // A lane without a word at the port four cycles after outrd shows the
+  // frame's first word in the next cycle.
   a_first_word :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(sq_outrd_v, 4) |-> (m_tvalid | $past(m_tvalid)) == '1)
-  else $error("no word on lanes %b four cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sq_outrd_v, 5) |-> (m_tvalid | $past(m_tvalid)) == '1)
+  else $error("no word on lanes %b five cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
 
   // A lane that was never held since reset shows the first word of every
-  // frame exactly four cycles after outrd.
+  // frame exactly five cycles after outrd.
   logic [LANES-1:0] never_held;
 
   always @(posedge clk or negedge rst_n) begin
@@ -139,9 +146,9 @@ module avp_pack_chk #(
 
   a_first_word_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-    sq_outrd_v, 4
+    sq_outrd_v, 5
   ) |-> (m_tvalid | ~(never_held & m_tready)) == '1)
-  else $error("lanes %b never held but without a word four cycles after outrd", ~m_tvalid & never_held);
+  else $error("lanes %b never held but without a word five cycles after outrd", ~m_tvalid & never_held);
 
   // WORDS AGAINST THE TRAILER
   // Candidate words that left since the previous trailer must match the

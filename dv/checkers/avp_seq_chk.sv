@@ -7,7 +7,7 @@ module avp_seq_chk #(
   parameter int OFS_ALPHA = 74,
   parameter int OFS_SORT  = 84,
   parameter int OFS_DRAIN = 120,
-  parameter int OFS_OUTRD = 172
+  parameter int OFS_OUTRD = 170
 ) (
   input logic             clk,
   input logic             rst_n,

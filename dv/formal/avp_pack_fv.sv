@@ -36,7 +36,8 @@ module avp_pack_fv #(
   localparam integer PAIRS     = KMAX / 2;
   localparam integer COUNT_W   = $clog2(KMAX + 1);
   localparam integer FRAME_GAP = PAIRS + 4;  // outrd spacing, 36 at full size
-  localparam integer LATENCY   = 4;          // outrd to first word
+  localparam integer WRITE_AT  = 3;          // outrd to the first FIFO write
+  localparam integer LATENCY   = 5;          // outrd to first word
   localparam integer OCNT_W    = $clog2(OFIFO) + 1;
 
   logic [LANES*WORD_W-1:0] m_tdata;
@@ -71,6 +72,7 @@ module avp_pack_fv #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .test_en     (1'b0),
     .so_dr_v     (so_dr_v),
     .so_dr_tag   (so_dr_tag),
     .so_dr_pair  (so_dr_pair),
@@ -104,8 +106,19 @@ module avp_pack_fv #(
   logic       started;
   logic [7:0] since_outrd;
 
+  logic       outrd_q;
+  logic [8*7-1:0] rec_k_q;
+  logic [8*3-1:0] stat_bad_q;
+
   initial started = 1'b0;
   initial since_outrd = 8'hFF;
+  initial outrd_q = 1'b0;
+
+  always @(posedge clk) begin
+    outrd_q    <= rst_n && sq_outrd_v;
+    rec_k_q    <= rec_k;
+    stat_bad_q <= stat_bad;
+  end
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -120,6 +133,11 @@ module avp_pack_fv #(
     assume (rst_n == started);
     if (sq_outrd_v) assume (since_outrd >= FRAME_GAP);
     if (so_dr_v) assume (so_dr_count <= KMAX);
+    // A tag drains long before its outrd and drains again only eight regions
+    // later, and its record and status stay for its whole lifetime, so
+    // nothing the frame start reads changes in the cycle after outrd.
+    if (sq_outrd_v && so_dr_v && so_dr_pair == '0) assume (so_dr_tag != sq_outrd_tag);
+    if (outrd_q) assume (rec_k == rec_k_q && stat_bad == stat_bad_q);
   end
 
   // EXPECTED FRAME LENGTH
@@ -149,6 +167,7 @@ module avp_pack_fv #(
   logic               watching;
   logic [7:0]         age;
   logic [COUNT_W-1:0] watch_n;
+  logic [2:0]         watch_tag;
 
   initial watching = 1'b0;
   initial age = 8'd0;
@@ -159,6 +178,7 @@ module avp_pack_fv #(
       watching <= 1'b1;
       age      <= 8'd1;
       watch_n  <= region_n;
+      watch_tag <= sq_outrd_tag;
     end else if (watching && age != 8'hFF) begin
       age <= age + 8'd1;
     end
@@ -172,16 +192,34 @@ module avp_pack_fv #(
     wire               is_trl    = dut.g_lane[lane].pk_is_trl;
     wire [WORD_W-1:0]  in_word   = dut.g_lane[lane].u_ofifo.of_wr_data;
     wire [COUNT_W-1:0] share     = (lane == 0) ? ((watch_n + 1'b1) >> 1) : (watch_n >> 1);
-    wire [7:0]         sent      = in_word[AVP_OTR_LCNT_LSB+:8];
+    wire [7:0]         lane_sent = in_word[AVP_OTR_LCNT_LSB+:8];
     wire               dropped   = in_word[AVP_OTR_FLAG_LSB+AVP_FLG_DROPPED];
 
     logic [7:0] written;    // candidate words of the watched frame in the FIFO
     logic       never_held; // the lane has been ready since reset
+    logic [7:0] writes;     // words written since reset, modulo 256
+    logic [7:0] sent;       // words transferred at the port since reset
+    logic [7:0] first_idx;  // write index of the watched frame's first word
+    logic       first_ok;   // the watched frame wrote its first step
 
     initial never_held = 1'b1;
+    initial writes = 8'd0;
+    initial sent = 8'd0;
+    initial first_ok = 1'b0;
 
     always @(posedge clk) begin
       if (!m_tready[lane]) never_held <= 1'b0;
+      if (rst_n) begin
+        if (write) writes <= writes + 8'd1;
+        if (m_tvalid[lane] && m_tready[lane]) sent <= sent + 8'd1;
+        if (watching && age == WRITE_AT) begin
+          first_idx <= writes;
+          first_ok  <= write;
+        end
+      end else begin
+        writes <= 8'd0;
+        sent   <= 8'd0;
+      end
     end
     logic       cand_q;
     logic       drop_q;
@@ -204,7 +242,7 @@ module avp_pack_fv #(
         drop_q <= is_cand && !write;
         trl_q  <= is_trl;
         lost_q <= is_trl && !write;
-        if (watching && age >= LATENCY - 1 && !closed) begin
+        if (watching && age >= WRITE_AT && !closed) begin
           if (is_cand && write) written <= written + 8'd1;
           if (is_cand && !write) short <= 1'b1;
           if (is_trl) closed <= 1'b1;
@@ -229,26 +267,37 @@ module avp_pack_fv #(
     // short count.
     always @(*) begin
       if (rst_n && watching && !closed) begin
-        if (age < LATENCY - 1) begin
+        if (age < WRITE_AT) begin
           assert (!is_cand && !is_trl);
         end else begin
-          assert (is_cand == (age - (LATENCY - 1) < share));
-          assert (is_trl == (age - (LATENCY - 1) == share));
+          assert (is_cand == (age - WRITE_AT < share));
+          assert (is_trl == (age - WRITE_AT == share));
         end
         if (is_trl && write) begin
-          assert (sent == written);
+          assert (lane_sent == written);
           assert (dropped == (written != share));
         end
       end
     end
 
     // INDUCTION STRENGTHENING
+    // The count covers the words in the memory, the two output registers and
+    // a transfer of the cycle before.
+    wire [OCNT_W-1:0] mem_count = dut.g_lane[lane].u_ofifo.of_mem_count;
+    wire              skid_v    = dut.g_lane[lane].u_ofifo.u_out_buf.skid_v;
+    wire              sent_q    = dut.g_lane[lane].u_ofifo.of_sent_q;
+
     always @(*) begin
       if (!watching) assert (written == 8'd0 && !closed && !short);
       assert (count <= OFIFO);
-      if (never_held) assert (count <= 1);
+      if (never_held) assert (count <= 3);
+      assert (mem_count <= OFIFO);
+      assert (8'(count) == 8'(mem_count) + 8'(m_tvalid[lane]) + 8'(skid_v) + 8'(sent_q));
+      if (skid_v) assert (m_tvalid[lane]);
+      if (!m_tvalid[lane]) assert (!m_tlast[lane]);
       assert (dut.g_lane[lane].u_ofifo.of_wr_ptr - dut.g_lane[lane].u_ofifo.of_rd_ptr
-              == count[OCNT_W-2:0]);
+              == mem_count[OCNT_W-2:0]);
+      if (rst_n) assert (writes - sent == 8'(mem_count) + 8'(m_tvalid[lane]) + 8'(skid_v));
       if (rst_n && watching && age >= LATENCY + PAIRS) assert (closed);
       if (rst_n && watching && age >= 2 && !closed) begin
         assert (dut.g_lane[lane].pk_lcnt == written);
@@ -256,23 +305,14 @@ module avp_pack_fv #(
       end
     end
 
-    // First word on the output exactly LATENCY cycles after outrd when the
-    // FIFO holds nothing of an earlier frame
-    logic count_zero_q;
-    logic last_out_q;
-
-    initial count_zero_q = 1'b0;
-    initial last_out_q = 1'b0;
-
-    always @(posedge clk) begin
-      count_zero_q <= (count == '0);
-      last_out_q   <= (count == 1) && m_tvalid[lane] && m_tready[lane];
-    end
+    // First word on the output exactly LATENCY cycles after outrd when every
+    // word of an earlier frame has left, and never earlier
+    wire earlier_gone = (sent == first_idx);
 
     always @(*) begin
-      if (rst_n && watching) begin
-        if (age == LATENCY - 1 && count == '0) assert (!m_tvalid[lane]);
-        if (age == LATENCY && (count_zero_q || last_out_q)) begin
+      if (rst_n && watching && first_ok) begin
+        if (age == LATENCY - 1 && earlier_gone) assert (!m_tvalid[lane]);
+        if (age == LATENCY && earlier_gone) begin
           assert (m_tvalid[lane]);
           assert (m_tlast[lane] == (share == '0));
         end
@@ -285,8 +325,10 @@ module avp_pack_fv #(
     // REACHABILITY
     always @(*) begin
       if (rst_n) begin
-        cover (watching && age == LATENCY && count_zero_q && m_tvalid[lane] && m_tlast[lane]);
-        cover (watching && age == LATENCY && last_out_q && m_tvalid[lane] && !m_tlast[lane]);
+        cover (watching && first_ok && age == LATENCY && earlier_gone && first_idx != 8'd0 && m_tvalid[lane]
+               && m_tlast[lane]);
+        cover (watching && first_ok && age == LATENCY && earlier_gone && !never_held && m_tvalid[lane]
+               && !m_tlast[lane]);
         cover (watching && closed && written == PAIRS);
         cover (watching && is_trl && write && dropped && written != 0);
         cover (pk_ev_lost[lane]);
@@ -304,9 +346,10 @@ module avp_pack_fv #(
       for (int tag = 0; tag < 8; tag++) begin
         assert (held_table[tag*COUNT_W+:COUNT_W] <= KMAX);
       end
-      if (watching && age >= 1 && age < FRAME_GAP) begin
-        assert (dut.pk_n_s1 == watch_n);
+      if (watching && age >= 2 && age < FRAME_GAP) begin
+        assert (dut.pk_frame_n == watch_n);
       end
+      if (watching && age == 1) assert (dut.pk_tag_q == watch_tag);
     end
   end
 

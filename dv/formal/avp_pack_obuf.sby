@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I include avp_ram_1r1w.v avp_out_fifo.v avp_pack.v avp_pack_obuf_fv.sv --top avp_pack_obuf_fv
+read_slang -I include avp_clock_gate_fv.v avp_ram_1r1w.v avp_axis_buf.v avp_out_fifo.v avp_pack.v avp_pack_obuf_fv.sv --top avp_pack_obuf_fv
 cutpoint w:*u_obuf.rdata
 prep -top avp_pack_obuf_fv
 
@@ -23,7 +23,9 @@ include/avp_word.vh ../../rtl/include/avp_word.vh
 include/avp_frame.vh ../../rtl/include/avp_frame.vh
 include/avp_rec.vh ../../rtl/include/avp_rec.vh
 include/avp_sched.vh ../../rtl/include/avp_sched.vh
+avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_ram_1r1w.v ../../rtl/avp_ram_1r1w.v
+avp_axis_buf.v ../../rtl/avp_axis_buf.v
 avp_out_fifo.v ../../rtl/avp_out_fifo.v
 avp_pack.v ../../rtl/avp_pack.v
 avp_pack_obuf_fv.sv avp_pack_obuf_fv.sv

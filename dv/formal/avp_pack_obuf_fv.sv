@@ -166,21 +166,26 @@ module avp_pack_obuf_fv #(
 
   // WATCHED ENTRY
   // The entry remembers the tag of its last write since the latest drain of
-  // its slot began.
+  // its slot began. The packer writes a pair one cycle after the drain gives it.
   logic       own_v;
   logic [2:0] own_tag;
   logic [2:0] read_tag;          // tag of the frame being read
   logic       hit;
+  logic       hit_q;
+  logic [2:0] hit_tag_q;
 
   initial own_v = 1'b0;
+  initial hit_q = 1'b0;
 
   assign hit = so_dr_v && (watch_lane ? so_dr_v1 : so_dr_v0)
                && {so_dr_tag[ADDR_W-PAIR_W-1:0], so_dr_pair} == watch_addr;
 
   always @(posedge clk) begin
-    if (rst_n && hit) begin
+    hit_q     <= rst_n && hit;
+    hit_tag_q <= so_dr_tag;
+    if (rst_n && hit_q) begin
       own_v   <= 1'b1;
-      own_tag <= so_dr_tag;
+      own_tag <= hit_tag_q;
     end else if (go && so_dr_tag[ADDR_W-PAIR_W-1:0] == watch_addr[ADDR_W-1:PAIR_W]) begin
       own_v <= 1'b0;
     end
@@ -208,7 +213,7 @@ module avp_pack_obuf_fv #(
   always @(*) begin
     if (rst_n) begin
       if (read_en && raddr == watch_addr) assert (own_v && own_tag == read_tag);
-      if (so_dr_v && dut.pk_rd_run) assert (so_dr_tag[ADDR_W-PAIR_W-1:0] != dut.pk_slot_s1);
+      if (dut.pk_dr_lane_v_q != '0 && dut.pk_rd_run) assert (dut.pk_dr_slot_q != dut.pk_frame_slot);
     end
   end
 
@@ -245,14 +250,13 @@ module avp_pack_obuf_fv #(
       if (timer_old != NONE) assert (dut.pk_tab_count[tag_old*COUNT_W+:COUNT_W] == count_old);
       assert (dut.pk_go_s1 == (timer_new == READ_OFS + 1 || timer_old == READ_OFS + 1));
       assert (dut.pk_rd_run == (read_new || read_old || read_older));
-      if (timer_new == READ_OFS + 1 || read_new) begin
-        assert (read_tag == tag && dut.pk_n_s1 <= count_q);
-      end
-      if (timer_old == READ_OFS + 1 || read_old) begin
-        assert (read_tag == tag_old && dut.pk_n_s1 <= count_old);
-      end
-      if (read_older) assert (read_tag == tag_older && dut.pk_n_s1 <= count_older);
-      if (dut.pk_go_s1 || dut.pk_rd_run) assert (dut.pk_slot_s1 == read_tag[ADDR_W-PAIR_W-1:0]);
+      if (timer_new == READ_OFS + 1) assert (read_tag == tag && dut.pk_tag_q == tag);
+      if (timer_old == READ_OFS + 1) assert (read_tag == tag_old && dut.pk_tag_q == tag_old);
+      if (read_new) assert (read_tag == tag && dut.pk_frame_n <= count_q);
+      if (read_old) assert (read_tag == tag_old && dut.pk_frame_n <= count_old);
+      if (read_older) assert (read_tag == tag_older && dut.pk_frame_n <= count_older);
+      if (dut.pk_rd_run) assert (dut.pk_frame_slot == read_tag[ADDR_W-PAIR_W-1:0]);
+      if (hit_q) assert (hit_tag_q == tag && dut.pk_dr_slot_q == watch_addr[ADDR_W-1:PAIR_W]);
       if (read_new) assert (dut.pk_rd_step == timer_new - RUN_FIRST);
       if (read_old) assert (dut.pk_rd_step == timer_old - RUN_FIRST);
       if (read_older) assert (dut.pk_rd_step == timer_older - RUN_FIRST);
@@ -260,11 +264,12 @@ module avp_pack_obuf_fv #(
 
       // The watched entry against the last two drains
       if (go_seen && tag[ADDR_W-PAIR_W-1:0] == watch_addr[ADDR_W-1:PAIR_W]) begin
-        if (timer_new > watch_pair && pair_valid(watch_lane, watch_pair, count_q)) begin
+        if (timer_new > watch_pair + 1 && pair_valid(watch_lane, watch_pair, count_q)) begin
           assert (own_v && own_tag == tag);
         end else begin
           assert (!own_v);
         end
+        assert (hit_q == (timer_new == watch_pair + 1 && pair_valid(watch_lane, watch_pair, count_q)));
       end
       if (timer_old != NONE && tag_old[ADDR_W-PAIR_W-1:0] == watch_addr[ADDR_W-1:PAIR_W]) begin
         assert (own_v == pair_valid(watch_lane, watch_pair, count_old));

@@ -13,13 +13,14 @@ prove: smtbmc yices
 full: smtbmc yices
 
 [script]
-prove: read_slang -I include avp_seq.v avp_seq_fv.sv --top avp_seq_fv
-full: read_slang -I include avp_seq.v avp_seq_fv.sv --top avp_seq_fv -G INTERVAL=36 -G SLOTS=5 -G CNT_W=8 -G O_CLS=18 -G O_BC=44 -G O_ACC=58 -G O_ALPHA=74 -G O_SORT=84 -G O_DRAIN=120 -G O_OUTRD=172 -G O_LAST=176
+prove: read_slang -I include avp_clock_gate_fv.v avp_seq.v avp_seq_fv.sv --top avp_seq_fv
+full: read_slang -I include avp_clock_gate_fv.v avp_seq.v avp_seq_fv.sv --top avp_seq_fv -G INTERVAL=36 -G SLOTS=5 -G CNT_W=8 -G O_CLS=18 -G O_BC=44 -G O_ACC=58 -G O_ALPHA=74 -G O_SORT=84 -G O_DRAIN=120 -G O_OUTRD=170 -G O_LAST=174
 prep -top avp_seq_fv
 
 [files]
 include/avp_params.vh ../../rtl/include/avp_params.vh
 include/avp_sched.vh ../../rtl/include/avp_sched.vh
 include/avp_rec.vh ../../rtl/include/avp_rec.vh
+avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_seq.v ../../rtl/avp_seq.v
 avp_seq_fv.sv avp_seq_fv.sv

@@ -3,7 +3,8 @@
 from dataclasses import dataclass, field
 
 WORD_MASK = (1 << 58) - 1
-FIRST_WRITE = 175  # cycles after H, the first output word leaves one cycle later
+FIRST_WRITE = 173  # cycles after H, the first output word leaves two cycles later
+WRITE_TO_PORT = 2  # a word written in cycle c is presented from c + 2
 FLAG_LSB = 32
 FLAGS = dict(ch_trunc=0, ne_trunc=1, capped=2, crc=3, regnum=4, timeout=5, bypass=6)
 FLAG_DROPPED = 7
@@ -49,14 +50,21 @@ def trailer(frame, lane_count, dropped, lost, bp):
 
 
 class Lane:
-    """One output lane: frame writes, elastic FIFO, backpressure flag."""
+    """One output lane: frame writes, elastic FIFO, backpressure flag.
+
+    The FIFO sees tready one cycle late, so a word holds its entry from the
+    cycle after its write to the cycle after its transfer, and the flag of
+    cycle c + 2 follows the stall run of cycle c.
+    """
 
     def __init__(self, lane, depth=8):
         self.lane = lane
         self.depth = depth
-        self.fifo = []
+        self.queue = []  # [ready cycle, data, last] in write order
+        self.held = []  # [write cycle, transfer cycle or None]
         self.lost_pending = False
         self.run = 0
+        self.runs = {}  # cycle -> stall run at the end of it
         self.flag = False
         self.writes = {}  # cycle -> (kind, frame, position)
         self.frame_state = {}
@@ -73,7 +81,11 @@ class Lane:
             self.writes[frame.h + FIRST_WRITE + position] = (kind, frame, position, words)
 
     def step(self, cycle, tready, limit):
-        count = len(self.fifo)
+        self.held = [entry for entry in self.held if entry[1] is None or entry[1] >= cycle - 1]
+        count = sum(1 for entry in self.held if entry[0] < cycle)
+        new_flag = self.runs.pop(cycle - 2, 0) > limit
+        self.bp_events += int(new_flag and not self.flag)
+        self.flag = new_flag
         self.flags.append(self.flag)
 
         # WRITE DECISION, ON THE COUNT AT THE START OF THE CYCLE
@@ -97,15 +109,18 @@ class Lane:
                 self.lost_pending = True
 
         # OUTPUT TRANSFER
-        valid = count > 0
+        valid = bool(self.queue) and self.queue[0][0] <= cycle
         if valid and tready:
-            data, last = self.fifo.pop(0)
+            _, data, last = self.queue.pop(0)
             self.sent.append((cycle, data, last))
+            for entry in self.held:
+                if entry[1] is None:
+                    entry[1] = cycle
+                    break
         if write is not None:
-            self.fifo.append(write)
+            self.queue.append([cycle + WRITE_TO_PORT, *write])
+            self.held.append([cycle, None])
 
         # SUSTAINED BACKPRESSURE
         self.run = self.run + 1 if (valid and not tready) else 0
-        new_flag = self.run > limit
-        self.bp_events += int(new_flag and not self.flag)
-        self.flag = new_flag
+        self.runs[cycle] = self.run

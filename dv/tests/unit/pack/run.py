@@ -10,6 +10,8 @@ import simrun  # noqa: E402
 SOURCES = [
     REPO_ROOT / "rtl" / "avp_pack.v",
     REPO_ROOT / "rtl" / "avp_out_fifo.v",
+    REPO_ROOT / "rtl" / "avp_axis_buf.v",
+    REPO_ROOT / "rtl" / "avp_clock_gate.v",
     REPO_ROOT / "rtl" / "avp_ram_1r1w.v",
 ]
 SEED = 5302

@@ -11,8 +11,8 @@ from pack_model import Frame, Lane
 OPEN = -12
 BC_INFO = 42
 DRAIN = 120
-OUTRD = 172
-FIRST_OUT = 176
+OUTRD = 170
+FIRST_OUT = 175
 INTERVAL = 36
 PAIRS = 32
 TAGS = 8
@@ -100,6 +100,7 @@ class Bench:
         dut.sq_stat_flat.value = 0
         dut.cfg_rec_flat.value = 0
         dut.cfg_bp_limit.value = self.limit
+        dut.test_en.value = 0
         dut.m_tready.value = 0
         # A real falling edge, so the asynchronous reset acts before the first clock.
         dut.rst_n.value = 1
@@ -201,7 +202,7 @@ async def run_frames(
 @cocotb.test()
 async def test_frames_free_flow(dut):
     bench, frames, seen = await run_frames(dut, 21, 20)
-    # Every frame starts at exactly H + 176 on both lanes when nothing is queued.
+    # Every frame starts at exactly H + 175 on both lanes when nothing is queued.
     for lane in range(LANES):
         starts = {cycle for cycle, _, _ in seen[lane]}
         for cycle in bench.first_out:
