@@ -127,24 +127,29 @@ module avp_seq (
   end
 
   // STROBE DECODE, REGISTERED ONE CYCLE AHEAD
-  reg             vtx_hit;
-  reg             cls_hit;
-  reg             bc_hit;
-  reg             acc_hit;
-  reg             alpha_hit;
-  reg             sort_hit;
-  reg             drain_hit;
-  reg             outrd_hit;
-  reg [TAG_W-1:0] vtx_tag;
-  reg [TAG_W-1:0] cls_tag;
-  reg [TAG_W-1:0] bc_tag;
-  reg [TAG_W-1:0] acc_tag;
-  reg [TAG_W-1:0] alpha_tag;
-  reg [TAG_W-1:0] sort_tag;
-  reg [TAG_W-1:0] drain_tag;
-  reg [TAG_W-1:0] outrd_tag;
-  reg [CNT_W-1:0] slot_cnt;
-  reg [TAG_W-1:0] slot_tag;
+  reg              vtx_hit;
+  reg              cls_hit;
+  reg              bc_hit;
+  reg              acc_hit;
+  reg              alpha_hit;
+  reg              sort_hit;
+  reg              drain_hit;
+  reg              outrd_hit;
+  reg  [TAG_W-1:0] vtx_tag;
+  reg  [TAG_W-1:0] cls_tag;
+  reg  [TAG_W-1:0] bc_tag;
+  reg  [TAG_W-1:0] acc_tag;
+  reg  [TAG_W-1:0] alpha_tag;
+  reg  [TAG_W-1:0] sort_tag;
+  reg  [TAG_W-1:0] drain_tag;
+  reg  [TAG_W-1:0] outrd_tag;
+  reg  [CNT_W-1:0] slot_cnt;
+  reg  [TAG_W-1:0] slot_tag;
+
+  wire             any_hit;
+  reg              init_q;  // high from reset to the first clock after it
+  wire             tag_gclk;
+  wire             stat_gclk;
 
   always @(*) begin
     vtx_hit   = rx_stat_valid;
@@ -201,15 +206,49 @@ module avp_seq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_vtx_v     <= 1'b0;
-      sq_cls_v     <= 1'b0;
-      sq_bc_v      <= 1'b0;
-      sq_acc_v     <= 1'b0;
-      sq_alpha_v   <= 1'b0;
-      sq_sort_v    <= 1'b0;
-      sq_drain_v   <= 1'b0;
-      sq_outrd_v   <= 1'b0;
-      sq_vtx_tag   <= {TAG_W{1'b0}};
+      sq_vtx_v   <= 1'b0;
+      sq_cls_v   <= 1'b0;
+      sq_bc_v    <= 1'b0;
+      sq_acc_v   <= 1'b0;
+      sq_alpha_v <= 1'b0;
+      sq_sort_v  <= 1'b0;
+      sq_drain_v <= 1'b0;
+      sq_outrd_v <= 1'b0;
+      sq_vtx_tag <= {TAG_W{1'b0}};
+      init_q     <= 1'b1;
+    end else begin
+      sq_vtx_v   <= vtx_hit;
+      sq_cls_v   <= cls_hit;
+      sq_bc_v    <= bc_hit;
+      sq_acc_v   <= acc_hit;
+      sq_alpha_v <= alpha_hit;
+      sq_sort_v  <= sort_hit;
+      sq_drain_v <= drain_hit;
+      sq_outrd_v <= outrd_hit;
+      init_q     <= 1'b0;
+      if (vtx_hit) begin
+        sq_vtx_tag <= vtx_tag;
+      end
+    end
+  end
+
+  // STROBE TAGS
+  // A tag is loaded only with its strobe and is read only with it. The gate
+  // opens on the slot counters alone, and it is also open from reset to the
+  // first clock after it, because a simulation that starts in reset applies
+  // the reset value only at a clock edge.
+  assign any_hit = cls_hit | bc_hit | acc_hit | alpha_hit | sort_hit | drain_hit | outrd_hit;
+
+  avp_clock_gate u_gate_tag (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (init_q | any_hit),
+    .test_en(1'b0),
+    .gclk   (tag_gclk)
+  );
+
+  always @(posedge tag_gclk or negedge rst_n) begin
+    if (!rst_n) begin
       sq_cls_tag   <= {TAG_W{1'b0}};
       sq_bc_tag    <= {TAG_W{1'b0}};
       sq_acc_tag   <= {TAG_W{1'b0}};
@@ -218,29 +257,29 @@ module avp_seq (
       sq_drain_tag <= {TAG_W{1'b0}};
       sq_outrd_tag <= {TAG_W{1'b0}};
     end else begin
-      sq_vtx_v     <= vtx_hit;
-      sq_cls_v     <= cls_hit;
-      sq_bc_v      <= bc_hit;
-      sq_acc_v     <= acc_hit;
-      sq_alpha_v   <= alpha_hit;
-      sq_sort_v    <= sort_hit;
-      sq_drain_v   <= drain_hit;
-      sq_outrd_v   <= outrd_hit;
-      sq_vtx_tag   <= vtx_tag;
-      sq_cls_tag   <= cls_tag;
-      sq_bc_tag    <= bc_tag;
-      sq_acc_tag   <= acc_tag;
-      sq_alpha_tag <= alpha_tag;
-      sq_sort_tag  <= sort_tag;
-      sq_drain_tag <= drain_tag;
-      sq_outrd_tag <= outrd_tag;
+      if (cls_hit) sq_cls_tag <= cls_tag;
+      if (bc_hit) sq_bc_tag <= bc_tag;
+      if (acc_hit) sq_acc_tag <= acc_tag;
+      if (alpha_hit) sq_alpha_tag <= alpha_tag;
+      if (sort_hit) sq_sort_tag <= sort_tag;
+      if (drain_hit) sq_drain_tag <= drain_tag;
+      if (outrd_hit) sq_outrd_tag <= outrd_tag;
     end
   end
 
   // REGION STATUS BY TAG
+  // Written once per region at H, so the table is clocked only then.
   integer tag;
 
-  always @(posedge clk or negedge rst_n) begin
+  avp_clock_gate u_gate_stat (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (init_q | rx_stat_valid),
+    .test_en(1'b0),
+    .gclk   (stat_gclk)
+  );
+
+  always @(posedge stat_gclk or negedge rst_n) begin
     if (!rst_n) begin
       sq_stat_flat <= {(TAGS * STAT_W) {1'b0}};
     end else if (rx_stat_valid) begin
