@@ -80,8 +80,8 @@ module avp_config (
 
   // APB STATES
   localparam [2:0] APB_IDLE = 3'd0;
-  localparam [2:0] APB_READ = 3'd1;
-  localparam [2:0] APB_RESP = 3'd2;
+  localparam [2:0] APB_RESP = 3'd1;
+  localparam [2:0] APB_DONE = 3'd2;
   localparam [2:0] APB_TBL_WAIT = 3'd3;
   localparam [2:0] APB_TBL_READ = 3'd4;
 
@@ -95,8 +95,8 @@ module avp_config (
   input wire [DATA_W/8-1:0] apb_pstrb;
   input wire [2:0] apb_pprot;
   output reg [DATA_W-1:0] apb_prdata;
-  output wire apb_pready;
-  output wire apb_pslverr;
+  output reg apb_pready;
+  output reg apb_pslverr;
   input wire rx_open;
   input wire [TAG_W-1:0] rx_open_tag;
   input wire rx_region_open;
@@ -117,7 +117,7 @@ module avp_config (
   output reg [LANES-1:0] cfg_lane_mask;
   output reg [LIMIT_W-1:0] cfg_wd_limit;
   output reg [LIMIT_W-1:0] cfg_bp_limit;
-  output reg cfg_cdf_we;
+  output wire cfg_cdf_we;
   output reg cfg_cdf_re;
   output reg cfg_cdf_bank;
   output reg [CDF_ADDR_W-1:0] cfg_cdf_addr;
@@ -149,15 +149,31 @@ module avp_config (
   reg     [   OUT_LANES-1:0] cfg_lost;
   reg     [        TAGS-1:0] cfg_inflight;
 
+  // APB INPUT REGISTERS
+  reg                        cfg_psel_q;
+  reg                        cfg_penable_q;
+  reg                        cfg_pwrite_q;
+  reg     [      WORD_A-1:0] cfg_word_q;
+  reg     [      DATA_W-1:0] cfg_pwdata_q;
+  wire                       cfg_in_gclk;
+
   // APB SLAVE STATE
   reg     [             2:0] cfg_apb_state;
-  reg                        cfg_tbl_write;
-  reg                        cfg_ready_q;
-  reg                        cfg_error_q;
-  reg     [      WORD_A-1:0] cfg_word_q;  // address of the transfer, taken in setup
-  reg                        cfg_rd_unmapped_q;
+  reg                        cfg_wr_ok_q;  // register write that takes effect if the transfer completes
   reg                        cfg_clr_q;
   reg                        cfg_tbl_we_q;  // table write held until the transfer completes
+  reg                        cfg_init_q;  // high from reset to the first clock after it
+  reg     [             1:0] cfg_rd_out;  // table reads not yet answered
+  reg                        cfg_clr_last_q;  // counter cleared in the cycle before
+  wire                       cfg_clr_fresh;
+  reg                        cfg_respond;
+  reg                        cfg_respond_error;
+  reg     [      DATA_W-1:0] cfg_respond_data;
+  reg                        cfg_tbl_take;
+  wire                       cfg_effect;
+  wire                       cfg_resp_gclk;
+  wire                       cfg_shadow_gclk;
+  wire                       cfg_live_gclk;
 
   wire                       cfg_active_bank;
   wire    [       REC_W-1:0] cfg_shadow_rec;
@@ -168,16 +184,11 @@ module avp_config (
   wire                       cfg_bank_busy;
   wire    [        TAGS-1:0] cfg_region_bank;
   wire                       cfg_apb_start;
-  wire                       cfg_apb_done;
   wire                       cfg_reg_write;
   wire                       cfg_is_table;
-  wire    [      WORD_A-1:0] cfg_word;
   wire    [     GROUP_A-1:0] cfg_group;
   wire    [             1:0] cfg_zone;
   wire                       cfg_is_counter;
-  wire    [     GROUP_A-1:0] cfg_group_q;
-  wire    [             1:0] cfg_zone_q;
-  wire                       cfg_is_counter_q;
   reg     [      DATA_W-1:0] cfg_reg_rdata;
   reg                        cfg_reg_ro;
   reg                        cfg_reg_shadow;
@@ -261,7 +272,7 @@ module avp_config (
   // COMMIT RULE
   // A first word of another region in the T0 cycle would still open a region, so it blocks the commit.
   assign cfg_commit_window = (!rx_region_open || rx_t0) && !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
-  assign cfg_commit_write = cfg_reg_write && (cfg_word == AVP_REG_COMMIT[ADDR_W-1:2]) && apb_pwdata[0];
+  assign cfg_commit_write = cfg_reg_write && (cfg_word_q == AVP_REG_COMMIT[ADDR_W-1:2]) && cfg_pwdata_q[0];
   assign cfg_commit_fire = (cfg_pending || cfg_commit_write) && cfg_commit_window;
 
   // REGIONS READING THE SHADOW BANK
@@ -274,16 +285,58 @@ module avp_config (
 
   assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^{TAGS{cfg_active_bank}}));
 
+  // APB INPUT REGISTERS
+  // The control inputs are registered in every cycle. Address and write data
+  // are clocked only while PSEL is high, which covers every cycle in which the
+  // block reads them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_psel_q    <= 1'b0;
+      cfg_penable_q <= 1'b0;
+      cfg_pwrite_q  <= 1'b0;
+    end else begin
+      cfg_psel_q    <= apb_psel;
+      cfg_penable_q <= apb_penable;
+      cfg_pwrite_q  <= apb_pwrite;
+    end
+  end
+
+  avp_clock_gate u_gate_in (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (apb_psel || cfg_init_q),
+    .test_en(1'b0),
+    .gclk   (cfg_in_gclk)
+  );
+
+  wire unused_byte_address = |apb_paddr[1:0];
+
+  // The address is reset because it also selects the counter that the
+  // monitor presents.
+  always @(posedge cfg_in_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_word_q <= {WORD_A{1'b0}};
+    end else if (apb_psel) begin
+      cfg_word_q <= apb_paddr[ADDR_W-1:2];
+    end
+  end
+
+  always @(posedge cfg_in_gclk) begin
+    if (apb_psel) begin
+      cfg_pwdata_q <= apb_pwdata;
+    end
+  end
+
   // ADDRESS DECODE
-  assign cfg_word = apb_paddr[ADDR_W-1:2];
-  assign cfg_group = apb_paddr[ADDR_W-1:4];
-  assign cfg_zone = apb_paddr[3:2];
-  assign cfg_is_table = apb_paddr[ADDR_W-1];
-  assign cfg_is_counter = (apb_paddr[ADDR_W-1:7] == AVP_REG_CNT0[ADDR_W-1:7]) && (apb_paddr[6:2] < CNT_END);
-  assign cfg_group_q = cfg_word_q[WORD_A-1:2];
-  assign cfg_zone_q = cfg_word_q[1:0];
-  assign cfg_is_counter_q = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) && (cfg_word_q[4:0] < CNT_END);
+  assign cfg_group = cfg_word_q[WORD_A-1:2];
+  assign cfg_zone = cfg_word_q[1:0];
+  assign cfg_is_table = cfg_word_q[WORD_A-1];
+  assign cfg_is_counter = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) && (cfg_word_q[4:0] < CNT_END);
   assign cfg_cnt_idx = cfg_word_q[4:0];
+
+  // The monitor applies a clear one cycle after the pulse, so a read of the
+  // same counter in the cycle after the clear returns zero from here.
+  assign cfg_clr_fresh = cfg_clr_last_q && (cfg_cnt_clr_idx == cfg_word_q[4:0]);
   assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
 
   assign cfg_status = {
@@ -300,7 +353,7 @@ module avp_config (
     cfg_reg_ro     = 1'b0;
     cfg_reg_shadow = 1'b0;
     cfg_reg_mapped = 1'b1;
-    case (cfg_word)
+    case (cfg_word_q)
       AVP_REG_ID[ADDR_W-1:2]:        cfg_reg_ro = 1'b1;
       AVP_REG_VERSION[ADDR_W-1:2]:   cfg_reg_ro = 1'b1;
       AVP_REG_CTRL[ADDR_W-1:2]:      cfg_reg_shadow = 1'b1;
@@ -375,148 +428,192 @@ module avp_config (
     endcase
 
     // per-zone groups
-    if (cfg_group_q == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone_q < ZB_END) begin
-      cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone_q*ZB_W+:ZB_W];
+    if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone < ZB_END) begin
+      cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone*ZB_W+:ZB_W];
     end
-    if (cfg_group_q == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone_q*ZWIN_W+:ZWIN_W];
+    if (cfg_group == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W];
     end
-    if (cfg_group_q == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone_q*PU_W+:PU_W];
+    if (cfg_group == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone*PU_W+:PU_W];
     end
-    if (cfg_group_q == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone_q*PU_W+:PU_W];
+    if (cfg_group == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone*PU_W+:PU_W];
     end
-    if (cfg_group_q == AVP_REG_THRESH0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone_q*PU_W+:PU_W];
+    if (cfg_group == AVP_REG_THRESH0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone*PU_W+:PU_W];
     end
-    if (cfg_group_q == AVP_REG_PU_RMEAN0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = pe_rd_mean[cfg_zone_q*PU_W+:PU_W];
+    if (cfg_group == AVP_REG_PU_RMEAN0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = pe_rd_mean[cfg_zone*PU_W+:PU_W];
     end
-    if (cfg_group_q == AVP_REG_PU_RIVAR0[ADDR_W-1:4]) begin
-      cfg_reg_rdata[PU_W-1:0] = pe_rd_ivar[cfg_zone_q*PU_W+:PU_W];
+    if (cfg_group == AVP_REG_PU_RIVAR0[ADDR_W-1:4]) begin
+      cfg_reg_rdata[PU_W-1:0] = pe_rd_ivar[cfg_zone*PU_W+:PU_W];
     end
 
-    if (cfg_is_counter_q) begin
-      cfg_reg_rdata = mon_cnt_rdata;
+    if (cfg_is_counter) begin
+      cfg_reg_rdata = cfg_clr_fresh ? {DATA_W{1'b0}} : mon_cnt_rdata;
     end
   end
 
-  assign cfg_reg_error = !cfg_reg_mapped || (apb_pwrite && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
+  assign cfg_reg_error = !cfg_reg_mapped || (cfg_pwrite_q && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
 
   // APB TRANSFER
-  // PREADY is gated with PSEL and PENABLE so that a master that drops PSEL in a
-  // wait state never sees a completion, and every effect of a transfer waits for it.
-  assign apb_pready    = cfg_ready_q && apb_psel && apb_penable;
-  assign apb_pslverr   = cfg_error_q && apb_pready;
-  assign cfg_cnt_clr   = cfg_clr_q && apb_pready;
-  assign cfg_apb_start = apb_psel && (cfg_apb_state == APB_IDLE);
-  assign cfg_apb_done  = apb_pready;
-  assign cfg_reg_write = cfg_apb_done && apb_pwrite && !apb_pslverr && !cfg_is_table;
-  assign cfg_tbl_value = (apb_pwdata[CDF_W-1:0] > CDF_MAX) ? CDF_MAX : apb_pwdata[CDF_W-1:0];
+  // The block sees each port cycle one cycle late through the input
+  // registers. A transfer starts when PSEL is seen high in the idle state,
+  // which also takes a transfer that was held through reset. PREADY is a
+  // one-cycle pulse, and the effect of a write waits for the cycle after it,
+  // where the registered PSEL and PENABLE show whether the master completed
+  // the transfer or abandoned it.
+  assign cfg_apb_start = cfg_psel_q && ((cfg_apb_state == APB_IDLE) || (cfg_apb_state == APB_DONE && !cfg_penable_q));
+  assign cfg_effect    = (cfg_apb_state == APB_DONE) && cfg_psel_q && cfg_penable_q;
+  assign cfg_reg_write = cfg_effect && cfg_wr_ok_q;
+  assign cfg_cnt_clr   = cfg_effect && cfg_clr_q;
+  assign cfg_cdf_we    = cfg_effect && cfg_tbl_we_q;
+  assign cfg_tbl_value = (cfg_pwdata_q[CDF_W-1:0] > CDF_MAX) ? CDF_MAX : cfg_pwdata_q[CDF_W-1:0];
+
+  // RESPONSE
+  // A register transfer answers in its first access cycle and a table
+  // transfer once the bank is free and, for a read, the word has come back.
+  always @(*) begin
+    cfg_respond       = 1'b0;
+    cfg_respond_error = 1'b0;
+    cfg_respond_data  = {DATA_W{1'b0}};
+    cfg_tbl_take      = 1'b0;
+    if (cfg_apb_start) begin
+      if (cfg_is_table && !(cfg_pwrite_q && cfg_pending)) begin
+        cfg_tbl_take = !cfg_bank_busy;
+        cfg_respond  = !cfg_bank_busy && cfg_pwrite_q;
+      end else begin
+        cfg_respond       = 1'b1;
+        cfg_respond_error = cfg_pwrite_q ? (cfg_is_table || cfg_reg_error) : !cfg_reg_mapped;
+        cfg_respond_data  = (cfg_pwrite_q || !cfg_reg_mapped) ? {DATA_W{1'b0}} : cfg_reg_rdata;
+      end
+    end else if (cfg_apb_state == APB_TBL_WAIT && cfg_psel_q && !cfg_bank_busy) begin
+      cfg_tbl_take = 1'b1;
+      cfg_respond  = cfg_pwrite_q;
+    end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
+      cfg_respond      = 1'b1;
+      cfg_respond_data = {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_apb_state     <= APB_IDLE;
-      cfg_tbl_write     <= 1'b0;
-      cfg_ready_q       <= 1'b0;
-      cfg_error_q       <= 1'b0;
-      cfg_word_q        <= {WORD_A{1'b0}};
-      cfg_rd_unmapped_q <= 1'b0;
-      cfg_clr_q         <= 1'b0;
-      cfg_tbl_we_q      <= 1'b0;
-      apb_prdata        <= {DATA_W{1'b0}};
-      cfg_cdf_we        <= 1'b0;
-      cfg_cdf_re        <= 1'b0;
-      cfg_cdf_bank      <= 1'b0;
-      cfg_cdf_addr      <= {CDF_ADDR_W{1'b0}};
-      cfg_cdf_wdata     <= {CDF_W{1'b0}};
-      cfg_cnt_clr_idx   <= {CNT_IDX_W{1'b0}};
+      cfg_apb_state  <= APB_IDLE;
+      cfg_wr_ok_q    <= 1'b0;
+      cfg_clr_q      <= 1'b0;
+      cfg_tbl_we_q   <= 1'b0;
+      cfg_init_q     <= 1'b1;
+      cfg_rd_out     <= 2'd0;
+      cfg_clr_last_q <= 1'b0;
+      apb_pready     <= 1'b0;
+      apb_pslverr    <= 1'b0;
+      cfg_cdf_re     <= 1'b0;
     end else begin
-      cfg_cdf_we <= 1'b0;
-      cfg_cdf_re <= 1'b0;
+      cfg_init_q     <= 1'b0;
+      cfg_clr_last_q <= cfg_cnt_clr;
+      apb_pready     <= cfg_respond;
+      apb_pslverr    <= cfg_respond_error;
+      cfg_cdf_re     <= cfg_tbl_take && !cfg_pwrite_q;
 
-      case (cfg_apb_state)
-        APB_IDLE: begin
-          if (cfg_apb_start) begin
-            cfg_word_q        <= cfg_word;
-            cfg_tbl_write     <= apb_pwrite;
-            cfg_rd_unmapped_q <= !cfg_reg_mapped;
-            if (cfg_is_table && !(apb_pwrite && cfg_pending)) begin
-              cfg_apb_state <= APB_TBL_WAIT;
-            end else if (apb_pwrite) begin
-              cfg_apb_state   <= APB_RESP;
-              cfg_ready_q     <= 1'b1;
-              cfg_error_q     <= cfg_is_table || cfg_reg_error;
-              apb_prdata      <= {DATA_W{1'b0}};
-              cfg_clr_q       <= cfg_is_counter;
-              cfg_cnt_clr_idx <= apb_paddr[6:2];
-            end else begin
-              cfg_apb_state <= APB_READ;
-            end
-          end
-        end
-
-        // Read data is taken here, in the first access cycle, from the address of the setup cycle.
-        APB_READ: begin
-          if (!apb_psel) begin
-            cfg_apb_state <= APB_IDLE;
-          end else begin
-            cfg_apb_state <= APB_RESP;
-            cfg_ready_q   <= 1'b1;
-            cfg_error_q   <= cfg_rd_unmapped_q;
-            apb_prdata    <= cfg_rd_unmapped_q ? {DATA_W{1'b0}} : cfg_reg_rdata;
-          end
-        end
-
-        APB_TBL_WAIT: begin
-          if (!apb_psel) begin
-            cfg_apb_state <= APB_IDLE;
-          end else if (!cfg_bank_busy) begin
-            cfg_cdf_bank  <= !cfg_active_bank;
-            cfg_cdf_addr  <= cfg_word_q[CDF_ADDR_W-1:0];
-            cfg_cdf_wdata <= cfg_tbl_value;
-            if (cfg_tbl_write) begin
-              cfg_tbl_we_q  <= 1'b1;
-              cfg_apb_state <= APB_RESP;
-              cfg_ready_q   <= 1'b1;
-              cfg_error_q   <= 1'b0;
-              apb_prdata    <= {DATA_W{1'b0}};
-            end else begin
-              cfg_cdf_re    <= 1'b1;
-              cfg_apb_state <= APB_TBL_READ;
-            end
-          end
-        end
-
-        APB_TBL_READ: begin
-          if (!apb_psel) begin
-            cfg_apb_state <= APB_IDLE;
-          end else if (wt_cdf_rvalid) begin
-            cfg_apb_state <= APB_RESP;
-            cfg_ready_q   <= 1'b1;
-            cfg_error_q   <= 1'b0;
-            apb_prdata    <= {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
-          end
-        end
-
-        // The table write goes to the RAM in the cycle after completion, so an abandoned one leaves no trace.
-        default: begin
-          if (!apb_psel || apb_penable) begin
-            cfg_apb_state <= APB_IDLE;
-            cfg_ready_q   <= 1'b0;
-            cfg_error_q   <= 1'b0;
-            cfg_clr_q     <= 1'b0;
-            cfg_tbl_we_q  <= 1'b0;
-            cfg_cdf_we    <= cfg_tbl_we_q && apb_psel;
-          end
-        end
+      // A read abandoned before its answer leaves that answer in the table
+      // path, and the answers come back in order, so a read takes the answer
+      // only when its own request is the one still due.
+      case ({
+        cfg_cdf_re, wt_cdf_rvalid
+      })
+        2'b10:   cfg_rd_out <= cfg_rd_out + 2'd1;
+        2'b01:   cfg_rd_out <= cfg_rd_out - 2'd1;
+        default: cfg_rd_out <= cfg_rd_out;
       endcase
+
+      if (cfg_apb_start) begin
+        cfg_wr_ok_q  <= cfg_pwrite_q && !cfg_is_table && !cfg_reg_error;
+        cfg_clr_q    <= cfg_pwrite_q && cfg_is_counter;
+        cfg_tbl_we_q <= cfg_pwrite_q && cfg_tbl_take;
+        if (cfg_respond) begin
+          cfg_apb_state <= APB_RESP;
+        end else if (cfg_tbl_take) begin
+          cfg_apb_state <= APB_TBL_READ;
+        end else begin
+          cfg_apb_state <= APB_TBL_WAIT;
+        end
+      end else begin
+        case (cfg_apb_state)
+          APB_TBL_WAIT: begin
+            if (!cfg_psel_q) begin
+              cfg_apb_state <= APB_IDLE;
+            end else if (cfg_tbl_take) begin
+              cfg_tbl_we_q  <= cfg_pwrite_q;
+              cfg_apb_state <= cfg_pwrite_q ? APB_RESP : APB_TBL_READ;
+            end
+          end
+
+          APB_TBL_READ: begin
+            if (!cfg_psel_q) begin
+              cfg_apb_state <= APB_IDLE;
+            end else if (cfg_respond) begin
+              cfg_apb_state <= APB_RESP;
+            end
+          end
+
+          // PREADY is high in this cycle, and the registered PSEL shows the
+          // first access cycle, so a transfer abandoned there ends here.
+          APB_RESP: begin
+            cfg_apb_state <= cfg_psel_q ? APB_DONE : APB_IDLE;
+          end
+
+          default: begin
+            cfg_apb_state <= APB_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // RESPONSE DATA AND TABLE ADDRESS
+  // Clocked only while a transfer is in progress
+  avp_clock_gate u_gate_resp (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cfg_init_q || cfg_psel_q || (cfg_apb_state != APB_IDLE)),
+    .test_en(1'b0),
+    .gclk   (cfg_resp_gclk)
+  );
+
+  always @(posedge cfg_resp_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata      <= {DATA_W{1'b0}};
+      cfg_cdf_bank    <= 1'b0;
+      cfg_cdf_addr    <= {CDF_ADDR_W{1'b0}};
+      cfg_cdf_wdata   <= {CDF_W{1'b0}};
+      cfg_cnt_clr_idx <= {CNT_IDX_W{1'b0}};
+    end else begin
+      if (cfg_respond) begin
+        apb_prdata <= cfg_respond_data;
+      end
+      if (cfg_tbl_take) begin
+        cfg_cdf_bank  <= !cfg_active_bank;
+        cfg_cdf_addr  <= cfg_word_q[CDF_ADDR_W-1:0];
+        cfg_cdf_wdata <= cfg_tbl_value;
+      end
+      if (cfg_apb_start) begin
+        cfg_cnt_clr_idx <= cfg_word_q[4:0];
+      end
     end
   end
 
   // SHADOW REGISTER WRITES
-  always @(posedge clk or negedge rst_n) begin
+  // Clocked only by register writes, and open in reset for the reset values
+  avp_clock_gate u_gate_shadow (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cfg_init_q || cfg_reg_write),
+    .test_en(1'b0),
+    .gclk   (cfg_shadow_gclk)
+  );
+
+  always @(posedge cfg_shadow_gclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_sh_bypass    <= AVP_RST_CTRL[AVP_CTRL_BYPASS];
       cfg_sh_amode     <= AVP_RST_CTRL[AVP_CTRL_AMODE];
@@ -534,39 +631,39 @@ module avp_config (
       cfg_sh_eshift    <= AVP_RST_EST_SHIFT[ESHIFT_W-1:0];
       cfg_sh_bp_limit  <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
     end else if (cfg_reg_write && cfg_reg_shadow) begin
-      case (cfg_word)
+      case (cfg_word_q)
         AVP_REG_CTRL[ADDR_W-1:2]: begin
-          cfg_sh_bypass <= apb_pwdata[AVP_CTRL_BYPASS];
-          cfg_sh_amode  <= apb_pwdata[AVP_CTRL_AMODE];
-          cfg_sh_pumode <= apb_pwdata[AVP_CTRL_PUMODE];
-          cfg_sh_k      <= apb_pwdata[AVP_CTRL_K_LSB+:K_W];
+          cfg_sh_bypass <= cfg_pwdata_q[AVP_CTRL_BYPASS];
+          cfg_sh_amode  <= cfg_pwdata_q[AVP_CTRL_AMODE];
+          cfg_sh_pumode <= cfg_pwdata_q[AVP_CTRL_PUMODE];
+          cfg_sh_k      <= cfg_pwdata_q[AVP_CTRL_K_LSB+:K_W];
         end
-        AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_sh_lane_mask <= apb_pwdata[LANES-1:0];
-        AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_sh_watchdog <= apb_pwdata[LIMIT_W-1:0];
+        AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_sh_lane_mask <= cfg_pwdata_q[LANES-1:0];
+        AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_sh_watchdog <= cfg_pwdata_q[LIMIT_W-1:0];
         AVP_REG_CONE2[ADDR_W-1:2]: begin
-          cfg_sh_cone2 <= (apb_pwdata[CONE2_W-1:0] > CONE2_MAX) ? CONE2_MAX : apb_pwdata[CONE2_W-1:0];
+          cfg_sh_cone2 <= (cfg_pwdata_q[CONE2_W-1:0] > CONE2_MAX) ? CONE2_MAX : cfg_pwdata_q[CONE2_W-1:0];
         end
-        AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_sh_floor2 <= apb_pwdata[FLOOR2_W-1:0];
-        AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_sh_eshift <= apb_pwdata[ESHIFT_W-1:0];
-        AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_sh_bp_limit <= apb_pwdata[LIMIT_W-1:0];
+        AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_sh_floor2 <= cfg_pwdata_q[FLOOR2_W-1:0];
+        AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_sh_eshift <= cfg_pwdata_q[ESHIFT_W-1:0];
+        AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_sh_bp_limit <= cfg_pwdata_q[LIMIT_W-1:0];
         default: begin
         end
       endcase
 
       if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4]) begin
-        cfg_sh_zb[cfg_zone*ZB_W+:ZB_W] <= apb_pwdata[ZB_W-1:0];
+        cfg_sh_zb[cfg_zone*ZB_W+:ZB_W] <= cfg_pwdata_q[ZB_W-1:0];
       end
       if (cfg_group == AVP_REG_Z0_WIN0[ADDR_W-1:4]) begin
-        cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W] <= apb_pwdata[ZWIN_W-1:0];
+        cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W] <= cfg_pwdata_q[ZWIN_W-1:0];
       end
       if (cfg_group == AVP_REG_PU_MEAN0[ADDR_W-1:4]) begin
-        cfg_sh_mean[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+        cfg_sh_mean[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
       end
       if (cfg_group == AVP_REG_PU_IVAR0[ADDR_W-1:4]) begin
-        cfg_sh_ivar[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+        cfg_sh_ivar[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
       end
       if (cfg_group == AVP_REG_THRESH0[ADDR_W-1:4]) begin
-        cfg_sh_thr[cfg_zone*PU_W+:PU_W] <= apb_pwdata[PU_W-1:0];
+        cfg_sh_thr[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
       end
     end
   end
@@ -576,19 +673,11 @@ module avp_config (
     if (!rst_n) begin
       cfg_pending     <= 1'b0;
       cfg_tbl_written <= 1'b0;
-      cfg_live_rec    <= cfg_reset_rec;
-      cfg_lane_mask   <= AVP_RST_LANE_MASK[LANES-1:0];
-      cfg_wd_limit    <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
-      cfg_bp_limit    <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
       cfg_lost        <= {OUT_LANES{1'b0}};
     end else begin
       if (cfg_commit_fire) begin
         cfg_pending     <= 1'b0;
         cfg_tbl_written <= 1'b0;
-        cfg_live_rec    <= cfg_shadow_rec;
-        cfg_lane_mask   <= cfg_sh_lane_mask;
-        cfg_wd_limit    <= cfg_sh_watchdog;
-        cfg_bp_limit    <= cfg_sh_bp_limit;
       end else begin
         if (cfg_commit_write) begin
           cfg_pending <= 1'b1;
@@ -599,11 +688,35 @@ module avp_config (
       end
 
       // set wins over the clear
-      if (cfg_reg_write && cfg_word == AVP_REG_STATUS[ADDR_W-1:2]) begin
-        cfg_lost <= (cfg_lost & ~apb_pwdata[AVP_STAT_LOST0+:OUT_LANES]) | pk_ev_lost;
+      if (cfg_reg_write && cfg_word_q == AVP_REG_STATUS[ADDR_W-1:2]) begin
+        cfg_lost <= (cfg_lost & ~cfg_pwdata_q[AVP_STAT_LOST0+:OUT_LANES]) | pk_ev_lost;
       end else begin
         cfg_lost <= cfg_lost | pk_ev_lost;
       end
+    end
+  end
+
+  // CONFIGURATION IN FORCE
+  // Clocked only while a commit is requested or pending, and open in reset
+  avp_clock_gate u_gate_live (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cfg_init_q || cfg_pending || cfg_commit_write),
+    .test_en(1'b0),
+    .gclk   (cfg_live_gclk)
+  );
+
+  always @(posedge cfg_live_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_live_rec  <= cfg_reset_rec;
+      cfg_lane_mask <= AVP_RST_LANE_MASK[LANES-1:0];
+      cfg_wd_limit  <= AVP_RST_WATCHDOG[LIMIT_W-1:0];
+      cfg_bp_limit  <= AVP_RST_BP_LIMIT[LIMIT_W-1:0];
+    end else if (cfg_commit_fire) begin
+      cfg_live_rec  <= cfg_shadow_rec;
+      cfg_lane_mask <= cfg_sh_lane_mask;
+      cfg_wd_limit  <= cfg_sh_watchdog;
+      cfg_bp_limit  <= cfg_sh_bp_limit;
     end
   end
 
@@ -623,10 +736,10 @@ module avp_config (
   end
 
   // A record is written once per region, so each has its own clock gate,
-  // open only when its region opens. The gate is also open during reset,
-  // because a simulation that starts with rst_n already low sees no falling
-  // edge and applies the reset value only at a clock edge. The unit has no
-  // scan input, so the test enable is tied low.
+  // open only when its region opens. The gate is also open from reset to the
+  // first clock after it, because a simulation that starts with rst_n already
+  // low sees no falling edge and applies the reset value only at a clock
+  // edge. The unit has no scan input, so the test enable is tied low.
   genvar record;
   generate
     for (record = 0; record < TAGS; record = record + 1) begin : g_record
@@ -634,7 +747,7 @@ module avp_config (
       wire             rec_gclk;
       reg  [REC_W-1:0] rec_q;
 
-      assign rec_en = !rst_n || (rx_open && (rx_open_tag == record[TAG_W-1:0]));
+      assign rec_en = cfg_init_q || (rx_open && (rx_open_tag == record[TAG_W-1:0]));
 
       avp_clock_gate u_gate (
         .clk    (clk),

@@ -46,13 +46,15 @@ module avp_config_chk #(
   input logic                  cfg_commit_fire,
   input logic [      TAGS-1:0] cfg_inflight,
   input logic [      TAGS-1:0] cfg_region_bank,
-  input logic [ OUT_LANES-1:0] cfg_lost
+  input logic [ OUT_LANES-1:0] cfg_lost,
+  input logic [           1:0] cfg_rd_out
 );
 
   wire                   setup = apb_psel && !apb_penable;
   wire                   waiting = apb_psel && apb_penable && !apb_pready;
   wire  [      TAGS-1:0] same_bank = ~(cfg_region_bank ^{TAGS{cfg_cdf_bank}});
   wire                   access = apb_psel && apb_penable;
+  wire                   completed = access && apb_pready;
   wire                   table_address = apb_paddr[ADDR_W-1];
   wire                   register_read = setup && !apb_pwrite && !table_address;
   wire                   register_write = setup && apb_pwrite && (!table_address || cfg_pending);
@@ -73,8 +75,13 @@ module avp_config_chk #(
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready);
 
-  a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+  // PREADY is a register, so it can fall in the cycle after PSEL was dropped,
+  // but never without PSEL two cycles before and never twice in a row.
+  a_ready_after_select :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(apb_psel, 2));
+
+  a_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
@@ -93,43 +100,53 @@ module avp_config_chk #(
     rst_n, 2
   ) |-> apb_pready);
 
-  a_write_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) register_write |=> apb_pready || !access);
+  a_write_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) register_write |=> !apb_pready);
+
+  a_write_second_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) access && $past(
+    access
+  ) && $past(
+    register_write, 2
+  ) && $past(
+    rst_n, 2
+  ) |-> apb_pready);
 
   a_table_first_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     setup && table_address && !(apb_pwrite && cfg_pending) |=> !apb_pready);
 
   // EFFECTS ONLY ON COMPLETION
+  // A write acts in the cycle after its completing access cycle.
 
-  a_clear_on_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clr |-> apb_pready && apb_pwrite);
+  a_clear_after_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clr |-> $past(completed && apb_pwrite));
 
-  a_table_write_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_cdf_we |-> $past(apb_pready && apb_pwrite && !apb_pslverr));
+  a_table_write_after_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_cdf_we |-> $past(completed && apb_pwrite && !apb_pslverr));
 
-  a_pending_on_ready :
+  a_pending_after_completion :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
     cfg_pending
   ) |-> $past(
-    apb_pready && apb_pwrite && !apb_pslverr
+    completed && apb_pwrite && !apb_pslverr, 2
   ));
 
   // ESTIMATE REGISTERS
 
   a_rmean_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_pready && !apb_pwrite && rmean_address |->
+    completed && !apb_pwrite && rmean_address |->
       apb_prdata == DATA_W'(mean_before[zone*PU_W+:PU_W]));
 
   a_rivar_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_pready && !apb_pwrite && rivar_address |->
+    completed && !apb_pwrite && rivar_address |->
       apb_prdata == DATA_W'(ivar_before[zone*PU_W+:PU_W]));
 
   a_estimate_read_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_pready && apb_pwrite && (rmean_address || rivar_address) |-> apb_pslverr);
+    completed && apb_pwrite && (rmean_address || rivar_address) |-> apb_pslverr);
 
   // APB MASTER
   // PSEL low before PREADY is the one protocol error the block defines (the transfer is
@@ -222,6 +239,10 @@ module avp_config_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) pk_ev_lost[l] |=> cfg_lost[l]);
   end
 
+  // At most one abandoned table read can still be due when a new one is sent.
+  a_table_reads_due :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_rd_out <= 2'd2);
+
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_cnt_clr |=> !cfg_cnt_clr);
 
@@ -274,5 +295,6 @@ bind avp_config avp_config_chk #(
   .cfg_commit_fire(cfg_commit_fire),
   .cfg_inflight   (cfg_inflight),
   .cfg_region_bank(cfg_region_bank),
-  .cfg_lost       (cfg_lost)
+  .cfg_lost       (cfg_lost),
+  .cfg_rd_out     (cfg_rd_out)
 );

@@ -103,7 +103,7 @@ ESTIMATE = {PU_RMEAN0 + 4 * zone for zone in range(4)} | {PU_RIVAR0 + 4 * zone f
 # WAIT STATES
 # A table access with the shadow bank free, and the table readback two cycles after the request.
 REGISTER_READ_WAITS = 1
-REGISTER_WRITE_WAITS = 0
+REGISTER_WRITE_WAITS = 1
 TABLE_WRITE_WAITS = 1
 TABLE_READ_WAITS = 4
 

@@ -136,13 +136,14 @@ class Bench:
                 return
         raise AssertionError("commit still pending")
 
-    async def transfer(self, address, write=False, data=0, drop=None, on_cycle=None):
+    async def transfer(self, address, write=False, data=0, drop=None, on_cycle=None, after_drop=False):
         """Drive one transfer cycle by cycle from a falling edge.
 
         Returns (wait states, prdata, pslverr), or None when PSEL is dropped in access
         cycle number drop. PSEL is left low, so a call right after this one starts the
         next transfer without an idle cycle. on_cycle(n) runs at the falling edge of
-        cycle n, the setup cycle being 0.
+        cycle n, the setup cycle being 0. PREADY may still be high in a setup cycle
+        that follows a dropped transfer (after_drop), because it comes from a register.
         """
         dut = self.dut
         dut.apb_psel.value = 1
@@ -156,7 +157,7 @@ class Bench:
         if on_cycle:
             on_cycle(cycle)
         await Timer(1, unit="ns")
-        assert dut.apb_pready.value == 0, "pready high in the setup cycle"
+        assert after_drop or dut.apb_pready.value == 0, "pready high in the setup cycle"
         await FallingEdge(dut.clk)
 
         waits = 0
@@ -167,8 +168,6 @@ class Bench:
             if drop is not None and waits == drop:
                 dut.apb_psel.value = 0
                 dut.apb_penable.value = 0
-                await Timer(1, unit="ns")
-                assert dut.apb_pready.value == 0, "pready high with psel low"
                 await FallingEdge(dut.clk)
                 return None
             dut.apb_penable.value = 1
@@ -184,7 +183,7 @@ class Bench:
             assert waits < 200, "transfer never completed"
             await FallingEdge(dut.clk)
 
-    async def checked(self, address, write=False, data=0):
+    async def checked(self, address, write=False, data=0, after_drop=False):
         """One transfer with the wait states, data and error of the model."""
         waits_expected = self.model.wait_states(address, write)
         if write:
@@ -193,7 +192,7 @@ class Bench:
         else:
             refused = is_unmapped(address)
             expected = 0 if refused else self.expected_read(address)
-        waits, value, error = await self.transfer(address, write, data)
+        waits, value, error = await self.transfer(address, write, data, after_drop=after_drop)
         kind = "write" if write else "read"
         assert waits == waits_expected, f"{kind} {address:#06x} took {waits} wait states, expected {waits_expected}"
         assert error == int(refused), f"{kind} {address:#06x} pslverr {error}"
@@ -389,11 +388,13 @@ async def test_commit_meets_first_word(dut):
     await bench.write(bench_address("WATCHDOG"), 0x77)
     await bench.write(bench_address("CONE2"), 1000)
 
-    # first word in the cycle of the commit write
+    # The receiver opens a region in the effect cycle of the COMMIT write, which
+    # is the completing access cycle in the receiver's names.
     task = cocotb.start_soon(bench.apb.write(COMMIT, 1))
     while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
         await FallingEdge(dut.clk)
     bench.model.write(COMMIT, 1)
+    await FallingEdge(dut.clk)
     await bench.open_region(4)
     await task
     bench.check_records()
@@ -522,10 +523,11 @@ async def test_status_bits(dut):
     await bench.write(STATUS, 0b01 << 4)
     assert await bench.read(STATUS) == bench.model.status(bp=0b10)
 
-    # clear and a new loss on lane 1 in the same cycle
+    # clear and a new loss on lane 1 in the effect cycle of the clearing write
     task = cocotb.start_soon(bench.apb.write(STATUS, 0b11 << 4))
     while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
         await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
     dut.pk_ev_lost.value = 0b10
     await task
     await FallingEdge(dut.clk)
@@ -546,6 +548,7 @@ async def test_counters(dut):
         assert await bench.read(CNT0 + 4 * index) == bench.counters[index]
     for index in (0, 17, 29):
         await bench.write(CNT0 + 4 * index, rng.randrange(1 << 32))
+    await bench.cycles(1)
     assert bench.clears == [0, 17, 29]
     dut.mon_last_occ.value = 0x2A3F1B40
     await bench.cycles(1)
@@ -557,7 +560,7 @@ async def test_counters(dut):
 
 @cocotb.test()
 async def test_wait_states(dut):
-    """Register reads take one wait state, register writes none, table accesses one or four."""
+    """Register reads and writes take one wait state, table accesses one or four."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(305)
@@ -638,12 +641,13 @@ async def test_psel_dropped(dut):
     await bench.write(bench_address("CTRL"), 0x2001)
     await bench.pulse(pk_ev_lost=0b11)
     bench.model.lost = 0b11
+    # The last drop of each case falls in the cycle in which PREADY is high.
     cases = [
-        (bench_address("CTRL"), True, 0x1006, 1),
-        (bench_address("Z0_WIN1"), True, 0x5, 1),
-        (COMMIT, True, 1, 1),
-        (STATUS, True, 0b11 << 4, 1),
-        (CNT0 + 4, True, 0, 1),
+        (bench_address("CTRL"), True, 0x1006, 2),
+        (bench_address("Z0_WIN1"), True, 0x5, 2),
+        (COMMIT, True, 1, 2),
+        (STATUS, True, 0b11 << 4, 2),
+        (CNT0 + 4, True, 0, 2),
         (CDF0 + 64, True, 7, 2),
         (CDF0 + 68, True, 7, 2),
         (CDF0 + 64, False, 0, 5),
@@ -656,7 +660,7 @@ async def test_psel_dropped(dut):
         for drop in range(cycles):
             assert await bench.transfer(address, write, data, drop=drop) is None
             # the next transfer starts in the cycle after the drop
-            await bench.checked(address)
+            await bench.checked(address, after_drop=True)
             await bench.checked(STATUS)
             await bench.cycles(1)
     assert bench.clears == []
@@ -665,6 +669,33 @@ async def test_psel_dropped(dut):
     bench.check_live()
     await bench.open_region(2, stay_open=False)
     bench.check_records()
+
+
+@cocotb.test()
+async def test_effect_cycle(dut):
+    """A counter clear and a table write act in the cycle after the completing access cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    seen = []
+
+    def watch(cycle):
+        seen.append((cycle, int(dut.cfg_cnt_clr.value), int(dut.cfg_cdf_we.value)))
+
+    for address in (CNT0 + 20, CDF0 + 24):
+        bench.model.write(address, 9)
+        seen.clear()
+        waits, _, error = await bench.transfer(address, True, 9, on_cycle=watch)
+        assert (waits, error) == (1, 0)
+        await Timer(1, unit="ns")
+        seen.append((3, int(dut.cfg_cnt_clr.value), int(dut.cfg_cdf_we.value)))
+        await bench.cycles(2)
+        pulses = [(cycle, clear, write) for cycle, clear, write in seen if clear or write]
+        if address < CDF0:
+            assert pulses == [(3, 1, 0)], f"counter clear seen as {seen}"
+        else:
+            assert pulses == [(3, 0, 1)], f"table write seen as {seen}"
+    assert bench.clears == [5]
+    assert bench.tables[1][6] == 9
 
 
 # ESTIMATE REGISTERS
