@@ -362,9 +362,10 @@ The first word of a region (a candidate, or the trailer of an empty frame) is
 presented with tvalid in cycle T0 + 180 on both lanes, provided that every
 word of earlier frames on the lane was transferred before that cycle. The
 block writes the words of a frame into the lane's output FIFO at one per cycle
-from T0 + 178, and a word written in cycle c is presented in cycle c + 2 at
-the earliest. Each lane has an eight-word elastic FIFO, and its words leave in
-the order they were written.
+from T0 + 178. Each lane has an eight-word elastic FIFO, and its words leave in
+the order they were written. A word written in cycle c is presented from cycle
+c + 2 or from the cycle after the transfer of the word before it, whichever is
+later.
 
 The FIFO sees ``tready`` through a register, so it learns of a transfer one
 cycle late. A word therefore holds its entry from the cycle after it is
