@@ -2,14 +2,18 @@ Avens-PUPPI microarchitecture
 =============================
 
 The block runs on one clock and one active-low asynchronous reset. Every region
-follows one fixed schedule. T0 is the cycle in which the receiver accepts the
+follows one fixed schedule. T0 is the cycle in which the receiver takes the
 region's last input word (or the cycle in which the watchdog closes it). The
 receiver needs ``AVP_D_RX`` = 4 cycles to land that word in the event store and
 the vertex histograms, so the store bank changes hands at H = T0 + 4 and every
-compute offset below counts from H. The first output word leaves at H + 176,
-which is T0 + 180. Nothing inside the pipeline waits on a data-dependent
-handshake, so the latency is fixed by construction in every mode and at every
-occupancy.
+compute offset below counts from H. The first output word reaches the head of
+the output FIFOs at H + 174 and the port at H + 175. Every port is registered,
+and the input buffer in front of the receiver and the output registers behind
+the FIFOs each take one cycle (``AVP_IN_BUF_LAT`` and ``AVP_OUT_BUF_LAT``), so
+the port sees T0 + 180 in the cycles of the interface note, which names T0 one
+cycle before the receiver acts. Nothing inside the pipeline waits on a
+data-dependent handshake, so the latency is fixed by construction in every mode
+and at every occupancy.
 
 The shared widths, fields and offsets live in the include files under
 ``rtl/include``. Every size (lanes, capacities, rows, columns, groups, bins) is
@@ -61,8 +65,13 @@ Units
      - Charged holding FIFO, 64-entry sorted array, drain
      - FIFO of 224, array, drain register
    * - ``avp_pack``
-     - Output delay buffers, trailers, elastic FIFOs, backpressure flags
-     - 2 x 128 x 64 RAM, 2 x 8 FIFO
+     - Output delay buffers, trailers, elastic FIFOs, output registers,
+       backpressure flags
+     - 2 x 128 x 64 RAM, 2 x 8 FIFO, 2 x 2 output words
+   * - ``avp_axis_buf``
+     - Two-word buffer with registered ready, valid and data, in front of the
+       receiver on each input lane and behind each output FIFO
+     - 2 words
    * - ``avp_config``
      - APB slave, shadow registers, commit, region records, table path
      - Registers, 8 records
@@ -131,10 +140,11 @@ All offsets are exact and the same in every mode. Strobes come from
      - Drain, rank pair i at H + 120 + i (strobe ``drain``)
    * - H + 120 .. H + 143
      - Fold slot of the running estimate, state change at H + 143
-   * - H + 172
+   * - H + 170
      - Packer starts reading the delay buffers (strobe ``outrd``)
-   * - H + 176
-     - First output word on both lanes (T0 + 180)
+   * - H + 174
+     - First output word at the head of both FIFOs, at the port one cycle
+       later
 
 Slot pair k of group g holds slots 16g + 2k (lane 0) and 16g + 2k + 1 (lane 1).
 Because regions are at least 36 cycles apart, region n + 1's events are at
@@ -177,7 +187,7 @@ one-cycle ``sq_<name>_v`` with ``sq_<name>_tag``. It also keeps
      - H + 120
      - Sort window closed, drain pair 0
    * - ``outrd``
-     - H + 172
+     - H + 170
      - Packer delay buffer read
 
 
@@ -490,15 +500,16 @@ Buffers
      - 32 cycles
      - Next copy at H + 156; 4 cycles
    * - Output delay buffer (2 x 128)
-     - Drain, slot tag[1:0] x 32 + i
+     - Drain, slot tag[1:0] x 32 + i, one cycle after pair i
      - Packer, from H + 172
      - To H + 204 at full rate
-     - Reused by region n + 4 from H + 264
+     - Reused by region n + 4 from H + 265
    * - Output FIFO (2 x 8)
      - Packer
-     - Output lane
+     - Output registers of the lane
      - Elastic
-     - Candidate written only with two free entries
+     - Candidate written only with two free entries, counted with the
+       registered tready
 
 Power
 -----
