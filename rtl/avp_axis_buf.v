@@ -31,6 +31,7 @@ module avp_axis_buf (
   reg  [WIDTH-1:0] head_q;  // data presented downstream
   reg  [  WIDTH:0] skid_q;  // {last, data} of a second word while the head is held
   reg              skid_v;
+  reg              skid_arm;  // in_ready and out_valid, from one register
   wire             push;
   wire             head_free;
   wire             head_en;
@@ -52,24 +53,28 @@ module avp_axis_buf (
       out_last  <= 1'b0;
       skid_v    <= 1'b0;
       in_ready  <= 1'b0;
+      skid_arm  <= 1'b0;
     end else begin
       if (head_free) begin
         out_valid <= skid_v | push;
         out_last  <= skid_v ? skid_q[WIDTH] : (push & in_last);
         skid_v    <= 1'b0;
         in_ready  <= 1'b1;
+        skid_arm  <= skid_v | push;
       end else begin
         skid_v   <= skid_v | push;
         in_ready <= !(skid_v | push);
+        skid_arm <= !(skid_v | push);
       end
     end
   end
 
   // DATA
   // The gates open on a superset of the loads that needs no downstream ready,
-  // and the head keeps its word through the select when it is not free.
+  // and the head keeps its word through the select when it is not free. On
+  // an input lane in_valid is a port, so each enable has one gate after it.
   assign head_en = skid_v | push;
-  assign skid_en = push & out_valid;
+  assign skid_en = in_valid & skid_arm;
 
   avp_clock_gate u_gate_head (
     .clk    (clk),

@@ -6,7 +6,7 @@ module avp_out_fifo (
   of_wr_en,
   of_wr_data,
   of_wr_last,
-  of_count,
+  of_count_next,
   of_tdata,
   of_tvalid,
   of_tready,
@@ -27,7 +27,7 @@ module avp_out_fifo (
   input wire of_wr_en;
   input wire [WIDTH-1:0] of_wr_data;
   input wire of_wr_last;
-  output reg [CNT_W-1:0] of_count;  // entries held, transfers seen one cycle late
+  output reg [CNT_W-1:0] of_count_next;
   output wire [WIDTH-1:0] of_tdata;
   output wire of_tvalid;
   input wire of_tready;
@@ -37,6 +37,7 @@ module avp_out_fifo (
   reg  [          PTR_W-1:0] of_wr_ptr;
   reg  [          PTR_W-1:0] of_rd_ptr;
   reg  [          CNT_W-1:0] of_mem_count;
+  reg  [          CNT_W-1:0] of_count;  // entries held, transfers seen one cycle late
   reg                        of_sent_q;
   wire                       of_pull;
   wire                       of_buf_ready;
@@ -97,19 +98,23 @@ module avp_out_fifo (
   // ROOM
   // tready reaches the count through of_sent_q only, so a word frees its
   // entry in the cycle after the one that follows its transfer.
+  always @(*) begin
+    case ({
+      of_wr_en, of_sent_q
+    })
+      2'b10:   of_count_next = of_count + 1'b1;
+      2'b01:   of_count_next = of_count - 1'b1;
+      default: of_count_next = of_count;
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       of_sent_q <= 1'b0;
       of_count  <= {CNT_W{1'b0}};
     end else begin
       of_sent_q <= of_tvalid & of_tready;
-      case ({
-        of_wr_en, of_sent_q
-      })
-        2'b10:   of_count <= of_count + 1'b1;
-        2'b01:   of_count <= of_count - 1'b1;
-        default: of_count <= of_count;
-      endcase
+      of_count  <= of_count_next;
     end
   end
 

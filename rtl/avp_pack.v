@@ -249,12 +249,12 @@ module avp_pack (
       wire [ WORD_W-1:0] pk_rdata;
       wire               pk_word_gclk;
       reg  [ DATA_W-1:0] pk_dr_word_q;
-      wire [ OCNT_W-1:0] pk_count;
+      wire [ OCNT_W-1:0] pk_count_next;
       wire               pk_is_cand;
       wire               pk_is_trl;
-      wire               pk_cand_ok;
-      wire               pk_trl_ok;
-      wire               pk_wr_en;
+      reg                pk_cand_ok;
+      reg                pk_trl_ok;
+      reg                pk_wr_en;
       wire               pk_stall;
       wire [  RUN_W-1:0] pk_run_next;
       wire               pk_flag_next;
@@ -300,13 +300,25 @@ module avp_pack (
       );
 
       // WRITE DECISION
-      // Room is judged on the count at the start of the cycle, before any
-      // transfer on the output in the same cycle.
+      // Room is judged on the count at the start of the write cycle, before
+      // any transfer at the port in that cycle. The decision is formed in the
+      // read cycle before from the next count, so the FIFO write enable and
+      // the clock gates of its entries come from registers.
       assign pk_is_cand = pk_wr_run & (pk_wr_step < pk_lane_n);
       assign pk_is_trl  = pk_wr_run & (pk_wr_step == pk_lane_n);
-      assign pk_cand_ok = (pk_count <= ROOM_CAND);
-      assign pk_trl_ok  = (pk_count <= ROOM_TRL);
-      assign pk_wr_en   = (pk_is_cand & pk_cand_ok) | (pk_is_trl & pk_trl_ok);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pk_cand_ok <= 1'b0;
+          pk_trl_ok  <= 1'b0;
+          pk_wr_en   <= 1'b0;
+        end else begin
+          pk_cand_ok <= (pk_count_next <= ROOM_CAND);
+          pk_trl_ok <= (pk_count_next <= ROOM_TRL);
+          pk_wr_en   <= pk_rd_run & (((pk_rd_step < pk_lane_n) & (pk_count_next <= ROOM_CAND)) |
+                                     ((pk_rd_step == pk_lane_n) & (pk_count_next <= ROOM_TRL)));
+        end
+      end
 
       always @(*) begin
         pk_trailer                                    = {WORD_W{1'b0}};
@@ -352,17 +364,17 @@ module avp_pack (
         .DEPTH(OFIFO),
         .WIDTH(WORD_W)
       ) u_ofifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .test_en   (test_en),
-        .of_wr_en  (pk_wr_en),
-        .of_wr_data(pk_is_trl ? pk_trailer : pk_rdata),
-        .of_wr_last(pk_is_trl),
-        .of_count  (pk_count),
-        .of_tdata  (m_tdata[lane*WORD_W+:WORD_W]),
-        .of_tvalid (m_tvalid[lane]),
-        .of_tready (m_tready[lane]),
-        .of_tlast  (m_tlast[lane])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .test_en      (test_en),
+        .of_wr_en     (pk_wr_en),
+        .of_wr_data   (pk_is_trl ? pk_trailer : pk_rdata),
+        .of_wr_last   (pk_is_trl),
+        .of_count_next(pk_count_next),
+        .of_tdata     (m_tdata[lane*WORD_W+:WORD_W]),
+        .of_tvalid    (m_tvalid[lane]),
+        .of_tready    (m_tready[lane]),
+        .of_tlast     (m_tlast[lane])
       );
 
       // SUSTAINED BACKPRESSURE

@@ -12,7 +12,8 @@ module avp_axis_buf_chk #(
   input logic             out_last,
   input logic             out_valid,
   input logic             out_ready,
-  input logic             skid_v
+  input logic             skid_v,
+  input logic             skid_arm
 );
 
   wire            push = in_valid && in_ready;
@@ -52,6 +53,9 @@ module avp_axis_buf_chk #(
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> {out_last, out_data} == expect_word[0])
   else $error("buffer presents a word out of order");
+
+  a_skid_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_arm == (in_ready && out_valid));
 
   a_skid_behind_head :
   assert property (@(posedge clk) disable iff (!rst_n) skid_v |-> out_valid);

@@ -187,7 +187,7 @@ module avp_pack_fv #(
   // PER LANE
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     wire               write     = dut.g_lane[lane].pk_wr_en;
-    wire [OCNT_W-1:0]  count     = dut.g_lane[lane].pk_count;
+    wire [OCNT_W-1:0]  count     = dut.g_lane[lane].u_ofifo.of_count;
     wire               is_cand   = dut.g_lane[lane].pk_is_cand;
     wire               is_trl    = dut.g_lane[lane].pk_is_trl;
     wire [WORD_W-1:0]  in_word   = dut.g_lane[lane].u_ofifo.of_wr_data;
