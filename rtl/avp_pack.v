@@ -2,7 +2,6 @@
 module avp_pack (
   clk,
   rst_n,
-  test_en,
   so_dr_v,
   so_dr_tag,
   so_dr_pair,
@@ -68,7 +67,6 @@ module avp_pack (
 
   input wire clk;
   input wire rst_n;
-  input wire test_en;
   input wire so_dr_v;
   input wire [TAG_W-1:0] so_dr_tag;
   input wire [PAIR_W-1:0] so_dr_pair;
@@ -129,6 +127,9 @@ module avp_pack (
   wire [         ADDR_W-1:0] pk_raddr;
 
   wire                       pk_unused = &{1'b0, cfg_rec_flat, sq_stat_flat};
+
+  // The unit has no scan input, so the clock gates never bypass their enable
+  wire                       test_en = 1'b0;
 
   // STATUS TABLE
   always @(posedge clk or negedge rst_n) begin

@@ -734,7 +734,6 @@ module avp_top (
   avp_pack u_pack (
     .clk         (clk),
     .rst_n       (sys_rst_n),
-    .test_en     (dft_test_en),
     .cfg_rec_flat(cfg_rec_flat),
     .cfg_bp_limit(cfg_bp_limit),
     .sq_stat_flat(sq_stat_flat),

@@ -100,7 +100,6 @@ class Bench:
         dut.sq_stat_flat.value = 0
         dut.cfg_rec_flat.value = 0
         dut.cfg_bp_limit.value = self.limit
-        dut.test_en.value = 0
         dut.m_tready.value = 0
         # A real falling edge, so the asynchronous reset acts before the first clock.
         dut.rst_n.value = 1
