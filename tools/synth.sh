@@ -43,6 +43,17 @@ status=0
 SYNTH_LIBS="${libs[*]}" SYNTH_THREADS=${SYNTH_THREADS:-4} \
   gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$out" "$@" > "$out/synth.log" 2>&1 || status=$?
 
+# PORT TO PORT PATHS
+# gatesyn writes one Endpoint line per path, or "no path is found".
+port_paths=unknown
+if [ -f "$out/paths_port_to_port.txt" ]; then
+  if grep -q '^no path is found' "$out/paths_port_to_port.txt"; then
+    port_paths=0
+  elif grep -q '^Endpoint ' "$out/paths_port_to_port.txt"; then
+    port_paths=$(grep -c '^Endpoint ' "$out/paths_port_to_port.txt")
+  fi
+fi
+
 # SUMMARY
 summary=$(grep -E '^Note: \[FLOW-040\]' "$out/synth.log" | tail -n 1 || true)
 latest=$(grep -E '^Note: \[FLOW-046\]' "$out/synth.log" | tail -n 1 || true)
@@ -56,6 +67,7 @@ latest=$(grep -E '^Note: \[FLOW-046\]' "$out/synth.log" | tail -n 1 || true)
   if [ -f "$out/worst_slack.txt" ]; then
     echo "worst slack, ideal clock: $(tr -s ' \n' ' ' < "$out/worst_slack.txt")"
   fi
+  echo "input to output paths: $port_paths"
 } > "$out/report.txt"
 # WORST ENDPOINTS, AND THE WORST OF EACH UNIT
 if [ -f "$out/paths_end.txt" ]; then
@@ -77,5 +89,10 @@ if [ -f "$out/paths_worst10.txt" ]; then
 fi
 if [ "$status" -ne 0 ] || [ -z "$summary" ]; then
   echo "synth: failed, see $out/synth.log" >&2
+  exit 1
+fi
+# The full design registers every port, so make synth asks for no such path.
+if [ "${SYNTH_NO_PORT_PATHS:-0}" = 1 ] && [ "$port_paths" != 0 ]; then
+  echo "synth: input to output paths: $port_paths, see $out/paths_port_to_port.txt" >&2
   exit 1
 fi

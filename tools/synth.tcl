@@ -55,6 +55,8 @@ report_cell_usage > $out/cells.txt
 report_worst_slack -max > $out/worst_slack.txt
 report_checks -group_count 5000 -format end > $out/paths_end.txt
 report_checks -group_count 10 > $out/paths.txt
+# Paths from an input port to an output port, with no register between
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -format end -group_count 1000 > $out/paths_port_to_port.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
 write_netlist $out/$top.v

@@ -13,7 +13,7 @@ elab:
 # SYNTHESIS
 .PHONY: synth
 synth:
-	bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
+	SYNTH_NO_PORT_PATHS=1 bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
 # The full-size netlist for the gate-level targets
 SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
