@@ -95,7 +95,8 @@ record ``tag`` in the cycle the region opens, and every unit reads its fields
 from the record of the region it is working on (``cfg_rec_flat``, eight
 records of ``AVP_REC_W`` bits, layout in ``avp_rec.vh``). At H the receiver
 presents the region's status (``AVP_RST_*`` fields) and the sequencer keeps it
-per tag in ``sq_stat_flat`` until the tag is reused eight regions later.
+per tag in ``sq_stat_flat`` from H + 2 until the tag is reused eight regions
+later.
 
 Schedule
 --------
@@ -111,7 +112,9 @@ All offsets are exact and the same in every mode. Strobes come from
    * - up to H - 1
      - Last store and histogram write of the region
    * - H
-     - Receiver status valid, ``sq_stat`` written
+     - Receiver status valid
+   * - H + 1
+     - ``sq_stat`` written
    * - H + 1 .. H + 8
      - Histogram readout, 32 bins per cycle from each bank (strobe ``vtx``)
    * - H + 17
@@ -157,7 +160,9 @@ Sequencer strobes
 
 ``avp_seq`` takes ``rx_stat_valid`` (which marks H) and gives each strobe as a
 one-cycle ``sq_<name>_v`` with ``sq_<name>_tag``. It also keeps
-``sq_stat_flat`` (eight status words of ``AVP_RST_W`` bits, written at H).
+``sq_stat_flat`` (eight status words of ``AVP_RST_W`` bits, written in H + 1
+from a copy staged at H, so that the clock gate of the table opens on a
+register).
 
 .. list-table::
    :header-rows: 1

@@ -268,13 +268,45 @@ module avp_seq (
   end
 
   // REGION STATUS BY TAG
-  // Written once per region at H, so the table is clocked only then.
-  integer tag;
+  // The status is staged for one cycle and written into its tag at H + 1,
+  // long before the first reader at H + 18, so the gate of the table opens on
+  // registers. The table is written once per region.
+  integer              tag;
+  reg                  stat_v_q;
+  reg     [ TAG_W-1:0] stat_tag_q;
+  reg     [STAT_W-1:0] stat_q;
+  wire                 stage_gclk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_v_q   <= 1'b0;
+      stat_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      stat_v_q <= rx_stat_valid;
+      if (rx_stat_valid) begin
+        stat_tag_q <= rx_stat_tag;
+      end
+    end
+  end
+
+  avp_clock_gate u_gate_stage (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (rx_stat_valid),
+    .test_en(1'b0),
+    .gclk   (stage_gclk)
+  );
+
+  always @(posedge stage_gclk) begin
+    if (rx_stat_valid) begin
+      stat_q <= rx_stat;
+    end
+  end
 
   avp_clock_gate u_gate_stat (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (init_q | rx_stat_valid),
+    .en     (init_q | stat_v_q),
     .test_en(1'b0),
     .gclk   (stat_gclk)
   );
@@ -282,10 +314,10 @@ module avp_seq (
   always @(posedge stat_gclk or negedge rst_n) begin
     if (!rst_n) begin
       sq_stat_flat <= {(TAGS * STAT_W) {1'b0}};
-    end else if (rx_stat_valid) begin
+    end else if (stat_v_q) begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        if (rx_stat_tag == tag[TAG_W-1:0]) begin
-          sq_stat_flat[tag*STAT_W+:STAT_W] <= rx_stat;
+        if (stat_tag_q == tag[TAG_W-1:0]) begin
+          sq_stat_flat[tag*STAT_W+:STAT_W] <= stat_q;
         end
       end
     end
