@@ -557,13 +557,20 @@ the cycle back inside the unit, with every schedule offset unchanged.
 
 A clock gate latch opens in the low phase, so its enable must settle half a
 cycle after the edge. The gates of these units take their enables from
-registers, or straight from an input port with no logic in front of the
-latch. The row gates of the first engine stages and the column operand delay of
-the pair array are the exception, because they take the enable of the beat at
-the array input. They have no reset of their own, because their enables are low in
-reset, and a reset on the latch would put the reset net on every enable path.
-The registers of a large bank do not test the enable again behind the gate,
-which would load the enable with every flip-flop of the bank.
+registers, or straight from an input port with no logic in front of the latch.
+The gates have no reset of their own, because their enables are low in reset,
+and a reset on the latch would put the reset net on every enable path. The
+registers of a large bank do not test the enable again behind the gate, which
+would load the enable with every flip-flop of the bank.
+
+In the pair array, stage 1 of every row has a gate of its own on the row's
+``pw_row_en`` bit, and stage 1 of the column operand delay has one on
+``pw_array_en``. Stages 2 to 5 are gated on the registered enables of the
+beats they hold. A stage 1 register can therefore load in a cycle without a
+beat for its row, and that value is never used, because stage 2 and the
+output follow the registered enable. The stage 1 gates take no test enable,
+because its OR would be the only logic between the port and the latch, and
+the design has no scan chain.
 
 Buffers
 -------

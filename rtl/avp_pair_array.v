@@ -137,35 +137,50 @@ module avp_pair_array (
   // ARRAY ENABLE ALONG THE PIPELINE
   wire                   array_en = bc_beat_v && pw_array_en;
   reg  [OPERAND_LAT-1:1] array_en_pipe;
-  wire [OPERAND_LAT-1:0] array_en_at = {array_en_pipe, array_en};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       array_en_pipe <= {(OPERAND_LAT - 1) {1'b0}};
     end else begin
-      array_en_pipe <= array_en_at[OPERAND_LAT-2:0];
+      array_en_pipe <= {array_en_pipe[OPERAND_LAT-2:1], array_en};
     end
   end
 
   // SHARED OPERAND DELAY
   // Column pT squared and the region cone and floor are delayed once here and fanned out to
-  // every row, so no engine carries them through its first five stages.
+  // every row, so no engine carries them through its first five stages. The first stage is
+  // gated on the array enable port alone, with no test enable, to keep logic out of the latch
+  // path, as in the rows.
   localparam integer OPERAND_W = COLS * PT2_W + 2 * CONE2_W;
 
+  wire clk_operand_capture;
   wire clk_operand;
+
+  avp_clock_gate u_gate_operand_capture (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (pw_array_en),
+    .test_en(1'b0),
+    .gclk   (clk_operand_capture)
+  );
 
   avp_clock_gate u_gate_operand (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (|array_en_at),
+    .en     (|array_en_pipe),
     .test_en(test_en_q),
     .gclk   (clk_operand)
   );
 
-  reg [OPERAND_LAT*OPERAND_W-1:0] operand_pipe;
+  reg [                    OPERAND_W-1:0] operand_s1;
+  reg [OPERAND_LAT*OPERAND_W-1:OPERAND_W] operand_pipe;
+
+  always @(posedge clk_operand_capture) begin
+    operand_s1 <= {bc_col_pt2, bc_cone2, bc_floor2};
+  end
 
   always @(posedge clk_operand) begin
-    operand_pipe <= {operand_pipe[(OPERAND_LAT-1)*OPERAND_W-1:0], bc_col_pt2, bc_cone2, bc_floor2};
+    operand_pipe <= {operand_pipe[(OPERAND_LAT-1)*OPERAND_W-1:OPERAND_W], operand_s1};
   end
 
   wire [     OPERAND_W-1:0] operand_s5 = operand_pipe[(OPERAND_LAT-1)*OPERAND_W+:OPERAND_W];
@@ -196,6 +211,7 @@ module avp_pair_array (
         .clk          (clk),
         .rst_n        (rst_n),
         .test_en      (test_en_q),
+        .pr_capture_en(pw_row_en[row]),
         .pr_en        (array_en && pw_row_en[row]),
         .pr_row_v     (bc_row_v[row]),
         .pr_row_eta   (bc_row_eta[row*ETA_W+:ETA_W]),

@@ -1,5 +1,6 @@
 // Pair engine, one row slot against one neighbor entry, ten stages
 module avp_pair_engine (
+  clk_capture,
   clk_front,
   clk_back,
   rst_n,
@@ -62,7 +63,8 @@ module avp_pair_engine (
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
   localparam [K_W-1:0] TERM_OFS = AVP_TERM_SHIFT_OFS[K_W-1:0];
 
-  input wire clk_front;  // stages 1 to 5
+  input wire clk_capture;  // stage 1
+  input wire clk_front;  // stages 2 to 5
   input wire clk_back;  // stages 6 to 10
   input wire rst_n;
   input wire pe_row_v;
@@ -102,7 +104,7 @@ module avp_pair_engine (
   reg signed [PHI_W-1:0] row_phi_s1;
   reg signed [PHI_W-1:0] col_phi_s1;
 
-  always @(posedge clk_front or negedge rst_n) begin
+  always @(posedge clk_capture or negedge rst_n) begin
     if (!rst_n) begin
       active_s1 <= 1'b0;
     end else begin
@@ -110,7 +112,7 @@ module avp_pair_engine (
     end
   end
 
-  always @(posedge clk_front) begin
+  always @(posedge clk_capture) begin
     if (pe_active) begin
       row_eta_s1 <= pe_row_eta;
       col_eta_s1 <= pe_col_eta;

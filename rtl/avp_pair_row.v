@@ -3,6 +3,7 @@ module avp_pair_row (
   clk,
   rst_n,
   test_en,
+  pr_capture_en,
   pr_en,
   pr_row_v,
   pr_row_eta,
@@ -52,6 +53,7 @@ module avp_pair_row (
   input wire clk;
   input wire rst_n;
   input wire test_en;
+  input wire pr_capture_en;  // stage 1 gate, high at least whenever pr_en is
   input wire pr_en;
   input wire pr_row_v;
   input wire [ETA_W-1:0] pr_row_eta;
@@ -88,14 +90,27 @@ module avp_pair_row (
   assign pr_en_out = en_pipe[ROW_LAT];
 
   // STAGE GROUP CLOCK GATES
+  // Stage 1 has a gate of its own, enabled from the port with no logic in front of the latch.
+  // It may load in a cycle without pr_en, and that content is never used, because the later
+  // stages and the output follow pr_en. The gate takes no test enable, whose OR would be the
+  // only logic on that path, and the design has no scan chain.
+  wire clk_capture;
   wire clk_front;
   wire clk_back;
   wire clk_tree;
 
+  avp_clock_gate u_gate_capture (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (pr_capture_en),
+    .test_en(1'b0),
+    .gclk   (clk_capture)
+  );
+
   avp_clock_gate u_gate_front (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (|en_at[FRONT_LAT-1:0]),
+    .en     (|en_pipe[FRONT_LAT-1:1]),
     .test_en(test_en),
     .gclk   (clk_front)
   );
@@ -134,6 +149,7 @@ module avp_pair_row (
           .PT2_W  (PT2_W),
           .SUM_W  (SUM_W)
         ) u_engine (
+          .clk_capture  (clk_capture),
           .clk_front    (clk_front),
           .clk_back     (clk_back),
           .rst_n        (rst_n),

@@ -1,6 +1,6 @@
 # Pair engine alone, 450 MHz, times in ps
 set period 2222
-create_clock -name clk -period $period [get_ports {clk_front clk_back}]
+create_clock -name clk -period $period [get_ports {clk_capture clk_front clk_back}]
 set_clock_uncertainty 100 [get_clocks clk]
 
 # The row operands come straight from the scheduler registers through the array fan-out

@@ -1,4 +1,4 @@
-// Engine under test with both stage groups on one clock
+// Engine under test with every stage group on one clock
 module tb_pair_engine (
   clk,
   rst_n,
@@ -42,6 +42,7 @@ module tb_pair_engine (
   output wire pe_incone_s10;
 
   avp_pair_engine u_dut (
+    .clk_capture(clk),
     .clk_front(clk),
     .clk_back(clk),
     .rst_n(rst_n),
