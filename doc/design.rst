@@ -634,9 +634,10 @@ valid neighbor. ``avp_power`` forms the row enables from ``bc_row_v`` and
 entries, and in bypass. ASAP7 has no enable flop, so each store bank, histogram
 set, neighbor and neutral buffer and group of holding FIFO entries has its own
 clock gate, enabled only in write or clear cycles. So do the region records of
-``avp_config``, the read words of the event store, the placed pileup and
-charged words of the broadcaster, and the entries and insertion batch of the
-sorter array, which are clocked only in cycles that load them. The sorter array
+``avp_config``, the input lanes and read words of the event store, the placed
+pileup and charged words of the broadcaster, and the entries and insertion
+batch of the sorter array, which are clocked only in cycles that load them.
+Each input lane of the store loads on its own write enable. The sorter array
 entries load only while a batch holds a valid item, because without one every
 entry selects itself. Each RAM macro is clocked only in cycles that read or
 write it. The pileup estimator gates its sample pipeline and each sum set in

@@ -54,8 +54,8 @@ module avp_event_store (
 
   // WRITE INPUT REGISTER
   reg     [       LANES-1:0] st_we_s1;
-  reg     [ LANES*IDX_W-1:0] st_addr_s1;
-  reg     [LANES*DATA_W-1:0] st_data_s1;
+  wire    [ LANES*IDX_W-1:0] st_addr_s1;
+  wire    [LANES*DATA_W-1:0] st_data_s1;
   reg                        st_bank_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -67,17 +67,47 @@ module avp_event_store (
   end
 
   always @(posedge clk) begin
-    st_addr_s1 <= rx_st_addr;
-    st_data_s1 <= rx_st_data;
     st_bank_s1 <= rx_st_bank;
   end
 
+  // Each lane loads its address and data only with its own write enable, through a gate whose
+  // latch takes the enable port with no logic in front of it. The ports come straight from
+  // registers of the receiver on the free-running clock.
+  genvar in_lane;
+
+  generate
+    for (in_lane = 0; in_lane < LANES; in_lane = in_lane + 1) begin : g_in
+      wire              in_gclk;
+      reg  [ IDX_W-1:0] addr_q;
+      reg  [DATA_W-1:0] data_q;
+
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (rx_st_we[in_lane]),
+        .test_en(1'b0),
+        .gclk   (in_gclk)
+      );
+
+      always @(posedge in_gclk) begin
+        addr_q <= rx_st_addr[in_lane*IDX_W+:IDX_W];
+        data_q <= rx_st_data[in_lane*DATA_W+:DATA_W];
+      end
+
+      assign st_addr_s1[in_lane*IDX_W+:IDX_W]   = addr_q;
+      assign st_data_s1[in_lane*DATA_W+:DATA_W] = data_q;
+    end
+  endgenerate
+
   // ADDRESS DECODE
+  // A lane without a write decodes to zero by selection, not by shifting a zero, because its
+  // address register is unknown in simulation until the lane first writes.
   reg [LANES*NCAND-1:0] st_onehot;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      st_onehot[lane*NCAND+:NCAND] = {{(NCAND - 1) {1'b0}}, st_we_s1[lane]} << st_addr_s1[lane*IDX_W+:IDX_W];
+      st_onehot[lane*NCAND+:NCAND] = st_we_s1[lane] ?
+        {{(NCAND - 1) {1'b0}}, 1'b1} << st_addr_s1[lane*IDX_W+:IDX_W] : {NCAND{1'b0}};
     end
   end
 
