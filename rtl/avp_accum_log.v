@@ -74,18 +74,10 @@ module avp_accum_log (
   reg                      in_first_q;
   reg                      in_last_q;
   reg     [      ROWS-1:0] in_incone_q;
-  reg     [      ROWS-1:0] in_load_q;  // first beat, or row sum or in-cone bit not zero
+  reg     [      ROWS-1:0] in_load_q;  // first beat, or a pair of the row in the cone
   reg     [    GROUPS-1:0] in_group_sel_q;
-  reg     [ROWS*SUM_W-1:0] in_sum_q;
-  reg     [      ROWS-1:0] in_used;
-  integer                  in_row;
+  wire    [ROWS*SUM_W-1:0] in_sum_q;
   integer                  in_group;
-
-  always @(*) begin
-    for (in_row = 0; in_row < ROWS; in_row = in_row + 1) begin
-      in_used[in_row] = ar_row_incone[in_row] || (ar_row_sum[in_row*SUM_W+:SUM_W] != {SUM_W{1'b0}});
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,27 +96,37 @@ module avp_accum_log (
       in_first_q  <= ar_first;
       in_last_q   <= ar_last;
       in_incone_q <= ar_row_incone;
-      in_load_q   <= (in_used | {ROWS{ar_first}}) & {ROWS{ar_v}};
+      in_load_q   <= (ar_row_incone | {ROWS{ar_first}}) & {ROWS{ar_v}};
       for (in_group = 0; in_group < GROUPS; in_group = in_group + 1) begin
         in_group_sel_q[in_group] <= (ar_group == in_group[GROUP_W-1:0]);
       end
     end
   end
 
-  // The gate enable comes straight from the port, with nothing in front of the latch
-  wire in_gclk;
+  // Each row sum loads only with its in-cone bit, through a gate that takes the port with nothing
+  // in front of the latch. The array gives a zero sum to every row without a pair in the cone,
+  // so the slot takes zero in place of the held sum at the first beat of such a row.
+  genvar in_row;
+  generate
+    for (in_row = 0; in_row < ROWS; in_row = in_row + 1) begin : g_in
+      wire             in_gclk;
+      reg  [SUM_W-1:0] sum_q;
 
-  avp_clock_gate u_gate_in (
-    .clk    (clk),
-    .rst_n  (1'b1),
-    .en     (ar_v),
-    .test_en(1'b0),
-    .gclk   (in_gclk)
-  );
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (1'b1),
+        .en     (ar_row_incone[in_row]),
+        .test_en(1'b0),
+        .gclk   (in_gclk)
+      );
 
-  always @(posedge in_gclk) begin
-    in_sum_q <= ar_row_sum;
-  end
+      always @(posedge in_gclk) begin
+        sum_q <= ar_row_sum[in_row*SUM_W+:SUM_W];
+      end
+
+      assign in_sum_q[in_row*SUM_W+:SUM_W] = sum_q;
+    end
+  endgenerate
 
   // SLOT SUMS
   // A slot loads at the first beat of its group, so that it never keeps the previous region,
@@ -180,8 +182,8 @@ module avp_accum_log (
         // mux out of this loop. Terms are never negative, so the result is the same.
         always @(posedge slot_gclk) begin
           if (in_first_q) begin
-            low_q    <= row_low;
-            high_q   <= row_high;
+            low_q    <= row_low & {LOW_W{in_incone_q[r]}};
+            high_q   <= row_high & {HIGH_W{in_incone_q[r]}};
             carry_q  <= 1'b0;
             over_q   <= 1'b0;
             incone_q <= in_incone_q[r];

@@ -73,6 +73,11 @@ module avp_pair_array_chk #(
       a_idle_row_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
         ready && ar_v && !part_then[row] |-> (ar_row_sum[row*SUM_W+:SUM_W] == '0) && !ar_row_incone[row]);
+
+      // The accumulators load a row sum only with its in-cone bit
+      a_sum_needs_incone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ar_v && (ar_row_sum[row*SUM_W+:SUM_W] != '0) |-> ar_row_incone[row]);
     end
   endgenerate
 

@@ -38,8 +38,10 @@ def make_group(rng, mode="mixed", enable_prob=0.8, incone_prob=0.7):
                 sums.append(0)
                 incone.append(0)
                 continue
-            sums.append(0 if rng.random() < 0.1 else random_row_sum(rng, mode))
-            incone.append(int(rng.random() < incone_prob))
+            # The array gives a non-zero row sum only with a pair in the cone
+            hit = rng.random() < incone_prob
+            sums.append(0 if not hit or rng.random() < 0.1 else random_row_sum(rng, mode))
+            incone.append(int(hit))
         beats.append((sums, incone))
     return beats
 
@@ -185,7 +187,7 @@ async def test_load_at_first_beat(dut):
     rng = random.Random(503)
     full = [make_group(rng, mode="large", enable_prob=1.0, incone_prob=1.0) for _ in range(ref.GROUPS)]
     gated = [make_group(rng, enable_prob=0.0) for _ in range(ref.GROUPS)]
-    partial = [make_group(rng, enable_prob=0.5, incone_prob=0.0) for _ in range(ref.GROUPS)]
+    partial = [make_group(rng, enable_prob=0.5, incone_prob=0.5) for _ in range(ref.GROUPS)]
     regions = [full, gated, full, partial, gated]
     await run_regions(dut, regions, [0, 5, 0, 0, 0])
     pairs = [pair for groups in (gated,) for beats in groups for pair in ref.group_alphas(beats)]
