@@ -21,7 +21,7 @@ module avp_chg_fifo (
 
   parameter integer DEPTH = AVP_CHG_FIFO;
   parameter integer PUSH = AVP_COLS;  // banks, a power of two dividing DEPTH
-  parameter integer POP = 4;
+  parameter integer POP = 4;  // at most PUSH / 2
   parameter integer TAG_W = AVP_TAG_W;
   parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
@@ -53,40 +53,45 @@ module avp_chg_fifo (
   output reg [CNT_W-1:0] cf_count;
 
   // POINTERS
-  reg     [     BANK_W-1:0] cf_wr_bank;
-  reg     [      ROW_W-1:0] cf_wr_row;
-  reg     [     BANK_W-1:0] cf_rd_bank;
-  reg     [      ROW_W-1:0] cf_rd_row;
+  reg     [      BANK_W-1:0] cf_wr_bank;
+  reg     [       ROW_W-1:0] cf_wr_row;
+  reg     [      BANK_W-1:0] cf_rd_bank;
+  reg     [       ROW_W-1:0] cf_rd_row;
 
   // STORAGE
-  wire    [DEPTH*ENT_W-1:0] cf_store;
-  wire    [       ROWS-1:0] cf_row_gclk;
-  reg     [       ROWS-1:0] cf_row_en;
+  wire    [ DEPTH*ENT_W-1:0] cf_store;
+  wire    [        ROWS-1:0] cf_row_gclk;
+  reg     [        ROWS-1:0] cf_row_en;
 
   // WRITE SIDE
-  reg     [       PUSH-1:0] cf_bank_we;
-  reg     [ ROW_W*PUSH-1:0] cf_bank_wrow;
-  reg     [ ENT_W*PUSH-1:0] cf_bank_wdata;
-  reg     [     BANK_W-1:0] cf_offset;
-  reg     [      ROW_W-1:0] cf_wr_row_next;
+  reg     [        PUSH-1:0] cf_bank_we;
+  reg     [  ROW_W*PUSH-1:0] cf_bank_wrow;
+  reg     [  ENT_W*PUSH-1:0] cf_bank_wdata;
+  reg     [      BANK_W-1:0] cf_offset;
+  reg     [       ROW_W-1:0] cf_wr_row_next;
 
   // READ SIDE
-  reg     [ ENT_W*PUSH-1:0] cf_bank_rdata;
-  reg     [      ROW_W-1:0] cf_bank_rrow;
-  reg     [      ROW_W-1:0] cf_rd_row_next;
-  reg     [     BANK_W-1:0] cf_head_bank;
-  reg     [      ENT_W-1:0] cf_head;
-  reg                       cf_run;
+  reg     [  ENT_W*PUSH-1:0] cf_bank_rdata;
+  reg     [  ROW_W*PUSH-1:0] cf_bank_rrow;
+  reg     [       ROW_W-1:0] cf_rd_row_next;
+  reg     [      BANK_W-1:0] cf_head_bank;
+  reg     [IDX_W+DATA_W-1:0] cf_head;
+  reg                        cf_run;
+
+  // HEAD TAGS
+  reg     [  TAG_W*PUSH-1:0] cf_bank_tag;  // tag at the read row of each bank
+  reg     [  TAG_W*PUSH-1:0] cf_bank_tag_next;
+  reg     [       TAG_W-1:0] cf_head_tag;
 
   // POINTER UPDATE
-  reg     [       BANK_W:0] cf_wr_sum;
-  reg     [       BANK_W:0] cf_rd_sum;
-  reg     [      CNT_W-1:0] cf_count_push;
-  reg     [      CNT_W-1:0] cf_count_next;
+  reg     [        BANK_W:0] cf_wr_sum;
+  reg     [        BANK_W:0] cf_rd_sum;
+  reg     [       CNT_W-1:0] cf_base;  // count before the pops of the last cycle
+  reg     [        QN_W-1:0] cf_popped;
 
-  integer                   b;
-  integer                   j;
-  integer                   k;
+  integer                    b;
+  integer                    j;
+  integer                    k;
 
   always @(*) begin
     cf_wr_row_next = (cf_wr_row == ROW_LAST) ? {ROW_W{1'b0}} : cf_wr_row + 1'b1;
@@ -149,12 +154,35 @@ module avp_chg_fifo (
   always @(*) begin
     cf_bank_rdata = {ENT_W * PUSH{1'b0}};
     for (b = 0; b < PUSH; b = b + 1) begin
-      cf_bank_rrow = (b[BANK_W-1:0] >= cf_rd_bank) ? cf_rd_row : cf_rd_row_next;
+      cf_bank_rrow[b*ROW_W+:ROW_W] = (b[BANK_W-1:0] >= cf_rd_bank) ? cf_rd_row : cf_rd_row_next;
       for (j = 0; j < ROWS; j = j + 1) begin
-        if (cf_bank_rrow == j[ROW_W-1:0]) begin
+        if (cf_bank_rrow[b*ROW_W+:ROW_W] == j[ROW_W-1:0]) begin
           cf_bank_rdata[b*ENT_W+:ENT_W] = cf_store[(j*PUSH+b)*ENT_W+:ENT_W];
         end
       end
+    end
+  end
+
+  // HEAD TAGS
+  // The read rows cover the PUSH entries from the head, and a pop moves the
+  // head by at most PUSH / 2, so the next heads are among them. Their tags
+  // are registered with this cycle's writes folded in, which keeps the row
+  // select and the tag compare out of the pop and count path.
+  always @(*) begin
+    for (b = 0; b < PUSH; b = b + 1) begin
+      if (cf_bank_we[b] && cf_bank_wrow[b*ROW_W+:ROW_W] == cf_bank_rrow[b*ROW_W+:ROW_W]) begin
+        cf_bank_tag_next[b*TAG_W+:TAG_W] = cf_push_tag;
+      end else begin
+        cf_bank_tag_next[b*TAG_W+:TAG_W] = cf_bank_rdata[b*ENT_W+ENT_W-TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_bank_tag <= {TAG_W * PUSH{1'b0}};
+    end else begin
+      cf_bank_tag <= cf_bank_tag_next;
     end
   end
 
@@ -167,8 +195,9 @@ module avp_chg_fifo (
     cf_run      = cf_pop_en;
     for (j = 0; j < POP; j = j + 1) begin
       cf_head_bank                  = cf_rd_bank + j[BANK_W-1:0];
-      cf_head                       = cf_bank_rdata[cf_head_bank*ENT_W+:ENT_W];
-      cf_run                        = cf_run && (cf_count > j[CNT_W-1:0]) && (cf_head[ENT_W-1-:TAG_W] == cf_pop_tag);
+      cf_head                       = cf_bank_rdata[cf_head_bank*ENT_W+:IDX_W+DATA_W];
+      cf_head_tag                   = cf_bank_tag[cf_head_bank*TAG_W+:TAG_W];
+      cf_run                        = cf_run && (cf_count > j[CNT_W-1:0]) && (cf_head_tag == cf_pop_tag);
       cf_pop_v[j]                   = cf_run;
       cf_pop_word[j*DATA_W+:DATA_W] = cf_head[DATA_W-1:0];
       cf_pop_idx[j*IDX_W+:IDX_W]    = cf_head[DATA_W+:IDX_W];
@@ -179,18 +208,16 @@ module avp_chg_fifo (
   end
 
   // POINTERS AND COUNT
-  // The pop bits settle last, at the end of the read select and tag compare.
-  // Each read bank and count they can lead to is formed beforehand, so the
-  // pop bits only steer a mux with the last pop bit on its final level.
+  // The pop bits settle last, at the end of the tag compare. They are
+  // registered as they are, and the count is taken from the count before
+  // the pop in the next cycle, so no adder follows them.
   always @(*) begin
-    cf_wr_sum     = {1'b0, cf_wr_bank} + cf_push_n;
-    cf_count_push = cf_count + {{(CNT_W - PN_W) {1'b0}}, cf_push_n};
-    cf_rd_sum     = {1'b0, cf_rd_bank};
-    cf_count_next = cf_count_push;
+    cf_wr_sum = {1'b0, cf_wr_bank} + cf_push_n;
+    cf_count  = cf_base - {{(CNT_W - QN_W) {1'b0}}, cf_popped};
+    cf_rd_sum = {1'b0, cf_rd_bank};
     for (j = 0; j < POP; j = j + 1) begin
       if (cf_pop_v[j]) begin
-        cf_rd_sum     = {1'b0, cf_rd_bank} + j[BANK_W:0] + 1'b1;
-        cf_count_next = cf_count_push - j[CNT_W-1:0] - 1'b1;
+        cf_rd_sum = {1'b0, cf_rd_bank} + j[BANK_W:0] + 1'b1;
       end
     end
   end
@@ -201,7 +228,8 @@ module avp_chg_fifo (
       cf_wr_row  <= {ROW_W{1'b0}};
       cf_rd_bank <= {BANK_W{1'b0}};
       cf_rd_row  <= {ROW_W{1'b0}};
-      cf_count   <= {CNT_W{1'b0}};
+      cf_base    <= {CNT_W{1'b0}};
+      cf_popped  <= {QN_W{1'b0}};
     end else begin
       cf_wr_bank <= cf_wr_sum[BANK_W-1:0];
       if (cf_wr_sum[BANK_W]) begin
@@ -211,7 +239,8 @@ module avp_chg_fifo (
       if (cf_rd_sum[BANK_W]) begin
         cf_rd_row <= cf_rd_row_next;
       end
-      cf_count <= cf_count_next;
+      cf_base   <= cf_count + {{(CNT_W - PN_W) {1'b0}}, cf_push_n};
+      cf_popped <= cf_pop_n;
     end
   end
 
