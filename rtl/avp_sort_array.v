@@ -50,12 +50,14 @@ module avp_sort_array (
   // RAW COMPARE BITS AND LAST MOVE
   reg     [   KMAX*INS-1:0] sa_cmp_arr_s4;  // [j*INS+k] item k beats the entry that was at j
   reg     [    INS*INS-1:0] sa_cmp_new_s4;  // [m*INS+k] item k beats item m of the last batch
-  reg     [   KMAX*SRC-1:0] sa_move;  // source of each entry in the last update
+  reg     [   KMAX*SRC-1:0] sa_move;  // source of each entry in the last batch update
+  reg                       sa_moved;  // last update inserted a batch
 
   reg     [   KMAX*INS-1:0] sa_cmp_arr;
   reg     [    INS*INS-1:0] sa_cmp_new;
   reg     [   KMAX*INS-1:0] sa_beat;
   reg     [   KMAX*SRC-1:0] sa_take;
+  reg     [   KMAX*SRC-1:0] sa_last_move;
   reg     [       KMAX-1:0] sa_next_v;
   reg     [ KMAX*KEY_W-1:0] sa_next_key;
   reg     [ KMAX*IDX_W-1:0] sa_next_idx;
@@ -120,17 +122,27 @@ module avp_sort_array (
   // COMPARE BITS FOLLOW THE LAST MOVE
   // The batch was compared with the array as it stood before the last update,
   // so its bits are steered like the entries. This keeps the 24-bit compare out
-  // of the update loop, which then holds only the select.
+  // of the update loop, which then holds only the select. An update without a
+  // batch leaves every entry in place, and sa_move is not clocked for it.
+  always @(*) begin
+    for (p = 0; p < KMAX; p = p + 1) begin
+      sa_last_move[p*SRC] = sa_move[p*SRC] | ~sa_moved;
+      for (m = 1; m < SRC; m = m + 1) begin
+        sa_last_move[p*SRC+m] = sa_move[p*SRC+m] & sa_moved;
+      end
+    end
+  end
+
   always @(*) begin
     sa_beat = {KMAX * INS{1'b0}};
     for (p = 0; p < KMAX; p = p + 1) begin
       for (m = 0; m <= INS; m = m + 1) begin
-        if (p >= m && sa_move[p*SRC+m]) begin
+        if (p >= m && sa_last_move[p*SRC+m]) begin
           sa_beat[p*INS+:INS] = sa_beat[p*INS+:INS] | sa_cmp_arr_s4[(p-m)*INS+:INS];
         end
       end
       for (m = 0; m < INS; m = m + 1) begin
-        if (sa_move[p*SRC+INS+1+m]) begin
+        if (sa_last_move[p*SRC+INS+1+m]) begin
           sa_beat[p*INS+:INS] = sa_beat[p*INS+:INS] | sa_cmp_new_s4[m*INS+:INS];
         end
       end
@@ -195,13 +207,13 @@ module avp_sort_array (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sa_arr_v <= {KMAX{1'b0}};
-      sa_move  <= {KMAX{{(SRC - 1) {1'b0}}, 1'b1}};
+      sa_moved <= 1'b0;
     end else if (sa_clear) begin
       sa_arr_v <= {KMAX{1'b0}};
-      sa_move  <= {KMAX{{(SRC - 1) {1'b0}}, 1'b1}};
+      sa_moved <= 1'b0;
     end else begin
       sa_arr_v <= sa_next_v;
-      sa_move  <= sa_take;
+      sa_moved <= sa_busy;
     end
   end
 
@@ -216,9 +228,12 @@ module avp_sort_array (
   );
 
   always @(posedge sa_arr_gclk) begin
-    sa_arr_key  <= sa_next_key;
-    sa_arr_idx  <= sa_next_idx;
-    sa_arr_word <= sa_next_word;
+    if (sa_busy) begin
+      sa_arr_key  <= sa_next_key;
+      sa_arr_idx  <= sa_next_idx;
+      sa_arr_word <= sa_next_word;
+      sa_move     <= sa_take;
+    end
   end
 
 endmodule
