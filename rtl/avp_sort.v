@@ -62,6 +62,11 @@ module avp_sort (
   localparam [PASS_W-1:0] PASS_KMAX = KMAX_AT[PASS_W-1:0];
   localparam integer PAIR_LAST_AT = PAIRS - 1;
   localparam [PAIR_W-1:0] PAIR_LAST = PAIR_LAST_AT[PAIR_W-1:0];
+  localparam integer WIN_LAST_AT = WIN_LEN - 1;
+  localparam [WIN_W-1:0] WIN_LAST = WIN_LAST_AT[WIN_W-1:0];
+  localparam [WIN_W-1:0] WIN_FIRST = 1;
+  localparam integer CHG_POP_AT = CHG_POP;
+  localparam [QN_W-1:0] POP_FULL = CHG_POP_AT[QN_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -96,6 +101,16 @@ module avp_sort (
   reg     [          WIN_W-1:0] so_win_cnt;
   wire                          so_accept;
   wire    [          TAG_W-1:0] so_tag_now;
+  reg                           so_chg_done;  // charged of the window ran out
+  wire                          so_chg_open;
+  reg                           so_drain_now;
+
+  // PUSH STAGE
+  reg     [           CN_W-1:0] so_push_n;
+  reg     [          TAG_W-1:0] so_push_tag;
+  reg     [  CHG_IN*DATA_W-1:0] so_push_word;
+  reg     [   CHG_IN*IDX_W-1:0] so_push_idx;
+  wire                          so_push_gclk;
 
   // HOLDING FIFO
   wire    [        CHG_POP-1:0] so_pop_v;
@@ -114,7 +129,10 @@ module avp_sort (
   reg     [      INS*IDX_W-1:0] so_idx_s1;
   reg     [     INS*DATA_W-1:0] so_word_s1;
   reg     [         PASS_W-1:0] so_pass;
-  reg     [         PASS_W-1:0] so_in_n;
+  reg     [         PASS_W-1:0] so_s1_n;
+  wire                          so_s1_gclk;
+  wire                          so_s2_gclk;
+  wire                          so_s3_gclk;
 
   // BATCH SORT
   reg     [        INS*INS-1:0] so_first;  // [a*INS+b] item a goes ahead of item b
@@ -144,32 +162,73 @@ module avp_sort (
   reg     [          TAG_W-1:0] so_drain_tag_q;
   reg     [         PAIR_W-1:0] so_drain_pair;
   reg     [           KMAX-3:0] so_drain_v;
-  reg     [(KMAX-2)*DATA_W-1:0] so_drain_word;
+  wire    [(KMAX-2)*DATA_W-1:0] so_drain_word;
 
   integer                       a;
   integer                       b;
   integer                       r;
 
-  wire                          so_unused = &{1'b0, wt_tag, so_fifo_count, so_arr_busy};
+  // The drain strobe is formed from the window count, which keeps the input
+  // port off the wide output select. The checker compares the two.
+  wire                          so_unused = &{1'b0, wt_tag, so_arr_busy, sq_drain_v, sq_drain_tag};
 
   // WINDOW CONTROL
-  assign so_accept  = sq_sort_v | (so_win_open & (so_win_cnt < ACCEPT));
-  assign so_tag_now = sq_sort_v ? sq_sort_tag : so_win_tag;
+  assign so_accept   = sq_sort_v | (so_win_open & (so_win_cnt < ACCEPT));
+  assign so_tag_now  = sq_sort_v ? sq_sort_tag : so_win_tag;
+
+  // A region pushes all of its charged before its window opens, so once a
+  // cycle pops fewer than CHG_POP none of that tag is left in the FIFO.
+  assign so_chg_open = sq_sort_v | (so_win_open & (so_win_cnt < ACCEPT) & ~so_chg_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      so_win_open <= 1'b0;
-      so_win_tag  <= {TAG_W{1'b0}};
-      so_win_cnt  <= {WIN_W{1'b0}};
-    end else if (sq_sort_v) begin
-      so_win_open <= 1'b1;
-      so_win_tag  <= sq_sort_tag;
-      so_win_cnt  <= {{(WIN_W - 1) {1'b0}}, 1'b1};
-    end else if (so_win_open) begin
-      so_win_cnt <= so_win_cnt + 1'b1;
-      if (so_win_cnt >= ACCEPT) begin
-        so_win_open <= 1'b0;
+      so_win_open  <= 1'b0;
+      so_win_tag   <= {TAG_W{1'b0}};
+      so_win_cnt   <= {WIN_W{1'b0}};
+      so_chg_done  <= 1'b0;
+      so_drain_now <= 1'b0;
+    end else begin
+      so_drain_now <= so_win_open & (so_win_cnt == WIN_LAST);
+      if (so_chg_open) begin
+        so_chg_done <= (so_pop_n != POP_FULL);
       end
+      if (sq_sort_v) begin
+        so_win_open <= 1'b1;
+        so_win_tag  <= sq_sort_tag;
+        so_win_cnt  <= WIN_FIRST;
+      end else if (so_win_open) begin
+        so_win_cnt <= so_win_cnt + 1'b1;
+        if (so_win_cnt == WIN_LAST) begin
+          so_win_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PUSH STAGE
+  // The charged of the scheduler are registered ahead of the FIFO, which
+  // keeps the input port off the write enables of the FIFO entries.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      so_push_n <= {CN_W{1'b0}};
+    end else begin
+      so_push_n <= bc_chg_n;
+    end
+  end
+
+  avp_clock_gate u_gate_push (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (bc_chg_n != {CN_W{1'b0}}),
+    .test_en(test_en),
+    .gclk   (so_push_gclk)
+  );
+
+  always @(posedge so_push_gclk) begin
+    if (bc_chg_n != {CN_W{1'b0}}) begin
+      so_push_tag  <= bc_chg_tag;
+      so_push_word <= bc_chg_word;
+      so_push_idx  <= bc_chg_idx;
     end
   end
 
@@ -185,11 +244,11 @@ module avp_sort (
     .clk         (clk),
     .rst_n       (rst_n),
     .test_en     (test_en),
-    .cf_push_n   (bc_chg_n),
-    .cf_push_tag (bc_chg_tag),
-    .cf_push_word(bc_chg_word),
-    .cf_push_idx (bc_chg_idx),
-    .cf_pop_en   (so_accept),
+    .cf_push_n   (so_push_n),
+    .cf_push_tag (so_push_tag),
+    .cf_push_word(so_push_word),
+    .cf_push_idx (so_push_idx),
+    .cf_pop_en   (so_chg_open),
     .cf_pop_tag  (so_tag_now),
     .cf_pop_v    (so_pop_v),
     .cf_pop_n    (so_pop_n),
@@ -216,26 +275,42 @@ module avp_sort (
       so_in_idx[(CHG_POP+a)*IDX_W+:IDX_W]    = wt_idx[a*IDX_W+:IDX_W];
       so_in_word[(CHG_POP+a)*DATA_W+:DATA_W] = wt_word[a*DATA_W+:DATA_W];
     end
-    so_in_n = {{(PASS_W - QN_W) {1'b0}}, so_pop_n};
-    for (a = 0; a < NE_IN; a = a + 1) begin
-      so_in_n = so_in_n + {{(PASS_W - 1) {1'b0}}, so_in_v[CHG_POP+a]};
+  end
+
+  always @(*) begin
+    so_s1_n = {PASS_W{1'b0}};
+    for (a = 0; a < INS; a = a + 1) begin
+      so_s1_n = so_s1_n + {{(PASS_W - 1) {1'b0}}, so_v_s1[a]};
     end
   end
 
+  // The pass count adds the items of stage 1, one cycle after they were taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       so_v_s1 <= {INS{1'b0}};
       so_pass <= {PASS_W{1'b0}};
     end else begin
       so_v_s1 <= so_in_v;
-      so_pass <= (sq_sort_v ? {PASS_W{1'b0}} : so_pass) + so_in_n;
+      so_pass <= ((so_win_open && so_win_cnt == WIN_FIRST) ? {PASS_W{1'b0}} : so_pass) + so_s1_n;
     end
   end
 
-  always @(posedge clk) begin
-    so_key_s1  <= so_in_key;
-    so_idx_s1  <= so_in_idx;
-    so_word_s1 <= so_in_word;
+  // The stage 1 gate opens on the FIFO count rather than the pop bits, which
+  // settle too late in the cycle for the gate latch.
+  avp_clock_gate u_gate_s1 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     ((so_chg_open & (so_fifo_count != 0)) | (so_accept & wt_v & (|wt_keep))),
+    .test_en(test_en),
+    .gclk   (so_s1_gclk)
+  );
+
+  always @(posedge so_s1_gclk) begin
+    if ((so_chg_open && so_fifo_count != 0) || (so_accept && wt_v && wt_keep != {NE_IN{1'b0}})) begin
+      so_key_s1  <= so_in_key;
+      so_idx_s1  <= so_in_idx;
+      so_word_s1 <= so_in_word;
+    end
   end
 
   // BATCH SORT, PAIRWISE ORDER
@@ -264,11 +339,21 @@ module avp_sort (
     end
   end
 
-  always @(posedge clk) begin
-    so_first_s2 <= so_first;
-    so_key_s2   <= so_key_s1;
-    so_idx_s2   <= so_idx_s1;
-    so_word_s2  <= so_word_s1;
+  avp_clock_gate u_gate_s2 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|so_v_s1),
+    .test_en(test_en),
+    .gclk   (so_s2_gclk)
+  );
+
+  always @(posedge so_s2_gclk) begin
+    if (so_v_s1 != {INS{1'b0}}) begin
+      so_first_s2 <= so_first;
+      so_key_s2   <= so_key_s1;
+      so_idx_s2   <= so_idx_s1;
+      so_word_s2  <= so_word_s1;
+    end
   end
 
   // BATCH SORT, RANK AND REORDER
@@ -308,10 +393,20 @@ module avp_sort (
     end
   end
 
-  always @(posedge clk) begin
-    so_key_s3  <= so_sorted_key;
-    so_idx_s3  <= so_sorted_idx;
-    so_word_s3 <= so_sorted_word;
+  avp_clock_gate u_gate_s3 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (|so_v_s2),
+    .test_en(test_en),
+    .gclk   (so_s3_gclk)
+  );
+
+  always @(posedge so_s3_gclk) begin
+    if (so_v_s2 != {INS{1'b0}}) begin
+      so_key_s3  <= so_sorted_key;
+      so_idx_s3  <= so_sorted_idx;
+      so_word_s3 <= so_sorted_word;
+    end
   end
 
   // SORTED ARRAY
@@ -329,7 +424,7 @@ module avp_sort (
     .sa_in_key  (so_key_s3),
     .sa_in_idx  (so_idx_s3),
     .sa_in_word (so_word_s3),
-    .sa_clear   (sq_drain_v),
+    .sa_clear   (so_drain_now),
     .sa_arr_v   (so_arr_v),
     .sa_arr_word(so_arr_word),
     .sa_busy    (so_arr_busy)
@@ -344,9 +439,9 @@ module avp_sort (
       so_drain_tag_q <= {TAG_W{1'b0}};
       so_drain_pair  <= {PAIR_W{1'b0}};
       so_drain_v     <= {(KMAX - 2) {1'b0}};
-    end else if (sq_drain_v) begin
+    end else if (so_drain_now) begin
       so_drain_run   <= 1'b1;
-      so_drain_tag_q <= sq_drain_tag;
+      so_drain_tag_q <= so_win_tag;
       so_drain_pair  <= {{(PAIR_W - 1) {1'b0}}, 1'b1};
       so_drain_v     <= so_arr_v[KMAX-1:2];
     end else if (so_drain_run) begin
@@ -358,21 +453,56 @@ module avp_sort (
     end
   end
 
-  always @(posedge clk) begin
-    if (sq_drain_v) begin
-      so_drain_word <= so_arr_word[KMAX*DATA_W-1:2*DATA_W];
-    end else if (so_drain_run) begin
-      so_drain_word <= {{(2 * DATA_W) {1'b0}}, so_drain_word[(KMAX-2)*DATA_W-1:2*DATA_W]};
-    end
-  end
+  // Each pair of the drain register has its own clock gate, open only when
+  // the two ranks it takes next are valid. The valid ranks are a prefix, so
+  // the upper pairs stop first and a region with few entries clocks few pairs.
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS - 1; pair = pair + 1) begin : g_drain
+      wire                take_load = so_drain_now & so_arr_v[2*pair+2];
+      wire                take_shift;
+      wire                gclk;
+      reg  [2*DATA_W-1:0] word;
 
-  assign so_dr_v     = sq_drain_v | so_drain_run;
-  assign so_dr_tag   = sq_drain_v ? sq_drain_tag : so_drain_tag_q;
-  assign so_dr_pair  = sq_drain_v ? {PAIR_W{1'b0}} : so_drain_pair;
-  assign so_dr_v0    = sq_drain_v ? so_arr_v[0] : (so_drain_run & so_drain_v[0]);
-  assign so_dr_v1    = sq_drain_v ? so_arr_v[1] : (so_drain_run & so_drain_v[1]);
-  assign so_dr_word0 = sq_drain_v ? so_arr_word[0+:DATA_W] : so_drain_word[0+:DATA_W];
-  assign so_dr_word1 = sq_drain_v ? so_arr_word[DATA_W+:DATA_W] : so_drain_word[DATA_W+:DATA_W];
+      avp_clock_gate u_gate (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (take_load | take_shift),
+        .test_en(test_en),
+        .gclk   (gclk)
+      );
+
+      if (pair < PAIRS - 2) begin : g_shift
+        assign take_shift = so_drain_run & so_drain_v[2*pair+2];
+
+        always @(posedge gclk) begin
+          if (take_load) begin
+            word <= so_arr_word[(2*pair+2)*DATA_W+:2*DATA_W];
+          end else if (take_shift) begin
+            word <= so_drain_word[(2*pair+2)*DATA_W+:2*DATA_W];
+          end
+        end
+      end else begin : g_top
+        assign take_shift = 1'b0;
+
+        always @(posedge gclk) begin
+          if (take_load) begin
+            word <= so_arr_word[(2*pair+2)*DATA_W+:2*DATA_W];
+          end
+        end
+      end
+
+      assign so_drain_word[2*pair*DATA_W+:2*DATA_W] = word;
+    end
+  endgenerate
+
+  assign so_dr_v     = so_drain_now | so_drain_run;
+  assign so_dr_tag   = so_drain_now ? so_win_tag : so_drain_tag_q;
+  assign so_dr_pair  = so_drain_now ? {PAIR_W{1'b0}} : so_drain_pair;
+  assign so_dr_v0    = so_drain_now ? so_arr_v[0] : (so_drain_run & so_drain_v[0]);
+  assign so_dr_v1    = so_drain_now ? so_arr_v[1] : (so_drain_run & so_drain_v[1]);
+  assign so_dr_word0 = so_drain_now ? so_arr_word[0+:DATA_W] : so_drain_word[0+:DATA_W];
+  assign so_dr_word1 = so_drain_now ? so_arr_word[DATA_W+:DATA_W] : so_drain_word[DATA_W+:DATA_W];
 
   // Every insertion adds one entry until the array is full.
   assign so_dr_pass  = so_pass;

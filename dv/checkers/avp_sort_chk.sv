@@ -24,6 +24,7 @@ module avp_sort_chk #(
   input logic [  TAG_W-1:0] so_tag_now,
   input logic [    INS-1:0] so_v_s1,
   input logic [    INS-1:0] so_v_s2,
+  input logic               so_drain_now,
   input logic               so_dr_v,
   input logic [  TAG_W-1:0] so_dr_tag,
   input logic [ PAIR_W-1:0] so_dr_pair,
@@ -46,6 +47,10 @@ module avp_sort_chk #(
   a_weight_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) wt_v && wt_keep != '0 |-> so_accept && wt_tag == so_tag_now)
   else $error("weight outside its sort window");
+
+  a_drain_own_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) so_drain_now == sq_drain_v && (!sq_drain_v || so_win_tag == sq_drain_tag))
+  else $error("sorter drain cycle differs from the drain strobe");
 
   a_stages_empty_at_drain :
   assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> so_v_s1 == '0 && so_v_s2 == '0);
