@@ -6,16 +6,21 @@ module avp_chg_fifo_chk #(
   parameter int ROWS  = 28,
   parameter int CNT_W = 8,
   parameter int PN_W  = 4,
-  parameter int QN_W  = 3
+  parameter int QN_W  = 3,
+  parameter int TAG_W = 3,
+  parameter int ENT_W = 69
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic [ PN_W-1:0] cf_push_n,
-  input logic [ QN_W-1:0] cf_pop_n,
-  input logic [  POP-1:0] cf_pop_v,
-  input logic             cf_pop_en,
-  input logic [CNT_W-1:0] cf_count,
-  input logic [ ROWS-1:0] cf_row_en
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [        PN_W-1:0] cf_push_n,
+  input logic [        QN_W-1:0] cf_pop_n,
+  input logic [         POP-1:0] cf_pop_v,
+  input logic                    cf_pop_en,
+  input logic [       CNT_W-1:0] cf_count,
+  input logic [        ROWS-1:0] cf_row_en,
+  input logic [$clog2(PUSH)-1:0] cf_rd_bank,
+  input logic [  PUSH*TAG_W-1:0] cf_bank_tag,
+  input logic [  PUSH*ENT_W-1:0] cf_bank_rdata
 );
 
   // OCCUPANCY
@@ -39,6 +44,16 @@ module avp_chg_fifo_chk #(
   a_pop_only_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) !cf_pop_en |-> cf_pop_v == '0);
 
+  // HEAD TAGS
+  // The registered tag of each head entry equals the tag it holds.
+  for (genvar head = 0; head < POP; head++) begin : g_head
+    wire [$clog2(PUSH)-1:0] bank = cf_rd_bank + head;
+
+    a_head_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(cf_count) > head |-> cf_bank_tag[bank*TAG_W+:TAG_W] == cf_bank_rdata[bank*ENT_W+ENT_W-TAG_W+:TAG_W]);
+  end
+
   // STORAGE GATES
   a_gate_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) cf_row_en != '0 |-> cf_push_n != 0);
@@ -55,5 +70,7 @@ bind avp_chg_fifo avp_chg_fifo_chk #(
   .ROWS (ROWS),
   .CNT_W(CNT_W),
   .PN_W (PN_W),
-  .QN_W (QN_W)
+  .QN_W (QN_W),
+  .TAG_W(TAG_W),
+  .ENT_W(ENT_W)
 ) u_chk (.*);

@@ -25,6 +25,8 @@ module avp_sort_chk #(
   input logic [    INS-1:0] so_v_s1,
   input logic [    INS-1:0] so_v_s2,
   input logic               so_drain_now,
+  input logic [  TAG_W-1:0] fifo_head_tag,
+  input logic               fifo_empty,
   input logic               so_dr_v,
   input logic [  TAG_W-1:0] so_dr_tag,
   input logic [ PAIR_W-1:0] so_dr_pair,
@@ -51,6 +53,12 @@ module avp_sort_chk #(
   a_drain_own_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) so_drain_now == sq_drain_v && (!sq_drain_v || so_win_tag == sq_drain_tag))
   else $error("sorter drain cycle differs from the drain strobe");
+
+  // The charged of a region leave the holding FIFO inside its window. Those
+  // of one tag sit together at the head, so the head tag shows any left.
+  a_fifo_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) so_drain_now |-> fifo_empty || fifo_head_tag != so_win_tag)
+  else $error("charged of tag %0d left in the holding FIFO at the drain", so_win_tag);
 
   a_stages_empty_at_drain :
   assert property (@(posedge clk) disable iff (!rst_n) sq_drain_v |-> so_v_s1 == '0 && so_v_s2 == '0);
@@ -98,4 +106,8 @@ bind avp_sort avp_sort_chk #(
   .PASS_W (PASS_W),
   .WIN_LEN(WIN_LEN),
   .NCAND  (AVP_NCAND)
-) u_chk (.*);
+) u_chk (
+  .fifo_head_tag(u_fifo.cf_bank_tag[u_fifo.cf_rd_bank*TAG_W+:TAG_W]),
+  .fifo_empty   (u_fifo.cf_count == '0),
+  .*
+);
