@@ -1,0 +1,301 @@
+// Formal harness for the occupancy of the charged holding FIFO inside the sorter
+module avp_sort_fifo_fv #(
+  parameter integer COLS     = 2,
+  parameter integer NCH      = 24,
+  parameter integer POP      = 1,
+  parameter integer DEPTH    = 56,
+  parameter integer INTERVAL = 36,
+  parameter integer PEAK     = 49
+) (
+  input logic       clk,
+  input logic       rst_n,
+  input logic       cls_valid,
+  input logic [1:0] bc_chg_n,
+  input logic [2:0] bc_chg_tag,
+  input logic [3:0] bc_chg_word,
+  input logic [3:0] bc_chg_idx
+);
+
+  `include "avp_sched.vh"
+
+  localparam integer KMAX     = 8;
+  localparam integer TAG_W    = 3;
+  localparam integer KEY_W    = 2;
+  localparam integer IDX_W    = 2;
+  localparam integer DATA_W   = 2;
+  localparam integer WIN_LEN  = AVP_SCH_SORT_LEN;
+  localparam integer ACCEPT   = WIN_LEN - 4;
+  localparam integer CH_BEATS = NCH / COLS;
+  localparam integer ROWS     = DEPTH / COLS;
+  localparam integer POS_W    = $clog2(2 * DEPTH);
+  localparam integer CNT_W    = $clog2(DEPTH + 1);
+  localparam integer BANK_W   = $clog2(COLS);
+  localparam integer ENT_W    = TAG_W + IDX_W + DATA_W;
+  localparam integer NONE     = 8'hFF;
+
+  // Offsets from the cls strobe (H + 18), and from the sort strobe
+  localparam integer CHG_FIRST = AVP_SCH_CLS_OUT - AVP_SCH_CH_RD + 1;
+  localparam integer CHG_LAST  = CHG_FIRST + CH_BEATS - 1;
+  localparam integer SORT_AT   = AVP_SCH_SORT_OPEN - AVP_SCH_CH_RD;
+  localparam integer DRAIN_AT  = SORT_AT + WIN_LEN;
+  localparam integer POP_LAST  = SORT_AT + ACCEPT - 1;
+
+  logic             sq_sort_v;
+  logic [TAG_W-1:0] sq_sort_tag;
+  logic             sq_drain_v;
+  logic [TAG_W-1:0] sq_drain_tag;
+
+  avp_sort #(
+    .KMAX   (KMAX),
+    .FIFO   (DEPTH),
+    .CHG_IN (COLS),
+    .CHG_POP(POP),
+    .KEY_W  (KEY_W),
+    .IDX_W  (IDX_W),
+    .DATA_W (DATA_W)
+  ) dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_en     (1'b0),
+    .bc_chg_n    (bc_chg_n),
+    .bc_chg_tag  (bc_chg_tag),
+    .bc_chg_word (bc_chg_word),
+    .bc_chg_idx  (bc_chg_idx),
+    .sq_sort_v   (sq_sort_v),
+    .sq_sort_tag (sq_sort_tag),
+    .wt_v        (1'b0),
+    .wt_tag      (3'd0),
+    .wt_keep     (2'd0),
+    .wt_key      (4'd0),
+    .wt_idx      (4'd0),
+    .wt_word     (4'd0),
+    .sq_drain_v  (sq_drain_v),
+    .sq_drain_tag(sq_drain_tag),
+    .so_dr_v     (),
+    .so_dr_tag   (),
+    .so_dr_pair  (),
+    .so_dr_v0    (),
+    .so_dr_v1    (),
+    .so_dr_word0 (),
+    .so_dr_word1 (),
+    .so_dr_count (),
+    .so_dr_pass  ()
+  );
+
+  // ENVIRONMENT
+  // The cls strobes come at least INTERVAL cycles apart with tags counting
+  // up, and the sequencer gives the sort and drain strobes of a region at
+  // their fixed offsets, as the sequencer job proves. The pushes are free
+  // within the bound that the scheduler job proves: only in cls + CHG_FIRST
+  // to cls + CHG_LAST of the latest region, with its tag, at most COLS a cycle.
+  logic             started;
+  logic             seen;
+  logic [      7:0] age_new;
+  logic [      7:0] age_mid;
+  logic [      7:0] age_old;
+  logic [TAG_W-1:0] tag_new;
+  logic [TAG_W-1:0] tag_mid;
+  logic [TAG_W-1:0] tag_old;
+
+  initial started = 1'b0;
+  initial seen = 1'b0;
+  initial age_new = NONE;
+  initial age_mid = NONE;
+  initial age_old = NONE;
+  initial tag_new = 3'd7;
+
+  function automatic logic [7:0] older(input logic [7:0] age);
+    older = (age == NONE) ? NONE : age + 8'd1;
+  endfunction
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (rst_n && cls_valid) begin
+      seen    <= 1'b1;
+      age_new <= 8'd1;
+      age_mid <= older(age_new);
+      age_old <= older(age_mid);
+      tag_new <= tag_new + 3'd1;
+      tag_mid <= tag_new;
+      tag_old <= tag_mid;
+    end else begin
+      age_new <= older(age_new);
+      age_mid <= older(age_mid);
+      age_old <= older(age_old);
+    end
+  end
+
+  always @(*) begin
+    sq_sort_v    = age_new == SORT_AT || age_mid == SORT_AT;
+    sq_sort_tag  = (age_new == SORT_AT) ? tag_new : tag_mid;
+    sq_drain_v   = age_new == DRAIN_AT || age_mid == DRAIN_AT || age_old == DRAIN_AT;
+    sq_drain_tag = (age_new == DRAIN_AT) ? tag_new : (age_mid == DRAIN_AT) ? tag_mid : tag_old;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+    if (cls_valid) assume (age_new >= INTERVAL);
+    assume (bc_chg_n <= COLS);
+    if (bc_chg_n != '0) assume (age_new >= CHG_FIRST && age_new <= CHG_LAST && bc_chg_tag == tag_new);
+  end
+
+  // ENTRIES PER REGION
+  // Entries of each region in the push stage and the FIFO, counted from the
+  // pushes at the port and the pops of its tag.
+  logic [CNT_W-1:0] held_new;
+  logic [CNT_W-1:0] held_mid;
+  logic [CNT_W-1:0] held_old;
+
+  wire  [CNT_W-1:0] cf_count = dut.u_fifo.cf_count;
+  wire  [      1:0] cf_push_n = dut.u_fifo.cf_push_n;
+  wire  [      0:0] cf_pop_n = dut.u_fifo.cf_pop_n;
+  wire  [TAG_W-1:0] cf_pop_tag = dut.u_fifo.cf_pop_tag;
+
+  initial held_new = '0;
+  initial held_mid = '0;
+  initial held_old = '0;
+
+  function automatic logic [CNT_W-1:0] after_pop(input logic [CNT_W-1:0] held, input logic [7:0] age,
+                                                  input logic [TAG_W-1:0] tag);
+    after_pop = (age != NONE && cf_pop_tag == tag) ? held - CNT_W'(cf_pop_n) : held;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cls_valid) begin
+      held_new <= '0;
+      held_mid <= after_pop(held_new, age_new, tag_new) + CNT_W'(bc_chg_n);
+      held_old <= after_pop(held_mid, age_mid, tag_mid);
+    end else if (rst_n) begin
+      held_new <= after_pop(held_new, age_new, tag_new) + CNT_W'(bc_chg_n);
+      held_mid <= after_pop(held_mid, age_mid, tag_mid);
+      held_old <= after_pop(held_old, age_old, tag_old);
+    end
+  end
+
+  // NO OVERFLOW
+  // Nothing is written into a full FIFO, the count never passes PEAK, and
+  // a region has no entry left once its pops end.
+  always @(*) begin
+    if (rst_n) begin
+      assert (32'(cf_count) + 32'(cf_push_n) - 32'(cf_pop_n) <= DEPTH);
+      assert (cf_count <= PEAK);
+      if (age_new > POP_LAST && age_new != NONE) assert (held_new == '0);
+      if (age_mid > POP_LAST && age_mid != NONE) assert (held_mid == '0);
+      if (age_old > POP_LAST && age_old != NONE) assert (held_old == '0);
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  // Each region holds no more than it can have pushed by its age, and from
+  // the sort strobe on it loses POP entries a cycle until it is empty. The
+  // entries of the oldest region are at the head of the FIFO, then those of
+  // the next, which keeps the tag at the head equal to the window tag.
+  function automatic logic [CNT_W-1:0] bound(input logic [7:0] age);
+    logic [8:0] pushed;
+    logic [8:0] popped;
+    pushed = (age <= CHG_FIRST) ? 9'd0 : (age > CHG_LAST) ? 9'(NCH) : 9'(COLS) * (9'(age) - 9'(CHG_FIRST));
+    popped = (age <= SORT_AT) ? 9'd0 : 9'(POP) * (9'(age) - 9'(SORT_AT));
+    bound  = (age == NONE || popped >= pushed) ? '0 : CNT_W'(pushed - popped);
+  endfunction
+
+  function automatic logic [7:0] gap(input logic [7:0] age);
+    gap = (age + INTERVAL > NONE) ? NONE : age + INTERVAL;
+  endfunction
+
+  wire  [CNT_W-1:0] staged = CNT_W'(dut.so_push_n);
+  wire  [POS_W-1:0] rd_pos = POS_W'(dut.u_fifo.cf_rd_row * COLS + dut.u_fifo.cf_rd_bank);
+  wire  [POS_W-1:0] wr_pos = POS_W'(dut.u_fifo.cf_wr_row * COLS + dut.u_fifo.cf_wr_bank);
+  wire  [POS_W-1:0] end_pos = rd_pos + POS_W'(cf_count);
+  wire  [POS_W-1:0] end_old = POS_W'(held_old);
+  wire  [POS_W-1:0] end_mid = POS_W'(held_old) + POS_W'(held_mid);
+  wire              win_in_new = age_new >= SORT_AT && age_new < DRAIN_AT;
+  wire              win_in_mid = age_mid >= SORT_AT && age_mid < DRAIN_AT;
+  wire  [      7:0] win_age = win_in_new ? age_new : win_in_mid ? age_mid : age_old;
+  wire  [TAG_W-1:0] win_tag = win_in_new ? tag_new : win_in_mid ? tag_mid : tag_old;
+  wire  [CNT_W-1:0] win_held = win_in_new ? held_new : win_in_mid ? held_mid : held_old;
+  wire              win_open = win_age > SORT_AT && win_age < DRAIN_AT;
+
+  always @(*) begin
+    if (!started) begin
+      assert (!seen && age_new == NONE && age_mid == NONE && age_old == NONE);
+      assert (held_new == '0 && held_mid == '0 && held_old == '0);
+    end
+    if (rst_n) begin
+      // harness regions
+      assert (age_new != 8'd0 && age_mid != 8'd0 && age_old != 8'd0);
+      if (!seen) assert (age_new == NONE && age_mid == NONE);
+      if (age_mid != NONE) assert (seen && age_mid >= gap(age_new) && tag_mid == tag_new - 3'd1);
+      else assert (age_old == NONE);
+      if (age_old != NONE) assert (age_old >= gap(age_mid) && tag_old == tag_new - 3'd2);
+      assert (held_new <= bound(age_new) && held_mid <= bound(age_mid) && held_old <= bound(age_old));
+      assert (POS_W'(cf_count) + POS_W'(staged) == POS_W'(held_new) + POS_W'(held_mid) + POS_W'(held_old));
+
+      // push stage
+      if (dut.so_push_n != '0) begin
+        assert (age_new > CHG_FIRST && age_new <= CHG_LAST + 1 && dut.so_push_tag == tag_new);
+        assert (dut.so_push_n <= COLS && staged <= held_new);
+      end
+
+      // window
+      assert (dut.so_win_open == win_open);
+      if (win_open) assert (dut.so_win_cnt == win_age - SORT_AT && dut.so_win_tag == win_tag);
+      assert (dut.so_drain_now == sq_drain_v);
+      if (win_open && win_age <= POP_LAST && dut.so_chg_done) assert (win_held == '0);
+
+      // FIFO pointers and count
+      assert (dut.u_fifo.cf_base >= dut.u_fifo.cf_popped && cf_count <= DEPTH);
+      assert (dut.u_fifo.cf_rd_row < ROWS && dut.u_fifo.cf_wr_row < ROWS);
+      assert (wr_pos == ((end_pos >= DEPTH) ? end_pos - DEPTH : end_pos));
+    end
+  end
+
+  // Tag of each held entry by its place behind the head
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar bank = 0; bank < COLS; bank++) begin : g_bank
+      localparam integer SLOT = row * COLS + bank;
+
+      wire [TAG_W-1:0] entry_tag = dut.u_fifo.g_row[row].g_bank[bank].cf_entry[ENT_W-1-:TAG_W];
+      wire [POS_W-1:0] place = (POS_W'(SLOT) >= rd_pos) ? POS_W'(SLOT) - rd_pos : POS_W'(SLOT + DEPTH) - rd_pos;
+
+      always @(*) begin
+        if (rst_n) begin
+          if (place < end_old) assert (entry_tag == tag_old);
+          else if (place < end_mid) assert (entry_tag == tag_mid);
+          else if (place < POS_W'(cf_count)) assert (entry_tag == tag_new);
+        end
+      end
+    end
+  end
+
+  // Registered head tags, for the heads the last pop left in the read rows
+  for (genvar head = 0; head < COLS; head++) begin : g_head
+    localparam [POS_W-1:0] HEAD = head;
+
+    wire [BANK_W-1:0] head_bank = dut.u_fifo.cf_rd_bank + BANK_W'(head);
+    wire [ TAG_W-1:0] head_tag = dut.u_fifo.cf_bank_tag[head_bank*TAG_W+:TAG_W];
+
+    always @(*) begin
+      if (rst_n && HEAD < POS_W'(cf_count) && HEAD + POS_W'(dut.u_fifo.cf_popped) < COLS) begin
+        if (HEAD < end_old) assert (head_tag == tag_old);
+        else if (HEAD < end_mid) assert (head_tag == tag_mid);
+        else assert (head_tag == tag_new);
+      end
+    end
+  end
+
+  // REACHABILITY
+  // Three full regions at the smallest spacing meet the count bound, and the
+  // oldest of them empties in the last cycle that its bound allows.
+`ifdef FULL_REGIONS
+  // The cover task keeps to that case to shorten its search.
+  always @(*) begin
+    if (rst_n) assume (cls_valid == (seen ? age_new == INTERVAL : 1'b1));
+    if (age_new >= CHG_FIRST && age_new <= CHG_LAST) assume (bc_chg_n == COLS);
+  end
+`endif
+
+  always @(*) begin
+    if (rst_n) cover (cf_count == PEAK && win_age == SORT_AT + NCH / POP - 1 && win_held == POP);
+  end
+
+endmodule
