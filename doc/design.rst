@@ -480,10 +480,11 @@ Buffers
      - To H + 105
      - Next writer of the same buffer (region n + 3) from H + 127; 21 cycles
    * - Charged holding FIFO
-     - Scheduler, H + 21 .. H + 40
+     - Scheduler, H + 22 .. H + 33, written one cycle later
      - Sorter, four per cycle from H + 84
      - To H + 107
-     - Three regions of 96 overlap; peak below 224; checked by an assertion
+     - Three regions of 96 overlap, peak 196 of 224 (Formal proofs, section
+       Holding FIFO occupancy)
    * - Sorter drain register
      - Sorter, H + 120
      - Drain, H + 120 .. H + 151

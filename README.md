@@ -120,7 +120,7 @@ requirements' figures.
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.4% of lines (2,397 of 2,437), 99.3% of branches (1,016 of 1,023), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 16 tasks in 8 jobs, all unbounded by k-induction | `make formal` |
+| Formal proofs at small sizes | proven | 20 tasks in 10 jobs, all unbounded by k-induction | `make formal` |
 | Mutants | every row caught or closed | 33 of 34 killed, 1 proved equivalent, none waived | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 47 minutes on 2 cores (46:59, on the tree before the last power clock gates) | `.ci/run` |
 
@@ -159,9 +159,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   paths between units and the real clock and reset trees are timed only in
   synthesis. The layouts of the units that gained clock gates for power were
   not run again.
-- The sorter's holding FIFO is proven to lose and duplicate nothing, but that
-  it never overflows rests on a simulation assertion, because the proof would
-  need the scheduler and the sorter together over three regions at full size.
+- That the sorter's holding FIFO never overflows is proven by two proofs
+  that compose, one of the scheduler's pushes per region and one of the FIFO
+  occupancy under that bound, both at a reduced size that keeps the schedule
+  (Formal proofs, section Holding FIFO occupancy). The full-size peak of 196
+  of 224 entries is worked out by hand from the same case.
 - The fixed latency is shown by separate proofs of the receiver, sequencer
   and packer and a written argument that composes them (Formal proofs,
   section Fixed latency), not by one proof over the chain.
