@@ -33,6 +33,7 @@ module avp_bcast_chk #(
   input wire [                          5:0] bc_slot_n,
   input wire                                 bc_capped,
   input wire [                          3:0] bc_chg_n,
+  input wire [                    TAG_W-1:0] bc_chg_tag,
   input wire                                 bc_slot_v,
   input wire [                    TAG_W-1:0] bc_slot_tag,
   input wire [                          3:0] bc_slot_kind,
@@ -186,6 +187,22 @@ module avp_bcast_chk #(
 
   a_chg_region_total :
   assert property (@(posedge clk) disable iff (!rst_n) chg_region_n + int'(bc_chg_n) <= NCH);
+
+  // The bound that the holding FIFO proof assumes, window, width and tag together
+  logic [TAG_W-1:0] chg_cls_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_cls_tag <= '0;
+    end else if (sq_cls_v) begin
+      chg_cls_tag <= sq_cls_tag;
+    end
+  end
+
+  a_chg_push_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bc_chg_n != '0 |-> bc_chg_n <= 4'(COLS) && chg_since_cls >= CHG_FIRST
+      && chg_since_cls < CHG_FIRST + NCH / COLS && bc_chg_tag == chg_cls_tag);
 
   a_neutral_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ns_rd_en |-> ns_rd_beat <= 3'd5);
