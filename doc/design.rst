@@ -655,18 +655,77 @@ The pair array has a clock gate per engine row and pipeline stage group,
 enabled only for beats that carry a valid slot in that row and at least one
 valid neighbor. ``avp_power`` forms the row enables from ``bc_row_v`` and
 ``bc_col_v``. The whole array is off for a region with no slots or no neighbor
-entries, and in bypass. ASAP7 has no enable flop, so each store bank, histogram
-set, neighbor and neutral buffer and group of holding FIFO entries has its own
-clock gate, enabled only in write or clear cycles. So do the region records of
-``avp_config``, the input lanes and read words of the event store, the placed
-pileup and charged words of the broadcaster, and the entries and insertion
-batch of the sorter array, which are clocked only in cycles that load them.
-Each input lane of the store loads on its own write enable. The sorter array
-entries load only while a batch holds a valid item, because without one every
-entry selects itself. Each RAM macro is clocked only in cycles that read or
-write it. The pileup estimator gates its sample pipeline and each sum set in
-sample and clear cycles, its fold datapath and staging in the fold slot, its
-state in the commit cycle and its published copy at the ``alpha`` strobe.
+entries, and in bypass. Each RAM macro is clocked only in cycles that read or
+write it.
+
+ASAP7 has no enable flop, so every data register bank sits behind a clock gate
+(``avp_clock_gate``) that opens only when its stage holds a valid item. Valid
+and control bits stay on the free-running clock with their reset. A data
+register therefore keeps an old value in idle cycles, and no logic reads it
+while its valid bit is low. The banks and their enables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Gated banks and their enables
+   * - Port buffers
+     - Head word on a push or a held skid word, skid word on an input while
+       armed, each output FIFO entry on its write
+   * - ``avp_link_rx``
+     - Candidate and CRC input words of each lane on the buffer's valid, CRC
+       state on its stage valid, store address and data and histogram bin
+       and increment on the candidate valid
+   * - ``avp_vertex``
+     - Each group of 16 histogram bins on a write to that group, with one
+       valid bit per group in place of a clear of every bin; readout, window
+       and argmax stages on their valid bits
+   * - ``avp_event_store``
+     - Each bank on its write, the address and data of each input lane on
+       its write enable, the read words on their read enables
+   * - ``avp_classify``
+     - Word stages on their stage valid, region fields on the classifier
+       strobe
+   * - ``avp_bcast``
+     - Input words on their lane's kept bit, placed pileup words, list
+       stream stages, column operands on a beat with a valid neighbor, row
+       operands at each group start, slot words on a non-empty slot, and the
+       slot and list buffers on their writes
+   * - ``avp_pair_array``
+     - Engine stages per row on that row's enable (stage 1 on the row enable
+       of the beat, later stages on the registered enables), row sums on the
+       row enable
+   * - ``avp_accum_log``
+     - Each input row on its in-cone bit, each of the 48 slots on its first
+       beat or a beat that adds to it, the log stages on their valid bits
+   * - ``avp_weight``
+     - Every stage of each lane only for a filled slot, the record constants
+       when a lane is filled, the CDF read-back word on its valid
+   * - ``avp_pu_estimator``
+     - Sample pipeline only for pairs that take a sample, sum sets in sample
+       and clear cycles, fold datapath only in running regions, state at the
+       commit and the published copy at the ``alpha`` strobe
+   * - ``avp_sort``
+     - Push stage on a charged push, stages 1 to 3 on their valid items, the
+       sorter array entries and move record only while a batch holds a valid
+       item, and each pair of the drain register only while the two ranks it
+       takes next are valid
+   * - ``avp_pack``
+     - Drain words on their valid, frame fields when a frame starts
+   * - ``avp_config``
+     - APB address and write data on ``apb_psel``, shadow registers on their
+       writes, the configuration in force around a commit, response registers
+       during a transfer, and each of the eight region records when its
+       region opens
+   * - ``avp_seq``
+     - Strobe tags on their strobe, the status staging and table on the
+       status valid
+   * - ``avp_monitor``
+     - Each counter on its event or clear, the status, occupancy and engine
+       count stages on their valids
+
+The gates whose enable is held low by reset registers have their own reset
+input tied off, so that no path runs from the reset net into the latch.
 
 Weight unit
 -----------
