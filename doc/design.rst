@@ -724,8 +724,10 @@ while its valid bit is low. The banks and their enables:
      - Each counter on its event or clear, the status, occupancy and engine
        count stages on their valids
 
-The gates whose enable is held low by reset registers have their own reset
-input tied off, so that no path runs from the reset net into the latch.
+In most units a gate whose enable is held low by reset registers has its own
+reset input tied off, so that no path runs from the reset net into the latch.
+The gates of the monitor, sorter, estimator, weight unit and receiver lanes
+still take the reset.
 
 Weight unit
 -----------
