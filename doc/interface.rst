@@ -822,7 +822,8 @@ A read whose data is taken in cycle A (see Transfer timing) returns the events
 counted up to cycle A - 2. The counters of a region that count in T0 + 5 are
 therefore seen by a read whose data is taken in T0 + 7 or later. A write that
 clears a counter in cycle W (see Transfer timing) leaves exactly the events
-counted in W and later.
+counted in W and later, and a read whose data is taken in W + 1, as in a read
+right after the clearing write, returns zero.
 
 Requests that meet
 ------------------

@@ -305,7 +305,11 @@ class Config:
                 if data >> (4 + lane) & 1:
                     self.lost[lane] = False
         elif self.is_counter(address):
-            self.counters[(address - CNT0) // 4] = 0
+            index = (address - CNT0) // 4
+            self.counters[index] = 0
+            # A read taken in the cycle after the clear's effect cycle sees the clear
+            for snapshot in self.history:
+                snapshot[index] = 0
 
 
 def record_with(record, **changes):
