@@ -61,6 +61,13 @@ latest=$(grep -E '^Note: \[FLOW-046\]' "$out/synth.log" | tail -n 1 || true)
   echo "top: $top"
   echo "parameters: ${*:-default}"
   echo "corner: ASAP7 slow, RVT"
+  echo "seed: ${SYNTH_SEED:-0}"
+  # FLOW-042: a clock out of reach, which makes the slack no timing figure
+  if grep -q 'FLOW-042' "$out/synth.log"; then
+    echo "clock out of reach (FLOW-042): yes"
+  else
+    echo "clock out of reach (FLOW-042): no"
+  fi
   echo "status: $status"
   echo "result: ${summary#*] }"
   echo "latest path: ${latest#*] }"

@@ -43,10 +43,12 @@ read_sdc $sdc
 
 # SYNTHESIS
 set effort [expr {[info exists env(SYNTH_EFFORT)] ? $env(SYNTH_EFFORT) : "medium"}]
+set seed [expr {[info exists env(SYNTH_SEED)] ? $env(SYNTH_SEED) : 0}]
+puts "synth: seed $seed"
 if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES)} {
-  synthesize -effort $effort -stages $out/stages
+  synthesize -effort $effort -seed $seed -stages $out/stages
 } else {
-  synthesize -effort $effort
+  synthesize -effort $effort -seed $seed
 }
 
 # REPORTS

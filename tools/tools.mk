@@ -12,8 +12,11 @@ elab:
 
 # SYNTHESIS
 .PHONY: synth
+# SYNTH_SEED picks another draw of the cells; the runs of a release use 0 and 1
+SYNTH_SEED ?= 0
+
 synth:
-	SYNTH_NO_PORT_PATHS=1 bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
+	SYNTH_SEED=$(SYNTH_SEED) SYNTH_NO_PORT_PATHS=1 bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
 # The full-size netlist for the gate-level targets
 SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
