@@ -147,13 +147,30 @@ def signoff(seed=102):
     return program
 
 
-def power(occupancy, first_cycle, regions, stop_cycle, seed=202):
-    """Default mode, then one region every interval from first_cycle, lanes evenly loaded."""
+# A generated full region has about 36 primary-vertex charged, which leaves
+# most of the 96 neighbor entries unwritten. The warm-up therefore opens with
+# one region for each neighbor buffer whose charged all sit at z0 = 0.
+CROWDED_REGIONS = 2
+
+
+def crowded(words):
+    return [word if F.Candidate(word).ident & 4 else F.put(word, F.Z0_LSB, F.Z0_W, 0) for word in words]
+
+
+def power(occupancy, first_cycle, warmup, regions, stop_cycle, seed=202):
+    """Default mode, then one region every interval from first_cycle, lanes evenly loaded.
+
+    The first warmup regions are full whatever the occupancy and come from the
+    same seed, so every occupancy starts its own regions from the same state.
+    """
     program = Program(seed)
     program.sync()
     program.load_default_mode(cycle=SYNC_CYCLE + 20)
-    for index in range(regions):
-        words = program.generator.region(occupancy)["words"]
+    for index in range(warmup + regions):
+        if index < CROWDED_REGIONS:
+            words = crowded(program.generator.region("full")["words"])
+        else:
+            words = program.generator.region("full" if index < warmup else occupancy)["words"]
         program.region(words, first_cycle + index * F.INTERVAL, shuffle=False)
     program.stop_cycle = stop_cycle
     return program

@@ -98,7 +98,8 @@ def replay(trace_path, reset_release):
 
     Returns the scoreboard, the control outputs seen unknown with the first
     cycle, the count of valid output words with unknown bits, the ports still
-    unknown at the first falling edge and the cycle the first commit was done.
+    unknown at the first falling edge, the cycle the first commit was done and
+    the cycles of the last words of the frames on each output lane.
     """
     bench = TraceBench()
     ConfigDB().set(None, "*", "bench", bench)
@@ -108,6 +109,7 @@ def replay(trace_path, reset_release):
     unknown_data = 0
     unknown_at_start = None
     commit_done = None
+    frame_ends = [[] for _ in range(F.OUT_LANES)]
     with open(trace_path) as handle:
         for line in handle:
             cycle = bench.load(line)
@@ -122,7 +124,10 @@ def replay(trace_path, reset_release):
             for lane in range(F.OUT_LANES):
                 if bench.out_valid[lane].value == 1 and isinstance(bench.out_data[lane].value, Unknown):
                     unknown_data += 1
+                if bench.out_valid[lane].value == 1 and bench.out_ready[lane].value == 1 \
+                        and bench.out_last[lane].value == 1:
+                    frame_ends[lane].append(cycle)
             if commit_done is None and board.live and not board.model.config.pending \
                     and any(address == C.COMMIT and write for _, address, write in board.accesses):
                 commit_done = cycle
-    return board, unknown, unknown_data, unknown_at_start or [], commit_done
+    return board, unknown, unknown_data, unknown_at_start or [], commit_done, frame_ends

@@ -11,12 +11,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import simrun  # noqa: E402
 import program as programs  # noqa: E402
+from avp_env import CLOCK_PS  # noqa: E402
 from avp_model import fields as F  # noqa: E402
 from replay import replay  # noqa: E402
 
 TESTBENCH = "avp_gate_tb"
 MACRO_MODELS = ["rtl/avp_macro_fakeram7_256x32.v", "rtl/avp_macro_fakeregfile_128x64.v"]
 CELL_GROUPS = ["AO", "INVBUF", "OA", "SEQ", "SIMPLE"]
+
+# SIZES OF THE RTL (avp_params.vh)
+HOLDING_FIFO = 224
+TAGS = 8
 
 
 def cell_models():
@@ -52,6 +57,26 @@ def check(result, name, passed, text):
     (result.passed if passed else result.failed).append(f"gate.{name}")
 
 
+def check_warmup(result, regions, warmup):
+    """The warm-up writes every tag, neighbor entry, holding FIFO entry and sorter and delay buffer entry."""
+    regions = regions[:warmup]
+    pushed = sum(len(region.pv) for region in regions)
+    held = min((len(region.ranked) for region in regions), default=0)
+    lists = {position % 2 for position, region in enumerate(regions) if len(region.neighbors) == F.NBR_MAX}
+    check(result, "warmup", len(regions) == warmup >= TAGS and pushed >= HOLDING_FIFO and held == F.KMAX
+          and len(lists) == 2,
+          f"{len(regions)} of {warmup} warm-up regions completed (every tag needs {TAGS}), {pushed} charged "
+          f"pushed into the holding FIFO of {HOLDING_FIFO}, at least {held} of {F.KMAX} entries ranked in each, "
+          f"{len(lists)} of 2 neighbor buffers filled to {F.NBR_MAX}")
+
+
+def check_drained(result, frame_ends, warmup, window_cycle):
+    """The last word of the last warm-up region leaves before the window opens."""
+    last = [ends[warmup - 1] if len(ends) >= warmup else None for ends in frame_ends]
+    check(result, "drained", None not in last and max(last) < window_cycle,
+          f"last warm-up frame ends at cycles {last}, window opens at cycle {window_cycle}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="The synthesized top in a file-driven testbench, checked against the model.")
     parser.add_argument("--netlist", type=Path, default=REPO_ROOT / "build" / "synth" / "avp_top.v")
@@ -59,7 +84,8 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--power", choices=sorted(programs.OCCUPANCY), help="run the power workload instead")
     parser.add_argument("--first-cycle", type=int, help="power workload: cycle of the first region")
-    parser.add_argument("--regions", type=int, help="power workload: number of regions")
+    parser.add_argument("--warmup", type=int, default=0, help="power workload: full regions sent first")
+    parser.add_argument("--regions", type=int, help="power workload: regions of the occupancy after the warm-up")
     parser.add_argument("--stop-cycle", type=int, help="power workload: last cycle of the run")
     parser.add_argument("--activity", type=Path, help="write the switching activity of the top to this SAIF file")
     parser.add_argument("--activity-from", type=int, default=0, help="start of the activity window, ps")
@@ -71,7 +97,7 @@ def main():
     if args.power:
         if None in (args.first_cycle, args.regions, args.stop_cycle):
             raise SystemExit("--power needs --first-cycle, --regions and --stop-cycle")
-        stimulus = programs.power(args.power, args.first_cycle, args.regions, args.stop_cycle)
+        stimulus = programs.power(args.power, args.first_cycle, args.warmup, args.regions, args.stop_cycle)
     else:
         stimulus = programs.signoff()
     build = args.build.resolve()
@@ -97,7 +123,7 @@ def main():
         simrun.finish(simrun.Result(failed=["gate.trace"]))
 
     # COMPARISON WITH THE MODEL
-    board, unknown, unknown_data, unknown_at_start, commit_cycle = replay(trace, programs.RESET_RELEASE)
+    board, unknown, unknown_data, unknown_at_start, commit_cycle, frame_ends = replay(trace, programs.RESET_RELEASE)
     result = simrun.Result()
     first_region = min(cycle for beats in stimulus.beats for cycle, _, _ in beats if cycle > programs.SYNC_CYCLE)
     check(result, "default_mode", commit_cycle is not None and commit_cycle < first_region,
@@ -109,6 +135,9 @@ def main():
         print(f"gate: {error}")
     if args.power:
         check(result, "model", not board.errors and board.words_checked > 0, text)
+        if args.warmup:
+            check_warmup(result, board.results, args.warmup)
+            check_drained(result, frame_ends, args.warmup, args.activity_from // CLOCK_PS)
     else:
         check(result, "model", not board.errors and board.frames_checked > 0 and not any(board.leftovers()),
               f"{text}, unmatched words {board.leftovers()}")
