@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import gzip
 import re
 import sys
@@ -15,6 +16,8 @@ PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+
 RECORD = re.compile(r"^\((\S+) (\(T0 \d+\) \(T1 \d+\) \(TX \d+\) \(TC \d+\)(?: \(IG \d+\))?)\)$")
 DURATION = re.compile(r"^\(DURATION (\d+)\)$")
 TIMESCALE = re.compile(r"^\(TIMESCALE (\d+ ?\w+)\)$")
+UNKNOWN_TIME = re.compile(r"\(TX (\d+)\)")
+PORTS = "(ports)"
 
 
 def open_text(path):
@@ -62,7 +65,9 @@ def saif_name(name):
 
 
 def read_netlist(path, outputs):
+    """Ports, driving pins with their nets, and the instances that load each net."""
     ports, drivers = [], []
+    loads = collections.defaultdict(list)
     instance = None
     cell = None
     with open(path) as handle:
@@ -90,16 +95,18 @@ def read_netlist(path, outputs):
             if not match:
                 raise SystemExit(f"unread netlist line: {line.strip()[:120]}")
             pin, expression = match.groups()
-            if pin not in outputs[cell]:
-                continue
             nets = net_names(expression)
+            if pin not in outputs[cell]:
+                for net in nets:
+                    loads[plain_name(net)].append(instance)
+                continue
             if len(nets) == 1 and not expression.strip().startswith("{"):
                 drivers.append((instance, pin, nets[0]))
             else:
                 width = len(nets)
                 for position, net in enumerate(nets):
                     drivers.append((instance, f"{pin}[{width - 1 - position}]", net))
-    return ports, drivers
+    return ports, drivers, loads
 
 
 def read_activity(path):
@@ -120,6 +127,65 @@ def read_activity(path):
     return records, duration, timescale
 
 
+def unit_of(instance):
+    name = plain_name(instance)
+    return name.split(".", 1)[0] if "." in name else None
+
+
+def unknown_nets(records, drivers, loads, ports):
+    """Nets at X for part of the window, each with the unit it belongs to.
+
+    Only registers and macros keep hierarchical names in the flat netlist. A
+    net driven by an unnamed cell is counted to the unit whose named cells its
+    fan-out reaches first, by majority, because a unit's input logic is placed
+    in the unit that reads it.
+    """
+    driver_of = {}
+    driven_by = collections.defaultdict(list)
+    for instance, _, net in drivers:
+        driver_of[plain_name(net)] = instance
+        driven_by[instance].append(plain_name(net))
+    outputs = set(ports)
+    units = {}
+
+    def unit_of_net(net):
+        if net in units:
+            return units[net]
+        units[net] = None
+        owner = unit_of(driver_of[net]) if net in driver_of else PORTS
+        if owner is None:
+            reached = collections.Counter()
+            for load in loads.get(net, []):
+                unit = unit_of(load)
+                if unit is None:
+                    unit = collections.Counter(filter(None, map(unit_of_net, driven_by[load]))).most_common(1)
+                    unit = unit[0][0] if unit else None
+                if unit:
+                    reached[unit] += 1
+            if net in outputs:
+                reached[PORTS] += 1
+            owner = min(reached, key=lambda name: (-reached[name], name)) if reached else "(no load)"
+        units[net] = owner
+        return owner
+
+    sys.setrecursionlimit(100000)
+    found = {}
+    for net, record in records.items():
+        if int(UNKNOWN_TIME.search(record).group(1)) > 0:
+            found[net] = unit_of_net(net)
+    return found
+
+
+def write_unknown(path, found):
+    groups = collections.Counter(found.values())
+    with open(path, "w") as handle:
+        handle.write(f"nets {len(found)}\n")
+        for unit, count in sorted(groups.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"unit {unit} {count}\n")
+        for net in sorted(found):
+            handle.write(f"net {net} {found[net]}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Move net activity of a flat netlist onto its driving pins.")
     parser.add_argument("--netlist", type=Path, required=True)
@@ -127,10 +193,11 @@ def main():
     parser.add_argument("--liberty", type=Path, nargs="+", required=True)
     parser.add_argument("--top", default="avp_top")
     parser.add_argument("--output", type=Path, required=True)
+    parser.add_argument("--unknown", type=Path, help="write the nets at X for part of the window, by unit")
     args = parser.parse_args()
 
     outputs = output_pins(args.liberty)
-    ports, drivers = read_netlist(args.netlist, outputs)
+    ports, drivers, loads = read_netlist(args.netlist, outputs)
     records, duration, timescale = read_activity(args.activity)
     if duration is None or timescale is None or not records:
         raise SystemExit(f"{args.activity} has no duration, time scale or net records")
@@ -163,10 +230,17 @@ def main():
             handle.write(")\n)\n")
         handle.write(")\n)\n")
 
+    # NETS AT X
+    unknown = ""
+    if args.unknown:
+        found = unknown_nets(records, drivers, loads, ports)
+        write_unknown(args.unknown, found)
+        unknown = f", {len(found)} nets at X for part of the window"
+
     annotated = sum(len(pins) for pins in by_instance.values())
     print(f"saif_pins: {len(records)} net records, duration {duration} x {timescale}, {annotated} driver pins and "
           f"{len(ports) - sum(1 for _, record in port_records if record is None)} ports written, "
-          f"{len(missing)} without a record")
+          f"{len(missing)} without a record{unknown}")
     for name in missing[:20]:
         print(f"saif_pins: no record for {name}")
     return 1 if missing else 0
