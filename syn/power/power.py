@@ -19,13 +19,18 @@ TARGET = 0.40
 OCCUPANCIES = ["quarter", "full"]
 
 # WORKLOAD AND WINDOW, in clock cycles
-# Regions start on a fixed cycle after the configuration. The window opens
-# once the first region has passed the whole pipeline and closes while
-# regions are still arriving, so every stage is busy for all of it.
+# Both occupancies send the same full regions first, so every register holds
+# a known value, and then regions of their own occupancy, one every interval.
+# The last warm-up region leaves the outputs about 240 cycles after it is
+# sent, so the window opens after seven regions of the occupancy, 288 cycles
+# after it, and closes while regions still arrive.
 FIRST_REGION_CYCLE = 5000
-WARMUP_INTERVALS = 6
+WARMUP_REGIONS = 8
+SETTLE_INTERVALS = 7
 WINDOW_INTERVALS = 10
-REGIONS = WARMUP_INTERVALS + WINDOW_INTERVALS
+REGIONS = SETTLE_INTERVALS + WINDOW_INTERVALS
+WINDOW = (FIRST_REGION_CYCLE + (WARMUP_REGIONS + SETTLE_INTERVALS) * F.INTERVAL,
+          FIRST_REGION_CYCLE + (WARMUP_REGIONS + REGIONS) * F.INTERVAL)
 
 LIBRARIES = [
     "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
@@ -38,6 +43,7 @@ LIBRARIES = [
 ]
 ROW = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad|Total)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
 ANNOTATED = re.compile(r"^saif\s+(\d+)$")
+STEP = re.compile(r"^power: step (\S+) ([\d.]+) s$", re.MULTILINE)
 
 
 def run(command, log, env=None):
@@ -55,16 +61,16 @@ def closing_line(log):
 def simulate(occupancy, netlist, build, threads):
     folder = build / occupancy
     folder.mkdir(parents=True, exist_ok=True)
-    window = (FIRST_REGION_CYCLE + WARMUP_INTERVALS * F.INTERVAL, FIRST_REGION_CYCLE + REGIONS * F.INTERVAL)
-    window_ps = (window[0] * CLOCK_PS, window[1] * CLOCK_PS)
+    window_ps = (WINDOW[0] * CLOCK_PS, WINDOW[1] * CLOCK_PS)
     activity = folder / "activity.saif"
-    for stale in (activity, folder / "pins.saif", folder / "power.rpt"):
+    for stale in (activity, folder / "pins.saif", folder / "unknown.txt", folder / "power.rpt"):
         stale.unlink(missing_ok=True)
 
     # GATE-LEVEL RUN
     # Cycle N of the testbench falls at N clock periods, and the run ends at the stop cycle.
     command = [sys.executable, str(REPO_ROOT / "dv" / "tests" / "gate" / "run.py"), "--power", occupancy,
-               "--first-cycle", str(FIRST_REGION_CYCLE), "--regions", str(REGIONS), "--stop-cycle", str(window[1]),
+               "--first-cycle", str(FIRST_REGION_CYCLE), "--warmup", str(WARMUP_REGIONS), "--regions", str(REGIONS),
+               "--stop-cycle", str(WINDOW[1]),
                "--netlist", str(netlist), "--build", str(folder / "sim"), "--threads", str(threads),
                "--activity", str(activity), "--activity-from", str(window_ps[0])]
     status, seconds = run(command, folder / "sim.log")
@@ -82,7 +88,7 @@ def simulate(occupancy, netlist, build, threads):
     lib_dir = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
     command = [sys.executable, str(Path(__file__).parent / "saif_pins.py"), "--netlist", str(netlist),
                "--activity", str(activity), "--output", str(folder / "pins.saif"),
-               "--liberty", *[str(lib_dir / name) for name in LIBRARIES]]
+               "--unknown", str(folder / "unknown.txt"), "--liberty", *[str(lib_dir / name) for name in LIBRARIES]]
     status, seconds = run(command, folder / "saif_pins.log")
     print(f"power: {occupancy}: {closing_line(folder / 'saif_pins.log')} ({seconds:.0f} s)")
     if status != 0:
@@ -90,16 +96,18 @@ def simulate(occupancy, netlist, build, threads):
     return int(re.search(r"(\d+) driver pins", closing_line(folder / "saif_pins.log")).group(1))
 
 
-def analyse(occupancy, netlist, build, written):
+def analyse(occupancy, netlist, build, written, threads):
     folder = build / occupancy
     env = dict(os.environ)
     env.update({"POWER_NETLIST": str(netlist), "POWER_ACTIVITY": str(folder / "pins.saif"),
                 "POWER_REPORT": str(folder / "power.rpt")})
-    command = ["sta", "-no_init", "-no_splash", "-exit", str(Path(__file__).parent / "power.tcl")]
+    command = ["sta", "-threads", str(threads), "-no_init", "-no_splash", "-exit",
+               str(Path(__file__).parent / "power.tcl")]
     status, seconds = run(command, folder / "sta.log", env)
     if status != 0 or not (folder / "power.rpt").is_file():
         raise SystemExit(f"power: {occupancy}: report_power failed, see {folder / 'sta.log'}")
-    print(f"power: {occupancy}: report_power {seconds:.0f} s")
+    steps = ", ".join(f"{name} {float(time):.0f} s" for name, time in STEP.findall((folder / "sta.log").read_text()))
+    print(f"power: {occupancy}: timer {seconds:.0f} s ({steps})")
     return read_report(occupancy, build, written)
 
 
@@ -121,7 +129,18 @@ def read_report(occupancy, build, written):
         raise SystemExit(f"power: {occupancy}: only {annotated} of {written} pin records were annotated")
     internal, switching, leakage, _ = rows["Total"]
     return {"internal": internal, "switching": switching, "leakage": leakage,
-            "dynamic": internal + switching, "macro_dynamic": rows["Macro"][0] + rows["Macro"][1]}
+            "dynamic": internal + switching, "macro_dynamic": rows["Macro"][0] + rows["Macro"][1],
+            "unknown": read_unknown(build / occupancy / "unknown.txt")}
+
+
+def read_unknown(path):
+    """Count of the nets at X in the window, and the count of each unit."""
+    if not path.is_file():
+        raise SystemExit(f"power: {path} is missing")
+    lines = [line.split() for line in path.read_text().splitlines()]
+    if not lines or lines[0][0] != "nets":
+        raise SystemExit(f"power: {path} has no count")
+    return int(lines[0][1]), [(fields[1], int(fields[2])) for fields in lines if fields[0] == "unit"]
 
 
 def written_records(build, occupancy):
@@ -159,15 +178,15 @@ def main():
         pending = {}
         for occupancy in [args.only] if args.only else OCCUPANCIES:
             written = simulate(occupancy, netlist, build, args.threads)
-            pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written)
+            pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written, args.threads)
         for occupancy, future in pending.items():
             results[occupancy] = future.result()
     return summarize(results, build)
 
 
 def summarize(results, build):
-    lines = [f"window: {WINDOW_INTERVALS} region intervals of {F.INTERVAL} cycles at {CLOCK_PS} ps, "
-             f"after {WARMUP_INTERVALS} intervals of warm-up, {REGIONS} regions in all",
+    lines = [f"window: cycles {WINDOW[0]} to {WINDOW[1]} ({WINDOW_INTERVALS} region intervals at {CLOCK_PS} ps), "
+             f"after {WARMUP_REGIONS} full regions and {SETTLE_INTERVALS} of the occupancy",
              f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12} "
              f"{'macros, dynamic W':>18}"]
     for occupancy, power in results.items():
@@ -187,6 +206,17 @@ def summarize(results, build):
         status = 0 if ratio <= TARGET else 1
     else:
         lines.append("one occupancy only: no ratio")
+
+    # NETS AT X
+    # The activity counts no change into or out of X, so such a net adds
+    # nothing to the figures for the time it spends at X.
+    for occupancy, power in results.items():
+        count, groups = power["unknown"]
+        if count == 0:
+            lines.append(f"{occupancy}: no net was at X in the window")
+        else:
+            lines.append(f"{occupancy}: {count} nets were at X for part of the window and count as quiet while X, "
+                         "by unit: " + ", ".join(f"{unit} {number}" for unit, number in groups))
     (build / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return status

@@ -7,28 +7,43 @@ foreach name {POWER_NETLIST POWER_ACTIVITY POWER_REPORT} {
 }
 set script_dir [file dirname [file normalize [info script]]]
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+fconfigure stdout -buffering line
+
+proc step {name script} {
+  set start [clock milliseconds]
+  uplevel 1 $script
+  puts [format "power: step %s %.1f s" $name [expr {([clock milliseconds] - $start) / 1000.0}]]
+}
 
 # SLOW CORNER, AS IN SYNTHESIS
-foreach lib {
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  fakeram7_256x32.lib
-  fakeregfile_128x64.lib
-} {
-  read_liberty $lib_dir/$lib
+step read_liberty {
+  foreach lib {
+    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+    fakeram7_256x32.lib
+    fakeregfile_128x64.lib
+  } {
+    read_liberty $lib_dir/$lib
+  }
 }
 
 # DESIGN AND CLOCK
-read_verilog $env(POWER_NETLIST)
-link_design avp_top
+step read_verilog { read_verilog $env(POWER_NETLIST) }
+step link_design { link_design avp_top }
 read_sdc [file join $script_dir .. avp.sdc]
 
+# DELAYS AND CLOCK ARRIVALS
+# report_power would find both itself. They are found here to time them apart
+# from the power of the instances, and they do not depend on the activity.
+step find_delays { sta::find_delays }
+step find_arrivals { report_worst_slack -max > $env(POWER_REPORT).slack }
+
 # ACTIVITY
-read_saif -scope avp_top $env(POWER_ACTIVITY)
-report_activity_annotation > $env(POWER_REPORT).annotation
+step read_saif { read_saif -scope avp_top $env(POWER_ACTIVITY) }
+step report_activity_annotation { report_activity_annotation > $env(POWER_REPORT).annotation }
 
 # POWER
-report_power -digits 6 > $env(POWER_REPORT)
+step report_power { report_power -digits 6 > $env(POWER_REPORT) }
