@@ -90,11 +90,15 @@ def main():
         edges.append({name: sum(counts[root] // 2 * number for root, number in members.items())
                       for name, members in groups.items()})
 
+    # With two runs or more, the last column gives the edges of the first run
+    # as a share of the last, which is near 100% for a group that does not scale.
     header = f"{'group':60} {'flops':>7}" + "".join(f" {path.parent.name + ' edges':>16}" for path in args.activity)
-    print(header)
+    share = len(edges) > 1
+    print(header + (f" {'first/last':>10}" if share else ""))
     order = sorted(groups, key=lambda name: -edges[0][name])
     for name in order[:args.rows]:
-        print(f"{name:60} {sum(groups[name].values()):7}" + "".join(f" {run[name]:16,}" for run in edges))
+        ratio = f" {100 * edges[0][name] / edges[-1][name]:9.0f}%" if share and edges[-1][name] else ""
+        print(f"{name:60} {sum(groups[name].values()):7}" + "".join(f" {run[name]:16,}" for run in edges) + ratio)
     free = sum(number for name in groups for root, number in groups[name].items() if root == CLOCK_PORT)
     print(f"{'all flip-flops':60} {len(flops):7}" + "".join(f" {sum(run.values()):16,}" for run in edges))
     print(f"on the free-running clock: {free} flip-flops, {len(set(roots.values())) - 1} gated clocks")
