@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import gzip
 import os
 import re
 import subprocess
@@ -41,9 +42,47 @@ LIBRARIES = [
     "fakeram7_256x32.lib",
     "fakeregfile_128x64.lib",
 ]
+MACRO_LIBRARIES = LIBRARIES[-2:]
+LEAKAGE_GROUP = re.compile(r"\n\s*leakage_power\s*\(\s*\)\s*\{")
 ROW = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad|Total)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
 ANNOTATED = re.compile(r"^saif\s+(\d+)$")
 STEP = re.compile(r"^power: step (\S+) ([\d.]+) s$", re.MULTILINE)
+
+
+def library_dir():
+    return Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
+
+
+def timer_libraries(build, leakage):
+    """Liberty files of the timer, the cell libraries without their leakage groups unless leakage is asked for."""
+    if leakage:
+        return [library_dir() / name for name in LIBRARIES]
+    folder = build / "liberty"
+    folder.mkdir(parents=True, exist_ok=True)
+    paths = []
+    for name in LIBRARIES:
+        if name in MACRO_LIBRARIES:
+            paths.append(library_dir() / name)
+            continue
+        source = library_dir() / name
+        with (gzip.open(source, "rt") if name.endswith(".gz") else open(source)) as handle:
+            text = handle.read()
+        kept, position = [], 0
+        for match in LEAKAGE_GROUP.finditer(text):
+            if match.start() < position:
+                continue
+            depth, end = 0, match.end() - 1
+            while True:
+                depth += {"{": 1, "}": -1}.get(text[end], 0)
+                if depth == 0:
+                    break
+                end += 1
+            kept.append(text[position:match.start()])
+            position = end + 1
+        kept.append(text[position:])
+        paths.append(folder / name.removesuffix(".gz"))
+        paths[-1].write_text("".join(kept))
+    return paths
 
 
 def run(command, log, env=None):
@@ -85,10 +124,9 @@ def simulate(occupancy, netlist, build, threads):
                          f"{window_ps[1] - window_ps[0]} ps")
 
     # ACTIVITY ON THE DRIVING PINS
-    lib_dir = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
     command = [sys.executable, str(Path(__file__).parent / "saif_pins.py"), "--netlist", str(netlist),
-               "--activity", str(activity), "--output", str(folder / "pins.saif"),
-               "--unknown", str(folder / "unknown.txt"), "--liberty", *[str(lib_dir / name) for name in LIBRARIES]]
+               "--activity", str(activity), "--output", str(folder / "pins.saif"), "--unknown",
+               str(folder / "unknown.txt"), "--liberty", *[str(library_dir() / name) for name in LIBRARIES]]
     status, seconds = run(command, folder / "saif_pins.log")
     print(f"power: {occupancy}: {closing_line(folder / 'saif_pins.log')} ({seconds:.0f} s)")
     if status != 0:
@@ -96,11 +134,11 @@ def simulate(occupancy, netlist, build, threads):
     return int(re.search(r"(\d+) driver pins", closing_line(folder / "saif_pins.log")).group(1))
 
 
-def analyse(occupancy, netlist, build, written, threads):
+def analyse(occupancy, netlist, build, written, threads, libraries):
     folder = build / occupancy
     env = dict(os.environ)
-    env.update({"POWER_NETLIST": str(netlist), "POWER_ACTIVITY": str(folder / "pins.saif"),
-                "POWER_REPORT": str(folder / "power.rpt")})
+    env.update({"POWER_LIBERTY": " ".join(str(path) for path in libraries), "POWER_NETLIST": str(netlist),
+                "POWER_ACTIVITY": str(folder / "pins.saif"), "POWER_REPORT": str(folder / "power.rpt")})
     command = ["sta", "-threads", str(threads), "-no_init", "-no_splash", "-exit",
                str(Path(__file__).parent / "power.tcl")]
     status, seconds = run(command, folder / "sta.log", env)
@@ -158,6 +196,9 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--only", choices=OCCUPANCIES, help="measure one occupancy, for a trial")
     parser.add_argument("--report-only", action="store_true", help="summarize the reports of an earlier run")
+    parser.add_argument("--no-leakage", action="store_true",
+                        help="leave the leakage groups of the cells out, which saves about a quarter of the timer's "
+                             "time, for a trial; dynamic power is unchanged and cell leakage is not measured")
     args = parser.parse_args()
     if not args.netlist.is_file():
         raise SystemExit(f"power: netlist {args.netlist} is missing")
@@ -170,7 +211,9 @@ def main():
     if args.report_only:
         for occupancy in OCCUPANCIES:
             results[occupancy] = read_report(occupancy, build, written_records(build, occupancy))
-        return summarize(results, build)
+        return summarize(results, build, leakage=not args.no_leakage)
+
+    libraries = timer_libraries(build, not args.no_leakage)
 
     # The runs are simulated one after the other, and the timer of each starts
     # as soon as its activity is written, so the two timers run side by side.
@@ -178,20 +221,21 @@ def main():
         pending = {}
         for occupancy in [args.only] if args.only else OCCUPANCIES:
             written = simulate(occupancy, netlist, build, args.threads)
-            pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written, args.threads)
+            pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written, args.threads, libraries)
         for occupancy, future in pending.items():
             results[occupancy] = future.result()
-    return summarize(results, build)
+    return summarize(results, build, leakage=not args.no_leakage)
 
 
-def summarize(results, build):
+def summarize(results, build, leakage=True):
     lines = [f"window: cycles {WINDOW[0]} to {WINDOW[1]} ({WINDOW_INTERVALS} region intervals at {CLOCK_PS} ps), "
              f"after {WARMUP_REGIONS} full regions and {SETTLE_INTERVALS} of the occupancy",
              f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12} "
              f"{'macros, dynamic W':>18}"]
     for occupancy, power in results.items():
+        leaked = f"{power['leakage']:12.6e}" if leakage else f"{'-':>12}"
         lines.append(f"{occupancy:10} {power['internal']:12.6e} {power['switching']:12.6e} "
-                     f"{power['dynamic']:12.6e} {power['leakage']:12.6e} {power['macro_dynamic']:18.6e}")
+                     f"{power['dynamic']:12.6e} {leaked} {power['macro_dynamic']:18.6e}")
     status = 0
     if len(results) == len(OCCUPANCIES):
         ratio = results["quarter"]["dynamic"] / results["full"]["dynamic"]

@@ -1,12 +1,11 @@
 # Power of the synthesized top from the switching activity of one gate-level run
-foreach name {POWER_NETLIST POWER_ACTIVITY POWER_REPORT} {
+foreach name {POWER_LIBERTY POWER_NETLIST POWER_ACTIVITY POWER_REPORT} {
   if {![info exists env($name)]} {
     puts "power: $name is not set"
     exit 1
   }
 }
 set script_dir [file dirname [file normalize [info script]]]
-set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 fconfigure stdout -buffering line
 
 proc step {name script} {
@@ -17,16 +16,8 @@ proc step {name script} {
 
 # SLOW CORNER, AS IN SYNTHESIS
 step read_liberty {
-  foreach lib {
-    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-    fakeram7_256x32.lib
-    fakeregfile_128x64.lib
-  } {
-    read_liberty $lib_dir/$lib
+  foreach lib $env(POWER_LIBERTY) {
+    read_liberty $lib
   }
 }
 
