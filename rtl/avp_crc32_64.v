@@ -99,10 +99,11 @@ module avp_crc32_64 (
   // The word is gated on every word present, from a register in front of the
   // receiver, so that the enable settles early and stays off the accept
   // strobe. The register does not test the enable again, to keep 64 loads off
-  // the enable. It is only used when data_valid_s1 is set.
+  // the enable. It is only used when data_valid_s1 is set. The lane holds the
+  // enable low in reset, so the gate has no reset of its own.
   avp_clock_gate u_gate_word (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (crc_in_load),
     .test_en(1'b0),
     .gclk   (word_gclk)
@@ -131,10 +132,10 @@ module avp_crc32_64 (
   assign state_term  = data_first_s1 ? INIT_TERM : state_advance;
   assign crc_current = data_valid_s1 ? (state_term ^ data_term) : crc_state_q;
 
-  // State clock gate
+  // State clock gate, without a reset because data_valid_s1 is low in reset
   avp_clock_gate u_gate_state (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (data_valid_s1),
     .test_en(1'b0),
     .gclk   (state_gclk)

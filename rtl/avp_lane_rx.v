@@ -10,16 +10,20 @@ module avp_lane_rx (
   ln_trailer_ok,
   ln_ref_valid,
   ln_ref_num,
+  ln_exp_num,
+  ln_hold_num,
   ln_region_end,
   ln_region_end_s1,
   ln_timeout,
-  ln_take,
+  ln_first,
   ln_done,
   ln_clean,
   ln_frame_clean,
   ln_frame_crc_err,
+  ln_frame_held,
   ln_hdr_seen,
   ln_hdr_num,
+  ln_hdr_exp,
   ln_cand_valid_s1,
   ln_cand_data_s1,
   ln_ev_discard
@@ -33,6 +37,9 @@ module avp_lane_rx (
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer REGNUM_W = AVP_REGNUM_W;
   parameter integer CRC_W = AVP_CRC_W;
+  parameter integer LATE_W = 7;
+
+  localparam [LATE_W-1:0] LATE_MAX = 126;
 
   input wire clk;
   input wire rst_n;
@@ -44,19 +51,23 @@ module avp_lane_rx (
 
   input wire ln_enable;  // lane mask bit in force
   input wire ln_trailer_ok;  // interval since the last T0 is over
-  input wire ln_ref_valid;
+  input wire ln_ref_valid;  // reference R
   input wire [REGNUM_W-1:0] ln_ref_num;
+  input wire [REGNUM_W-1:0] ln_exp_num;  // R + 1
+  input wire [REGNUM_W-1:0] ln_hold_num;  // R + 2
   input wire ln_region_end;  // T0 of the open region
   input wire ln_region_end_s1;  // cycle after the T0
   input wire ln_timeout;  // the T0 is a watchdog close
 
-  output wire ln_take;  // accepted word that is not discarded
-  output wire ln_done;  // trailer delivered, this cycle or before
-  output wire ln_clean;  // delivered frame passed its CRC
+  output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
+  output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
+  output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
   output wire ln_frame_clean;  // delivered frame passed its CRC, registered
   output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
+  output wire ln_frame_held;  // header held in the region, registered
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
-  output reg [REGNUM_W-1:0] ln_hdr_num;
+  output reg [REGNUM_W-1:0] ln_hdr_num;  // number of the last header taken or held
+  output reg ln_hdr_exp;  // that number was R + 1
 
   output reg ln_cand_valid_s1;
   output reg [DATA_W-1:0] ln_cand_data_s1;
@@ -69,51 +80,86 @@ module avp_lane_rx (
   localparam [2:0] ST_IDLE = 3'd2;  // waiting for a header
   localparam [2:0] ST_BODY = 3'd3;  // candidates or trailer
   localparam [2:0] ST_DONE = 3'd4;  // trailer delivered, held to T0
+  localparam [2:0] ST_HOLD = 3'd5;  // header held for the next region, held to T0
 
-  reg  [2:0] state_q;
-  reg        running_q;
-  reg        pass_q;  // takes every word, outside the mask or discarding
-  reg        frame_q;  // waiting for a header or inside a frame
-  reg        clean_q;
-  reg        crc_err_q;
+  reg  [       2:0] state_q;
+  reg               running_q;
+  reg               pass_q;  // takes every word, outside the mask or discarding
+  reg               idle_q;
+  reg               body_q;
+  reg               delivered_q;  // in ST_DONE or ST_HOLD
+  reg               clean_q;
+  reg               crc_err_q;
+  reg               held_q;
+  reg               held_once_q;  // the header at the head was held once
+  reg  [LATE_W-1:0] late_q;  // lateness count m
 
   // Effective state, because a mask change takes effect in its first cycle
-  wire [2:0] state;
+  wire [       2:0] state;
 
   assign state = !ln_enable ? ST_DISABLED : (state_q == ST_DISABLED) ? ST_DISCARD : state_q;
 
-  // READY AND ACCEPT
-  // tready looks at tlast so that candidates flow while an early trailer
-  // waits. It is formed from the decoded state registers to keep the mask
-  // and tlast a gate or two from the port.
-  wire accept;
-
-  assign ln_tready = (running_q && !ln_enable) || pass_q || (frame_q && (!ln_tlast || ln_trailer_ok));
-  assign accept    = ln_tvalid && ln_tready;
-
   // HEADER CLASS
   // Every rule on the header number sits here. A header is behind when its
-  // number is not ahead of the reference, and its frame is then discarded.
-  wire [REGNUM_W-1:0] num_ahead;
+  // number lies in [R - m, R], and one ahead when it is R + 2 and was not
+  // held before. The window is one range test of the word against bounds
+  // from registers. When the window wraps past zero, the range is its
+  // complement [R + 1, R - m - 1] and the result is inverted.
+  wire [REGNUM_W-1:0] late_num;
+  wire [REGNUM_W-1:0] window_low;
+  wire                window_wraps;
+  wire [REGNUM_W-1:0] range_low;
+  wire [REGNUM_W-1:0] range_high;
+  wire [REGNUM_W-1:0] number;
+  wire                in_range;
   wire                behind;
+  wire                ahead_one;
 
-  assign num_ahead = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] - ln_ref_num;
-  assign behind    = ln_ref_valid && ((num_ahead == {REGNUM_W{1'b0}}) || num_ahead[REGNUM_W-1]);
+  assign late_num     = {{(REGNUM_W - LATE_W) {1'b0}}, late_q};
+  assign window_low   = ln_ref_num - late_num;
+  assign window_wraps = late_num > ln_ref_num;
+  assign range_low    = window_wraps ? ln_exp_num : window_low;
+  assign range_high   = window_wraps ? window_low - 1'b1 : ln_ref_num;
 
-  // WORD KINDS
+  assign number       = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+  assign in_range     = (number >= range_low) && (number <= range_high);
+  assign behind       = ln_ref_valid && (in_range ^ window_wraps);
+  assign ahead_one    = ln_ref_valid && !held_once_q && (number == ln_hold_num);
+
+  // READY AND WORD KINDS
+  // tready looks at tlast so that candidates flow while an early trailer
+  // waits, and a header one ahead waits in the buffer, held or not. The word
+  // kinds repeat the terms of tready per state, which keeps the header class
+  // off the trailer and candidate paths.
+  wire in_discard;
+  wire in_idle;
+  wire in_body;
+  wire judged;
   wire header;
-  wire stale_header;
   wire single_word;
+  wire stale_header;
+  wire stale_single;
+  wire hold;
   wire candidate;
   wire trailer;
   wire discard_last;
 
-  assign header       = accept && (state == ST_IDLE) && !ln_tlast && !behind;
-  assign stale_header = accept && (state == ST_IDLE) && !ln_tlast && behind;
-  assign single_word  = accept && (state == ST_IDLE) && ln_tlast;
-  assign candidate    = accept && (state == ST_BODY) && !ln_tlast;
-  assign trailer      = accept && (state == ST_BODY) && ln_tlast;
-  assign discard_last = accept && (state == ST_DISCARD) && ln_tlast;
+  assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
+    (idle_q && !ahead_one && (behind || !ln_tlast || ln_trailer_ok));
+
+  assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
+  assign in_idle = ln_tvalid && (state == ST_IDLE);
+  assign in_body = ln_tvalid && (state == ST_BODY);
+
+  assign judged = in_idle && !behind && !ahead_one;
+  assign header = judged && !ln_tlast;
+  assign single_word = judged && ln_tlast && ln_trailer_ok;
+  assign stale_header = in_idle && behind && !ln_tlast;
+  assign stale_single = in_idle && behind && ln_tlast;
+  assign hold = in_idle && ahead_one && ln_trailer_ok;
+  assign candidate = in_body && !ln_tlast;
+  assign trailer = in_body && ln_tlast && ln_trailer_ok;
+  assign discard_last = in_discard && ln_tlast;
 
   // CRC
   wire [CRC_W-1:0] crc_value;
@@ -126,7 +172,7 @@ module avp_lane_rx (
     .clk         (clk),
     .rst_n       (rst_n),
     .crc_in_valid(header || candidate),
-    .crc_in_load (ln_tvalid),
+    .crc_in_load (ln_tvalid && running_q),
     .crc_in_first(header),
     .crc_in_data (ln_tdata),
     .crc_value   (crc_value)
@@ -138,14 +184,21 @@ module avp_lane_rx (
   wire deliver;
   wire crc_err;
 
-  assign ln_take          = header || single_word || candidate || trailer;
-  assign deliver          = single_word || trailer;
-  assign ln_done          = (state == ST_DONE) || deliver;
-  assign ln_clean         = (state == ST_DONE) ? clean_q : (trailer && crc_match);
-  assign crc_err          = single_word || (trailer && !crc_match);
+  // The header class arrives last, so the two outputs that reach the region
+  // control are written with behind in the final term. They equal
+  // header || single_word || hold and the delivered or held states, and
+  // ln_done comes from the state registers alone, so that the receiver applies
+  // the lane mask after it.
+  assign ln_first = in_idle && !behind && (ln_trailer_ok || (!ahead_one && !ln_tlast));
+  assign deliver = single_word || trailer;
+  assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
+    (idle_q && (ahead_one || (ln_tlast && !behind)))));
+  assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
+  assign crc_err = single_word || (trailer && !crc_match);
 
-  assign ln_frame_clean   = clean_q;
+  assign ln_frame_clean = clean_q;
   assign ln_frame_crc_err = crc_err_q;
+  assign ln_frame_held = held_q;
 
   // STATE UPDATE
   reg [2:0] state_next;
@@ -156,6 +209,7 @@ module avp_lane_rx (
       ST_DISCARD: if (discard_last) state_next = ST_IDLE;
       ST_IDLE: begin
         if (deliver) state_next = ST_DONE;
+        else if (hold) state_next = ST_HOLD;
         else if (header) state_next = ST_BODY;
         else if (stale_header) state_next = ST_DISCARD;
       end
@@ -163,12 +217,30 @@ module avp_lane_rx (
       default:    state_next = state;
     endcase
 
-    // A delivered lane is released at T0. The others lose their frame when
-    // the watchdog closes the region.
+    // A delivered or holding lane is released at T0. A lane inside a frame
+    // loses that frame when the watchdog closes the region.
     if (ln_region_end) begin
-      if (state_next == ST_DONE) state_next = ST_IDLE;
-      else if (ln_timeout && (state_next == ST_IDLE || state_next == ST_BODY)) state_next = ST_DISCARD;
+      if (state_next == ST_DONE || state_next == ST_HOLD) state_next = ST_IDLE;
+      else if (ln_timeout && state_next == ST_BODY) state_next = ST_DISCARD;
     end
+  end
+
+  // LATENESS
+  // A watchdog close counts against every lane that has not delivered, also
+  // one that took its header in the closing cycle.
+  reg  [LATE_W-1:0] late_next;
+
+  reg  [LATE_W-1:0] late_step;
+  wire              late_close;
+
+  assign late_close = ln_region_end && ln_timeout && !ln_done;
+
+  always @(*) begin
+    late_step = (late_q == LATE_MAX) ? LATE_MAX : late_q + 1'b1;
+    if (state == ST_DISABLED) late_next = {LATE_W{1'b0}};
+    else if (ln_first) late_next = {{(LATE_W - 1) {1'b0}}, late_close};
+    else if (late_close) late_next = late_step;
+    else late_next = late_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -176,18 +248,27 @@ module avp_lane_rx (
       running_q   <= 1'b0;
       state_q     <= ST_DISCARD;
       pass_q      <= 1'b0;
-      frame_q     <= 1'b0;
+      idle_q      <= 1'b0;
+      body_q      <= 1'b0;
+      delivered_q <= 1'b0;
       clean_q     <= 1'b0;
       crc_err_q   <= 1'b0;
+      held_q      <= 1'b0;
+      held_once_q <= 1'b0;
+      late_q      <= {LATE_W{1'b0}};
       ln_hdr_seen <= 1'b0;
       ln_hdr_num  <= {REGNUM_W{1'b0}};
+      ln_hdr_exp  <= 1'b0;
     end else begin
-      running_q <= 1'b1;
-      state_q   <= state_next;
-      pass_q    <= (state_next == ST_DISABLED) || (state_next == ST_DISCARD);
-      frame_q   <= (state_next == ST_IDLE) || (state_next == ST_BODY);
+      running_q   <= 1'b1;
+      state_q     <= state_next;
+      pass_q      <= (state_next == ST_DISABLED) || (state_next == ST_DISCARD);
+      idle_q      <= (state_next == ST_IDLE);
+      body_q      <= (state_next == ST_BODY);
+      delivered_q <= (state_next == ST_DONE) || (state_next == ST_HOLD);
+      late_q      <= late_next;
 
-      // The frame result and header flag of a region are read by the receiver
+      // The frame results and header flag of a region are read by the receiver
       // in the cycle after T0 and cleared then, which keeps them off the T0
       // decision. A frame of the next region taken in that cycle sets them again.
       if (deliver) begin
@@ -197,14 +278,28 @@ module avp_lane_rx (
         clean_q   <= 1'b0;
         crc_err_q <= 1'b0;
       end
+      if (hold) begin
+        held_q <= 1'b1;
+      end else if (ln_region_end_s1) begin
+        held_q <= 1'b0;
+      end
       if (header) begin
         ln_hdr_seen <= 1'b1;
       end else if (ln_region_end_s1) begin
         ln_hdr_seen <= 1'b0;
       end
 
-      if (header) begin
-        ln_hdr_num <= ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+      // A held header stays at the head of the buffer until a later judgement
+      // takes or discards it
+      if (hold) begin
+        held_once_q <= 1'b1;
+      end else if (ln_tvalid && ln_tready) begin
+        held_once_q <= 1'b0;
+      end
+
+      if (ln_first) begin
+        ln_hdr_num <= number;
+        ln_hdr_exp <= (number == ln_exp_num);
       end
     end
   end
@@ -223,11 +318,12 @@ module avp_lane_rx (
   // The candidate word is gated on the buffer's valid, which comes straight
   // from a register, so the gate enable settles early. The register does not
   // test the enable again, to keep 58 loads off tvalid. The word is read only
-  // with ln_cand_valid_s1, so an ungated clock gives the same results.
+  // with ln_cand_valid_s1, so an ungated clock gives the same results. The
+  // enable is low in reset through running_q, so the gate has no reset.
   avp_clock_gate u_gate_cand (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (ln_tvalid),
+    .rst_n  (1'b1),
+    .en     (ln_tvalid && running_q),
     .test_en(1'b0),
     .gclk   (cand_gclk)
   );
@@ -241,7 +337,7 @@ module avp_lane_rx (
     if (!rst_n) begin
       ln_ev_discard <= 1'b0;
     end else begin
-      ln_ev_discard <= discard_last;
+      ln_ev_discard <= discard_last || stale_single;
     end
   end
 

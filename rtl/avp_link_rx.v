@@ -57,6 +57,7 @@ module avp_link_rx (
   localparam [GAP_W:0] GAP_END = INTERVAL[GAP_W:0];
   localparam integer CNT_W = IDX_W;
   localparam [LANES-1:0] ONE_LANE = 1;
+  localparam [REGNUM_W-1:0] HOLD_STEP = 2;  // a header at R + 2 is one ahead of E
   localparam [WD_W:0] WD_AHEAD = 2;  // this cycle and the next one
   localparam [CNT_W-1:0] NCH_MAX = NCH[CNT_W-1:0];
   localparam [CNT_W-1:0] NNE_MAX = NNE[CNT_W-1:0];
@@ -111,21 +112,32 @@ module avp_link_rx (
   reg  [          WD_W-1:0] wd_limit_q;
   reg  [          WD_W-1:0] wd_count_q;
   reg                       wd_hit_q;
-  reg                       ref_valid_q;
-  reg  [      REGNUM_W-1:0] ref_num_q;
   reg                       end_s1;  // cycle after T0
 
   wire                      region_end;
   wire                      timeout;
 
+  // REFERENCE
+  // R is formed in the cycle after T0 and used from that cycle on
+  reg                       ref_valid_q;
+  reg  [      REGNUM_W-1:0] ref_q;
+  reg  [      REGNUM_W-1:0] exp_q;  // R + 1
+  reg  [      REGNUM_W-1:0] hold_q;  // R + 2
+  wire                      ref_valid;
+  wire [      REGNUM_W-1:0] ref_num;
+  wire [      REGNUM_W-1:0] exp_num;
+  wire [      REGNUM_W-1:0] hold_num;
+
   // LANES
-  wire [         LANES-1:0] take;
+  wire [         LANES-1:0] first;
   wire [         LANES-1:0] done;
   wire [         LANES-1:0] clean;
   wire [         LANES-1:0] frame_clean;
   wire [         LANES-1:0] frame_crc_err;
+  wire [         LANES-1:0] frame_held;
   wire [         LANES-1:0] hdr_seen;
   wire [LANES*REGNUM_W-1:0] hdr_num;
+  wire [         LANES-1:0] hdr_exp;
   wire [         LANES-1:0] cand_valid_s1;
   wire [  LANES*DATA_W-1:0] cand_data_s1;
 
@@ -145,18 +157,22 @@ module avp_link_rx (
         .ln_tready       (rx_tready[lane]),
         .ln_enable       (cfg_lane_mask[lane]),
         .ln_trailer_ok   (interval_ok_q),
-        .ln_ref_valid    (ref_valid_q),
-        .ln_ref_num      (ref_num_q),
+        .ln_ref_valid    (ref_valid),
+        .ln_ref_num      (ref_num),
+        .ln_exp_num      (exp_num),
+        .ln_hold_num     (hold_num),
         .ln_region_end   (region_end),
         .ln_region_end_s1(end_s1),
         .ln_timeout      (timeout),
-        .ln_take         (take[lane]),
+        .ln_first        (first[lane]),
         .ln_done         (done[lane]),
         .ln_clean        (clean[lane]),
         .ln_frame_clean  (frame_clean[lane]),
         .ln_frame_crc_err(frame_crc_err[lane]),
+        .ln_frame_held   (frame_held[lane]),
         .ln_hdr_seen     (hdr_seen[lane]),
         .ln_hdr_num      (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp      (hdr_exp[lane]),
         .ln_cand_valid_s1(cand_valid_s1[lane]),
         .ln_cand_data_s1 (cand_data_s1[lane*DATA_W+:DATA_W]),
         .ln_ev_discard   (rx_ev_discard[lane])
@@ -171,18 +187,19 @@ module avp_link_rx (
   wire            wd_expired;
   wire [WD_W-1:0] wd_limit_in;
 
-  // A lane is done outside an open region only by delivering a frame, which
-  // opens the region too. Completion then needs no header number check.
-  assign opening        = !region_open_q && |take;
+  // Outside an open region a lane is done only by delivering a frame or
+  // holding a header, which opens the region too. So when every enabled lane
+  // is done and one lane is enabled, the region is open or opening.
+  assign opening        = !region_open_q && |first;
   assign live           = region_open_q || opening;
-  assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |(done & cfg_lane_mask));
+  assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
 
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
   assign wd_expired     = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
 
-  assign timeout        = live && !complete && wd_expired && interval_ok_q;
-  assign region_end     = complete || timeout;
+  assign region_end     = complete || (live && wd_expired && interval_ok_q);
+  assign timeout        = region_end && !complete;
 
   assign rx_open        = opening;
   assign rx_open_tag    = next_tag_q;
@@ -236,58 +253,176 @@ module avp_link_rx (
     end
   end
 
-  // REGION NUMBER
-  // The reference is the highest clean number, taken modulo 256. A clean lane
-  // that no other clean lane is ahead of wins, the lowest such lane first.
-  // When the numbers wrap around the circle, no lane wins and the lowest clean
-  // lane gives the number.
-  reg     [   LANES-1:0] top;
-  reg     [   LANES-1:0] pick;
-  reg     [   LANES-1:0] first_clean;
-  reg     [REGNUM_W-1:0] clean_num;
-  reg     [REGNUM_W-1:0] ahead;
-  integer                i;
-  integer                j;
-  integer                k;
-  integer                m;
+  // HEADER RELATIONS
+  // From the number registers, which hold the numbers of a region's frames
+  // through the cycle after its T0
+  reg     [LANES*LANES-1:0] same;  // bit i*LANES+j: lanes i and j carry one number
+  reg     [LANES*LANES-1:0] ahead;  // bit i*LANES+j: the number of lane j is ahead of lane i
+  reg     [   REGNUM_W-1:0] step;
+  integer                   i;
+  integer                   j;
 
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
-      top[i] = clean[i];
       for (j = 0; j < LANES; j = j + 1) begin
-        ahead = hdr_num[j*REGNUM_W+:REGNUM_W] - hdr_num[i*REGNUM_W+:REGNUM_W];
-        if (j != i && clean[j] && ahead != {REGNUM_W{1'b0}} && !ahead[REGNUM_W-1]) top[i] = 1'b0;
+        step             = hdr_num[j*REGNUM_W+:REGNUM_W] - hdr_num[i*REGNUM_W+:REGNUM_W];
+        same[i*LANES+j]  = (step == {REGNUM_W{1'b0}});
+        ahead[i*LANES+j] = (step != {REGNUM_W{1'b0}}) && !step[REGNUM_W-1];
       end
     end
+  end
 
-    pick        = top & ~(top - ONE_LANE);
-    first_clean = clean & ~(clean - ONE_LANE);
-    if (top == {LANES{1'b0}}) pick = first_clean;
+  // PLURALITY
+  // The clean frames vote in the T0 cycle and the lanes whose number got the
+  // most votes are registered. The tie rule and the select of R follow in the
+  // next cycle, where the first headers of the next region are judged against
+  // R, so R there starts from registers. On a tie, a tied lane that no other
+  // tied lane is ahead of wins, the lowest such lane first, and the lowest
+  // tied lane when the numbers wrap.
+  //
+  // The votes of a lane are kept as a thermometer (bit v set for more than v
+  // votes) from a sorting network of AND and OR pairs, because an adder tree
+  // behind the CRC compare did not meet the clock.
+  function [LANES-1:0] thermometer;
+    input [LANES-1:0] ballots;
+    reg     [LANES-1:0] sorted;
+    reg                 high;
+    integer             round;
+    integer             slot;
+    begin
+      sorted = ballots;
+      for (round = 0; round < LANES; round = round + 1) begin
+        for (slot = round % 2; slot + 1 < LANES; slot = slot + 2) begin
+          high           = sorted[slot] | sorted[slot+1];
+          sorted[slot+1] = sorted[slot] & sorted[slot+1];
+          sorted[slot]   = high;
+        end
+      end
+      thermometer = sorted;
+    end
+  endfunction
 
-    clean_num = {REGNUM_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (pick[i]) clean_num = clean_num | hdr_num[i*REGNUM_W+:REGNUM_W];
+  reg     [LANES*LANES-1:0] votes;
+  reg     [      LANES-1:0] tied;
+  reg     [      LANES-1:0] tied_q;
+  reg     [      LANES-1:0] top;
+  reg     [      LANES-1:0] pick;
+  integer                   p;
+  integer                   q;
+
+  always @(*) begin
+    for (p = 0; p < LANES; p = p + 1) begin
+      votes[p*LANES+:LANES] = thermometer(clean & same[p*LANES+:LANES]);
+    end
+
+    for (p = 0; p < LANES; p = p + 1) begin
+      tied[p] = clean[p];
+      for (q = 0; q < LANES; q = q + 1) begin
+        if (clean[q] && |(votes[q*LANES+:LANES] & ~votes[p*LANES+:LANES])) tied[p] = 1'b0;
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_valid_q <= 1'b0;
-      ref_num_q   <= {REGNUM_W{1'b0}};
+      tied_q <= {LANES{1'b0}};
     end else if (region_end) begin
-      ref_valid_q <= |clean;
-      ref_num_q   <= clean_num;
+      tied_q <= tied;
     end
   end
 
+  always @(*) begin
+    for (p = 0; p < LANES; p = p + 1) begin
+      top[p] = tied_q[p];
+      for (q = 0; q < LANES; q = q + 1) begin
+        if (tied_q[q] && ahead[p*LANES+q]) top[p] = 1'b0;
+      end
+    end
+
+    pick = top & ~(top - ONE_LANE);
+    if (top == {LANES{1'b0}}) pick = tied_q & ~(tied_q - ONE_LANE);
+  end
+
+  // REGION NUMBER
+  // In the cycle after T0. The lanes still hold the region's frame results.
+  reg     [REGNUM_W-1:0] plural_num;
+  reg     [REGNUM_W-1:0] plural_exp;
+  reg     [REGNUM_W-1:0] plural_hold;
+  reg     [   LANES-1:0] known;
+  reg     [   LANES-1:0] known_first;
+  reg     [   LANES-1:0] seen_first;
+  reg     [REGNUM_W-1:0] known_num;
+  reg     [   LANES-1:0] mismatch;
+  integer                r;
+
+  wire                   any_clean;
+  wire                   any_exp;
+  wire                   next_valid;
+  wire                   keep_exp;
+  wire    [REGNUM_W-1:0] next_num;
+  wire    [REGNUM_W-1:0] next_exp;
+  wire    [REGNUM_W-1:0] next_hold;
+
+  assign any_clean  = |frame_clean;
+  assign any_exp    = ref_valid_q && |(frame_clean & hdr_exp);
+  assign next_valid = ref_valid_q || any_clean;
+  assign keep_exp   = any_exp || !any_clean;
+
+  always @(*) begin
+    plural_num  = {REGNUM_W{1'b0}};
+    plural_exp  = {REGNUM_W{1'b0}};
+    plural_hold = {REGNUM_W{1'b0}};
+    for (r = 0; r < LANES; r = r + 1) begin
+      if (pick[r]) begin
+        plural_num  = plural_num | hdr_num[r*REGNUM_W+:REGNUM_W];
+        plural_exp  = plural_exp | (hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1);
+        plural_hold = plural_hold | (hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP);
+      end
+    end
+
+    // Without a clean frame and without R, the region takes the number of the
+    // lowest lane that delivered or holds a header, else of the lowest header
+    known       = frame_clean | frame_crc_err | frame_held;
+    known_first = known & ~(known - ONE_LANE);
+    seen_first  = hdr_seen & ~(hdr_seen - ONE_LANE);
+    if (known == {LANES{1'b0}}) known_first = seen_first;
+    known_num = {REGNUM_W{1'b0}};
+    for (r = 0; r < LANES; r = r + 1) begin
+      if (known_first[r]) known_num = known_num | hdr_num[r*REGNUM_W+:REGNUM_W];
+    end
+
+    for (r = 0; r < LANES; r = r + 1) begin
+      mismatch[r] = frame_clean[r] && !(any_exp ? hdr_exp[r] : |(pick & same[r*LANES+:LANES]));
+    end
+  end
+
+  assign next_num  = keep_exp ? exp_q : plural_num;
+  assign next_exp  = keep_exp ? hold_q : plural_exp;
+  assign next_hold = keep_exp ? hold_q + 1'b1 : plural_hold;
+
+  // R, R + 1 AND R + 2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= 1'b0;
+      ref_q       <= {REGNUM_W{1'b0}};
+      exp_q       <= {{(REGNUM_W - 1) {1'b0}}, 1'b1};
+      hold_q      <= HOLD_STEP;
+    end else if (end_s1) begin
+      ref_valid_q <= next_valid;
+      ref_q       <= next_num;
+      exp_q       <= next_exp;
+      hold_q      <= next_hold;
+    end
+  end
+
+  assign ref_valid = end_s1 ? next_valid : ref_valid_q;
+  assign ref_num   = end_s1 ? next_num : ref_q;
+  assign exp_num   = end_s1 ? next_exp : exp_q;
+  assign hold_num  = end_s1 ? next_hold : hold_q;
+
   // REGION FLAGS
-  // Only the reference is formed in the T0 cycle. The flags are formed one
-  // cycle later from the frame results that the lanes hold through that cycle,
-  // together with the header numbers, which by then include a header taken in
-  // the T0 cycle.
-  reg              end_timeout_q;
-  reg  [TAG_W-1:0] stat_tag_q;
-  wire [LANES-1:0] mismatch;
+  reg             end_timeout_q;
+  reg [TAG_W-1:0] stat_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,23 +433,6 @@ module avp_link_rx (
       stat_tag_q    <= rx_t0_tag;
     end
   end
-
-  // Fallback number from the lowest lane with a header
-  reg     [REGNUM_W-1:0] seen_num;
-  integer                h;
-
-  always @(*) begin
-    seen_num = {REGNUM_W{1'b0}};
-    for (h = LANES - 1; h >= 0; h = h - 1) begin
-      if (hdr_seen[h]) seen_num = hdr_num[h*REGNUM_W+:REGNUM_W];
-    end
-  end
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mismatch
-      assign mismatch[lane] = frame_clean[lane] && (hdr_num[lane*REGNUM_W+:REGNUM_W] != ref_num_q);
-    end
-  endgenerate
 
   reg                flag_crc_q;
   reg                flag_regnum_q;
@@ -333,36 +451,37 @@ module avp_link_rx (
       end_regnum_q   <= {LANES{1'b0}};
     end else if (end_s1) begin
       flag_crc_q     <= |frame_crc_err;
-      flag_regnum_q  <= |mismatch;
+      flag_regnum_q  <= |(mismatch | frame_held) || (ref_valid_q && any_clean && !any_exp);
       flag_timeout_q <= end_timeout_q;
-      stat_num_q     <= (ref_valid_q || hdr_seen == {LANES{1'b0}}) ? ref_num_q : seen_num;
+      stat_num_q     <= next_valid ? next_num : known_num;
       end_crc_q      <= frame_crc_err;
-      end_regnum_q   <= mismatch;
+      end_regnum_q   <= mismatch | frame_held;
     end
   end
 
   // TRUNCATION
   // Candidates of the next region reach this stage two cycles after the last
   // word of the previous one, so one set of counters serves both.
-  reg                   bank_s1;
-  reg [      CNT_W-1:0] ch_count_q;
-  reg [      CNT_W-1:0] ne_count_q;
-  reg                   ch_trunc_q;
-  reg                   ne_trunc_q;
+  reg                       bank_s1;
+  reg     [      CNT_W-1:0] ch_count_q;
+  reg     [      CNT_W-1:0] ne_count_q;
+  reg                       ch_trunc_q;
+  reg                       ne_trunc_q;
 
-  reg [      LANES-1:0] is_ch;
-  reg [      LANES-1:0] is_ne;
-  reg [      LANES-1:0] keep_ch;
-  reg [      LANES-1:0] keep_ne;
-  reg [LANES*IDX_W-1:0] index;
-  reg [      CNT_W-1:0] ch_seen;
-  reg [      CNT_W-1:0] ne_seen;
-  reg [ LANE_CNT_W-1:0] ch_drop;
-  reg [ LANE_CNT_W-1:0] ne_drop;
-  reg [      CNT_W-1:0] ch_sum;
-  reg [      CNT_W-1:0] ne_sum;
-  reg [      CNT_W-1:0] ch_kept;
-  reg [      CNT_W-1:0] ne_kept;
+  reg     [      LANES-1:0] is_ch;
+  reg     [      LANES-1:0] is_ne;
+  reg     [      LANES-1:0] keep_ch;
+  reg     [      LANES-1:0] keep_ne;
+  reg     [LANES*IDX_W-1:0] index;
+  reg     [      CNT_W-1:0] ch_seen;
+  reg     [      CNT_W-1:0] ne_seen;
+  reg     [ LANE_CNT_W-1:0] ch_drop;
+  reg     [ LANE_CNT_W-1:0] ne_drop;
+  reg     [      CNT_W-1:0] ch_sum;
+  reg     [      CNT_W-1:0] ne_sum;
+  reg     [      CNT_W-1:0] ch_kept;
+  reg     [      CNT_W-1:0] ne_kept;
+  integer                   k;
 
   always @(*) begin
     ch_seen = ch_count_q;
@@ -425,10 +544,11 @@ module avp_link_rx (
   end
 
   // STORE AND HISTOGRAM WRITES
-  reg [LANES*BIN_IDX_W-1:0] hist_bin;
-  reg [    LANES*BIN_W-1:0] hist_inc;
-  reg [      BIN_IDX_W-1:0] z0_coarse;
-  reg [       AVP_PT_W-1:0] pt;
+  reg     [LANES*BIN_IDX_W-1:0] hist_bin;
+  reg     [    LANES*BIN_W-1:0] hist_inc;
+  reg     [      BIN_IDX_W-1:0] z0_coarse;
+  reg     [       AVP_PT_W-1:0] pt;
+  integer                       m;
 
   always @(*) begin
     for (m = 0; m < LANES; m = m + 1) begin
@@ -459,6 +579,7 @@ module avp_link_rx (
 
   // One clock gate per lane for its store and histogram operands, opened
   // by the candidate of the stage. The write enables qualify them downstream.
+  // The gates have no reset, because the candidate valid is low in reset.
   genvar gate;
   generate
     for (gate = 0; gate < LANES; gate = gate + 1) begin : g_write
@@ -471,7 +592,7 @@ module avp_link_rx (
       // Lane write clock gate
       avp_clock_gate u_gate_write (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (cand_valid_s1[gate]),
         .test_en(1'b0),
         .gclk   (write_gclk)
