@@ -161,7 +161,8 @@ module avp_link_rx_chk (
 
   // REGION EVENTS AT H
   // The counters of a region count with its status, so its lane events
-  // come in that cycle only and agree with the status flags.
+  // come in that cycle only and agree with the status flags. A region number
+  // other than E sets the number flag without a lane event.
   a_events_at_h :
   assert property (@(posedge clk) disable iff (!rst_n)
     rx_ev_crc != '0 || rx_ev_regnum != '0 || rx_ev_watchdog |-> rx_stat_valid)
@@ -169,7 +170,7 @@ module avp_link_rx_chk (
 
   a_events_match_status :
   assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |->
-    (rx_ev_crc != '0) == rx_stat[AVP_RST_CRC] && (rx_ev_regnum != '0) == rx_stat[AVP_RST_REGNUM_ERR] &&
+    (rx_ev_crc != '0) == rx_stat[AVP_RST_CRC] && (rx_ev_regnum == '0 || rx_stat[AVP_RST_REGNUM_ERR]) &&
       rx_ev_watchdog == rx_stat[AVP_RST_TIMEOUT])
   else $error("region events differ from the status flags");
 
