@@ -21,7 +21,9 @@ RST_CRC = 23
 RST_REGNUM_ERR = 24
 RST_TIMEOUT = 25
 
-DISABLED, DISCARD, IDLE, BODY, DONE = "disabled", "discard", "idle", "body", "done"
+LATE_MAX = 126
+
+DISABLED, DISCARD, IDLE, BODY, DONE, HOLD = "disabled", "discard", "idle", "body", "done", "hold"
 
 
 def frame_crc(words):
@@ -54,6 +56,13 @@ def highest(numbers):
         if not any(ahead(other, number) for other in numbers):
             return number
     return numbers[0]
+
+
+def plurality(numbers):
+    """Number carried most often, the highest of the tied numbers on a tie, in lane order."""
+    counts = {number: numbers.count(number) for number in numbers}
+    most = max(counts.values())
+    return highest([number for number in numbers if counts[number] == most])
 
 
 @dataclass
@@ -123,6 +132,9 @@ class LaneState:
     delivered: bool = False
     clean: bool = False
     crc_err: bool = False
+    held: bool = False
+    held_once: bool = False
+    late: int = 0
 
 
 @dataclass
@@ -162,6 +174,21 @@ class LinkRxModel:
         state = self.lanes[lane].state
         return DISCARD if state == DISABLED else state
 
+    @property
+    def expected(self):
+        return None if self.reference is None else (self.reference + 1) % REGNUM_MOD
+
+    def judge(self, lane, number):
+        """Header class against R: behind, ahead (held once), or None to take."""
+        info = self.lanes[lane]
+        if self.reference is None:
+            return None
+        if (self.reference - number) % REGNUM_MOD <= info.late:
+            return "behind"
+        if number == (self.reference + 2) % REGNUM_MOD and not info.held_once:
+            return "ahead"
+        return None
+
     def step(self, cycle, tvalid, tdata, tlast, mask, wd_limit):
         """Advance one cycle. tvalid and tlast are bit masks, tdata a list."""
         if not self.running:
@@ -170,52 +197,69 @@ class LinkRxModel:
 
         states = [self._effective(lane, mask) for lane in range(LANES)]
         interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
+        classes = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
         tready = []
         for lane in range(LANES):
             last = (tlast >> lane) & 1
             if states[lane] in (DISABLED, DISCARD):
                 tready.append(1)
-            elif states[lane] == DONE:
+            elif states[lane] in (DONE, HOLD):
+                tready.append(0)
+            elif states[lane] == BODY:
+                tready.append(1 if (not last or interval_ok) else 0)
+            elif classes[lane] == "ahead":
                 tready.append(0)
             else:
-                tready.append(1 if (not last or interval_ok) else 0)
+                tready.append(1 if (classes[lane] == "behind" or not last or interval_ok) else 0)
         accept = [((tvalid >> lane) & 1) and tready[lane] for lane in range(LANES)]
         result = CycleResult(tready=tready, accept=accept)
 
         # Words of this cycle
         next_states = list(states)
-        took = [False] * LANES
+        opened = False
         delivered_now = [False] * LANES
         candidates = []
-        header_now = {}
+        first_now = [False] * LANES
         for lane in range(LANES):
-            if not accept[lane]:
-                continue
             info = self.lanes[lane]
             word = tdata[lane]
             last = (tlast >> lane) & 1
             state = states[lane]
+            if state == DISABLED:
+                info.late = 0
+            if accept[lane]:
+                info.held_once = False
+            if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == "ahead" and interval_ok:
+                # Held: delivered to the open region, the header stays at the port
+                info.held = info.held_once = True
+                info.number = word & 0xFF
+                delivered_now[lane] = opened = first_now[lane] = True
+                next_states[lane] = HOLD
+                continue
+            if not accept[lane]:
+                continue
             if state == DISCARD:
                 if last:
                     next_states[lane] = IDLE
                     result.ev_discard |= 1 << lane
             elif state == IDLE:
+                if classes[lane] == "behind":
+                    if last:
+                        result.ev_discard |= 1 << lane
+                    else:
+                        next_states[lane] = DISCARD
+                    continue
+                info.number = word & 0xFF
+                first_now[lane] = opened = True
                 if last:
-                    took[lane] = delivered_now[lane] = True
+                    delivered_now[lane] = True
                     info.clean, info.crc_err = False, True
                     next_states[lane] = DONE
                 else:
-                    number = word & 0xFF
-                    stale = self.reference is not None and not ahead(number, self.reference)
-                    if stale:
-                        next_states[lane] = DISCARD
-                    else:
-                        took[lane] = True
-                        info.words = [word]
-                        header_now[lane] = number
-                        next_states[lane] = BODY
+                    info.words = [word]
+                    info.seen = True
+                    next_states[lane] = BODY
             elif state == BODY:
-                took[lane] = True
                 if last:
                     delivered_now[lane] = True
                     info.clean = frame_crc(info.words) == word & 0xFFFFFFFF
@@ -225,15 +269,14 @@ class LinkRxModel:
                     info.words.append(word)
                     candidates.append((lane, word))
 
-        for lane, number in header_now.items():
-            self.lanes[lane].number = number
-            self.lanes[lane].seen = True
         for lane in range(LANES):
+            if first_now[lane]:
+                self.lanes[lane].late = 0
             if delivered_now[lane]:
                 self.lanes[lane].delivered = True
 
         # Region open
-        if self.region is None and any(took):
+        if self.region is None and opened:
             self.region = Region(tag=self.next_tag, open_cycle=cycle, wd_limit=max(wd_limit, 1))
             self.next_tag = (self.next_tag + 1) % 8
             result.open = True
@@ -256,47 +299,67 @@ class LinkRxModel:
                 result.t0 = True
                 result.t0_tag = region.tag
                 result.region = region
+                if timeout:
+                    for lane in enabled:
+                        info = self.lanes[lane]
+                        if not info.delivered:
+                            info.late = min(info.late + 1, LATE_MAX)
                 self._finish(region, cycle, enabled, timeout, result)
                 for lane in range(LANES):
-                    if next_states[lane] == DONE:
+                    if next_states[lane] in (DONE, HOLD):
                         next_states[lane] = IDLE
-                    elif timeout and next_states[lane] in (IDLE, BODY):
+                    elif timeout and next_states[lane] == BODY:
                         next_states[lane] = DISCARD
 
         for lane in range(LANES):
             self.lanes[lane].state = next_states[lane]
         return result
 
+    def region_number(self, enabled):
+        """Region number, and whether R is valid after the region."""
+        lanes = self.lanes
+        clean = [lane for lane in enabled if lanes[lane].delivered and lanes[lane].clean]
+        numbers = [lanes[lane].number for lane in clean]
+        expected = self.expected
+        if expected is not None and expected in numbers:
+            return expected, True
+        if numbers:
+            return plurality(numbers), True
+        if expected is not None:
+            return expected, True
+        for lane in enabled:
+            if lanes[lane].delivered:
+                return lanes[lane].number, False
+        for lane in enabled:
+            if lanes[lane].seen:
+                return lanes[lane].number, False
+        return 0, False
+
     def _finish(self, region, cycle, enabled, timeout, result):
         region.t0 = cycle
-        clean = [lane for lane in enabled if self.lanes[lane].delivered and self.lanes[lane].clean]
-        status = Status(timeout=timeout)
-        if clean:
-            numbers = [self.lanes[lane].number for lane in clean]
-            reference = highest(numbers)
-            status.regnum = reference
-            for lane in clean:
-                if self.lanes[lane].number != reference:
-                    status.regnum_err = True
-                    result.ev_regnum |= 1 << lane
-            self.reference = reference
-        else:
-            self.reference = None
-            seen = [lane for lane in enabled if self.lanes[lane].seen]
-            status.regnum = self.lanes[seen[0]].number if seen else 0
-        status.crc = any(self.lanes[lane].crc_err for lane in enabled if self.lanes[lane].delivered)
+        lanes = self.lanes
+        number, valid = self.region_number(enabled)
+        status = Status(timeout=timeout, regnum=number)
         for lane in enabled:
-            if self.lanes[lane].delivered and self.lanes[lane].crc_err:
+            info = lanes[lane]
+            wrong = info.delivered and info.clean and info.number != number
+            if wrong or info.held:
+                result.ev_regnum |= 1 << lane
+            if info.delivered and info.crc_err:
                 result.ev_crc |= 1 << lane
+        status.regnum_err = bool(result.ev_regnum) or (self.expected is not None and number != self.expected)
+        status.crc = bool(result.ev_crc)
         status.nch = min(region.charged, NCH)
         status.nne = min(region.neutral, NNE)
         status.ch_trunc = region.charged > NCH
         status.ne_trunc = region.neutral > NNE
         region.status = status
         result.ev_watchdog = timeout
+        if valid:
+            self.reference = number
 
         self.regions.append(region)
         self.region = None
         self.last_t0 = cycle
-        for info in self.lanes:
-            info.seen = info.delivered = info.clean = info.crc_err = False
+        for info in lanes:
+            info.seen = info.delivered = info.clean = info.crc_err = info.held = False

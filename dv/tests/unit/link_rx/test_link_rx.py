@@ -157,6 +157,9 @@ class Bench:
         self.live = []
         self.at_h = {}
         self.model_events = {}
+        # Regions cut off by the reset never reach H, and their ids may be reused
+        self.dut_store = {}
+        self.dut_hist = {}
 
     def request_mask(self, mask):
         """Change the lane mask the way a commit does, at the end of a cycle with no region open."""
@@ -467,7 +470,7 @@ async def test_crc_error(dut):
 
 @cocotb.test()
 async def test_region_number_error(dut):
-    """A clean header with a wrong number marks the region and the lanes realign."""
+    """A clean header one ahead is held, so its region is bad and the next one takes it."""
     bench = Bench(dut, seed=16)
     await bench.start()
     for index in range(6):
@@ -480,16 +483,17 @@ async def test_region_number_error(dut):
     bench.finish()
 
     statuses = bench.region_results()
-    # Region 22 ends with reference 23, so every frame numbered 23 is behind it
+    # Lane 4 holds 23 through region 22, then its own frame 23 is behind
     assert [(status.regnum, status.regnum_err) for status in statuses] == [
         (20, False),
         (21, False),
-        (23, True),
+        (22, True),
+        (23, False),
         (24, False),
         (25, False),
     ]
-    assert bench.dut_events["regnum"] == [1, 1, 1, 1, 0, 1]
-    assert bench.dut_events["discard"] == [1] * LANES
+    assert bench.dut_events["regnum"] == [0, 0, 0, 0, 1, 0]
+    assert bench.dut_events["discard"] == [0, 0, 0, 0, 1, 0]
 
 
 @cocotb.test()
@@ -707,6 +711,228 @@ async def test_lane_mask(dut):
     assert good_numbers(statuses) == [5, 6, 7]
     assert bench.stalls[2] == 0
     assert bench.dut_events["discard"][2] == 0
+
+
+# RECOVERY RULES
+
+
+def push_numbers(bench, numbers_by_lane, charged=3, neutral=1):
+    """One frame per listed number on each lane, None for a frame that is not sent."""
+    for lane, numbers in numbers_by_lane.items():
+        for number in numbers:
+            if number is not None:
+                bench.sources[lane].push(frame(bench.rng, number, candidates(bench.rng, charged, neutral)))
+
+
+def regions_of(bench):
+    return [(status.regnum, status.bad) for status in bench.region_results()]
+
+
+@cocotb.test()
+async def test_behind_repeat(dut):
+    """With m = 0 only a repeat of the last number is behind, and no region is bad."""
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    numbers = {lane: [50, 51, 52, 53, 54] for lane in range(LANES)}
+    numbers[1] = [50, 51, 52, 52, 53, 54]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(number, False) for number in range(50, 55)]
+    assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
+
+
+@cocotb.test()
+async def test_behind_late(dut):
+    """A lane late through two watchdog closes has m = 2, and its late frames are behind across the wrap."""
+    bench = Bench(dut, seed=32, wd_limit=100)
+    await bench.start()
+    push_numbers(bench, {lane: [254] for lane in range(LANES)})
+    await bench.drain()
+    push_numbers(bench, {lane: [255, 0] for lane in range(LANES) if lane != 2})
+    await bench.drain()
+    # R = 0 and m = 2 give the window [254, 0], which wraps
+    push_numbers(bench, {lane: [255, 0, 1, 2] if lane == 2 else [1, 2] for lane in range(LANES)})
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(254, False), (255, True), (0, True), (1, False), (2, False)]
+    assert [status.timeout for status in statuses] == [False, True, True, False, False]
+    assert bench.dut_events["discard"] == [0, 0, 2, 0, 0, 0]
+
+
+@cocotb.test()
+async def test_hold_then_take(dut):
+    """A lost frame makes the next header one ahead: it is held once, then taken by the next region."""
+    bench = Bench(dut, seed=33, idle=0.1)
+    await bench.start()
+    numbers = {lane: [70, 71, 72, 73, 74] for lane in range(LANES)}
+    numbers[3] = [70, 72, 73, 74]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(70, False), (71, True), (72, False), (73, False), (74, False)]
+    assert statuses[1].regnum_err and not statuses[1].crc and not statuses[1].timeout
+    assert bench.dut_events["regnum"] == [0, 0, 0, 1, 0, 0]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test()
+async def test_two_ahead_taken(dut):
+    """A header two ahead is taken at once and costs only its own region."""
+    bench = Bench(dut, seed=34)
+    await bench.start()
+    numbers = {lane: [90, 91, 92, 93, 94] for lane in range(LANES)}
+    numbers[0] = [90, 91, 94, 93, 94]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(90, False), (91, False), (92, True), (93, False), (94, False)]
+    assert bench.dut_events["regnum"] == [1, 0, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test()
+async def test_plurality(dut):
+    """Without R the most common clean number wins, ties go to the highest, and a wrapped tie to the lowest lane."""
+    bench = Bench(dut, seed=35)
+    await bench.start()
+    push_numbers(bench, {0: [10, 21], 1: [10, 21], 2: [20, 21], 3: [20, 21], 4: [20, 21], 5: [30, 21]})
+    await bench.drain()
+    assert regions_of(bench) == [(20, True), (21, False)]
+    assert bench.dut_events["regnum"] == [1, 1, 0, 0, 0, 1]
+
+    await bench.reset(3)
+    await bench.sync()
+    push_numbers(bench, {lane: [40 + lane // 3, 42] for lane in range(LANES)})
+    await bench.drain()
+    await bench.reset(3)
+    await bench.sync()
+    push_numbers(bench, {lane: [(lane // 2) * 100, 1] for lane in range(LANES)})
+    await bench.drain()
+    bench.finish()
+
+    # 0, 100 and 200 wrap, so no tied number is highest and lane 0 gives it
+    assert regions_of(bench)[2:] == [(41, True), (42, False), (0, True), (1, False)]
+
+
+@cocotb.test()
+async def test_expected_preferred(dut):
+    """A clean frame carrying E gives the region number, even against five other clean frames."""
+    bench = Bench(dut, seed=36)
+    await bench.start()
+    numbers = {lane: [30, 35, 32] for lane in range(LANES)}
+    numbers[0] = [30, 31, 32]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(30, False), (31, True), (32, False)]
+    assert bench.dut_events["regnum"] == [0, 1, 1, 1, 1, 1]
+
+
+@cocotb.test()
+async def test_number_not_expected(dut):
+    """With one lane a far number becomes the region number, and bit 36 marks that it is not E."""
+    bench = Bench(dut, seed=37, mask=0b000001)
+    await bench.start()
+    push_numbers(bench, {0: [5, 9, 10]})
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert [(status.regnum, status.regnum_err) for status in statuses] == [(5, False), (9, True), (10, False)]
+    assert bench.dut_events["regnum"] == [0] * LANES
+
+
+@cocotb.test()
+async def test_watchdog_lane_outside_frame(dut):
+    """At a watchdog close only a lane inside a frame discards it, and a lane between frames is late."""
+    bench = Bench(dut, seed=38, wd_limit=80)
+    await bench.start()
+    push_numbers(bench, {lane: [100] for lane in range(LANES)})
+    await bench.drain()
+
+    # Lane 3 stops inside frame 101 and lane 4 sends nothing for it
+    words = frame(bench.rng, 101, candidates(bench.rng, 4, 2))
+    bench.sources[3].push(words[:3])
+    push_numbers(bench, {lane: [101] for lane in (0, 1, 2, 5)})
+    await bench.drain()
+    bench.sources[3].push(words[3:])
+    push_numbers(bench, {lane: [102, 103] for lane in (0, 1, 2, 3, 5)})
+    push_numbers(bench, {4: [101, 102, 103]})
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (101, True), (102, False), (103, False)]
+    assert statuses[1].timeout
+    assert bench.dut_events["discard"] == [0, 0, 0, 1, 1, 0]
+
+
+async def hold_at_close(bench, base, lanes_sent):
+    """Open region base + 1 with the sent lanes, present the next header on lane 1 in its closing cycle."""
+    push_numbers(bench, {lane: [base] for lane in range(3)})
+    await bench.drain()
+    await bench.run(INTERVAL)
+    opened = len(bench.open_cycles)
+    push_numbers(bench, {lane: [base + 1] for lane in lanes_sent})
+    while len(bench.open_cycles) == opened:
+        await bench.step()
+    closing = bench.open_cycles[-1] + bench.wd_limit - 1
+    for lane in range(3):
+        words = frame(bench.rng, base + 2, candidates(bench.rng, 3, 1))
+        bench.sources[lane].push(words, earliest=closing if lane == 1 else closing + 1)
+    await bench.drain()
+    return closing
+
+
+@cocotb.test()
+async def test_hold_at_watchdog_close(dut):
+    """A hold in the closing cycle is a delivery: the header stays held, and as the last one it completes the region."""
+    bench = Bench(dut, seed=39, mask=0b000111, wd_limit=60)
+    await bench.start()
+
+    # Lane 2 is missing too, so the watchdog closes region 61 and lane 1 does not discard
+    closing = await hold_at_close(bench, 60, (0,))
+    assert bench.t0_cycles[-2] == closing
+    assert regions_of(bench)[1:] == [(61, True), (62, False)]
+    assert bench.region_results()[1].timeout
+
+    # With lane 2 delivered, the hold is the last delivery and the region completes without a timeout
+    closing = await hold_at_close(bench, 63, (0, 2))
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert bench.t0_cycles[-2] == closing
+    assert [(status.regnum, status.timeout, status.regnum_err) for status in statuses[3:]] == [
+        (63, False, False),
+        (64, False, True),
+        (65, False, False),
+    ]
+    assert bench.dut_events["discard"][1] == 0
+
+
+@cocotb.test()
+async def test_wrap(dut):
+    """A lost frame and a repeat across the wrap at 255."""
+    bench = Bench(dut, seed=40, idle=0.1)
+    await bench.start()
+    numbers = {lane: [253, 254, 255, 0, 1, 2] for lane in range(LANES)}
+    numbers[5] = [253, 254, 0, 1, 2]
+    numbers[4] = [253, 254, 255, 0, 0, 1, 2]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(253, False), (254, False), (255, True), (0, False), (1, False), (2, False)]
+    assert bench.dut_events["regnum"] == [0, 0, 0, 0, 0, 1]
+    assert bench.dut_events["discard"] == [0, 0, 0, 0, 1, 0]
 
 
 async def random_traffic(dut, seed, regions):
