@@ -24,7 +24,10 @@ module avp_link_rx_chk (
   rx_ev_watchdog,
   rx_ev_ch_drop,
   rx_ev_ne_drop,
-  cand_valid_s1
+  cand_valid_s1,
+  end_s1,
+  ref_valid_q,
+  ref_q
 );
 
   `include "avp_params.vh"
@@ -65,6 +68,9 @@ module avp_link_rx_chk (
   input logic [$clog2(LANES+1)-1:0] rx_ev_ch_drop;
   input logic [$clog2(LANES+1)-1:0] rx_ev_ne_drop;
   input logic [LANES-1:0] cand_valid_s1;  // candidate taken in the previous cycle
+  input logic end_s1;  // cycle after T0
+  input logic ref_valid_q;  // reference R
+  input logic [AVP_REGNUM_W-1:0] ref_q;
 
   // RESET
   // Sampled without disable, so the edges inside reset are checked too. The
@@ -173,6 +179,28 @@ module avp_link_rx_chk (
     (rx_ev_crc != '0) == rx_stat[AVP_RST_CRC] && (rx_ev_regnum == '0 || rx_stat[AVP_RST_REGNUM_ERR]) &&
       rx_ev_watchdog == rx_stat[AVP_RST_TIMEOUT])
   else $error("region events differ from the status flags");
+
+  // REFERENCE
+  // R changes only as a region completes, is never made invalid again, and
+  // while valid it is the number of the last region at its H
+  a_ref_at_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_valid_q != $past(
+    ref_valid_q
+  ) || ref_q != $past(
+    ref_q
+  ) |-> $past(
+    end_s1
+  ))
+  else $error("R changed outside a completion");
+
+  a_ref_stays_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(ref_valid_q) |-> ref_valid_q)
+  else $error("R became invalid without a reset");
+
+  a_ref_is_region_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid && ref_valid_q |-> rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W] == ref_q)
+  else $error("region number %0d at H differs from R %0d", rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W], ref_q);
 
   // INTERVAL BETWEEN T0
   int unsigned since_t0;
