@@ -320,6 +320,11 @@ module avp_link_rx_fv #(
   logic             settled;
   logic [LANES*3-1:0] lane_state;
   logic [LANES-1:0] lane_running;
+  logic [LANES-1:0] lane_pass;
+  logic [LANES-1:0] lane_idle;
+  logic [LANES-1:0] lane_body;
+  logic [LANES-1:0] lane_delivered;
+  logic [LANES*7-1:0] lane_late;
 
   initial settled = 1'b0;
 
@@ -330,6 +335,11 @@ module avp_link_rx_fv #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
     assign lane_state[lane*3+:3] = dut.g_lane[lane].u_lane.state_q;
     assign lane_running[lane]    = dut.g_lane[lane].u_lane.running_q;
+    assign lane_pass[lane]       = dut.g_lane[lane].u_lane.pass_q;
+    assign lane_idle[lane]       = dut.g_lane[lane].u_lane.idle_q;
+    assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
+    assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
+    assign lane_late[lane*7+:7]  = dut.g_lane[lane].u_lane.late_q;
   end
 
   always @(*) begin
@@ -347,9 +357,24 @@ module avp_link_rx_fv #(
         if (t0_pipe[stage]) assert (dut.stat_tag_q == t0_tag_pipe[stage*TAG_W+:TAG_W]);
       end
       assert (dut.cand_valid_s1 == cand_q1);
+      assert (dut.exp_q == dut.ref_q + 8'd1);
+      assert (dut.hold_q == dut.ref_q + 8'd2);
+      if (dut.end_s1) begin
+        assert ((dut.tied_q & ~dut.frame_clean) == '0);
+        assert ((dut.tied_q != '0) == (dut.frame_clean != '0));
+      end
       for (int lane = 0; lane < LANES; lane++) begin
-        assert (lane_state[lane*3+:3] <= 3'd4);
+        assert (lane_state[lane*3+:3] <= 3'd5);
         assert (lane_running[lane] == settled);
+        assert (lane_pass[lane] == (settled && lane_state[lane*3+:3] <= 3'd1));
+        assert (lane_idle[lane] == (lane_state[lane*3+:3] == 3'd2));
+        assert (lane_body[lane] == (lane_state[lane*3+:3] == 3'd3));
+        assert (lane_delivered[lane] == (lane_state[lane*3+:3] >= 3'd4));
+        assert (lane_late[lane*7+:7] <= 7'd126);
+        if (!dut.end_s1) begin
+          if (dut.frame_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
+        end
         if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
       end
       if (word_pipe[0]) begin
