@@ -25,9 +25,9 @@ Units
      - Job
      - Storage
    * - ``avp_link_rx`` with ``avp_lane_rx`` per lane
-     - Framing, CRC-32, region number check, completion, interval rule,
-       watchdog, truncation, store and histogram writes
-     - Skid register per lane
+     - Framing, CRC-32, header judgement and region number, completion,
+       interval rule, watchdog, truncation, store and histogram writes
+     - Input register and lateness count per lane, reference number
    * - ``avp_seq``
      - Region token, per-tag receiver status, start strobes
      - Strobe delay counters, status table
@@ -419,6 +419,92 @@ two rounded log tables add at most 2^-10 in alpha. The sum of these is about
 0.0031 in alpha, inside the budget. The CDF code has 32 steps per octave, so
 the step in weight is at most 0.242 / 32 of full scale, and a table filled with
 the CDF at the middle of each step is within 1/256 of the CDF.
+
+Receiver
+--------
+
+Each input lane has its own parser (``avp_lane_rx``) with a frame state, a
+running CRC and the lateness count m of the recovery rules. ``avp_link_rx``
+holds the region state, the watchdog, the interval rule and the reference R,
+and forms the region number. Every cycle named here is a receiver cycle, as in
+the rest of this note.
+
+Header judgement
+~~~~~~~~~~~~~~~~
+
+A lane in its idle state judges the word at its input against R in the cycle
+the word arrives. The window of a behind header, [R - m, R], is one range test
+of the 8-bit number against two bounds formed from R and m. When the window
+wraps past zero we test the complement [R + 1, R - m - 1] and invert the
+result. A header one ahead (R + 2) that was not held before keeps tready low.
+Once the interval rule allows it, the lane counts as delivered and stays in its
+hold state until T0, and the header is judged again after that. Behind and
+one-ahead are exclusive because m is at most 126.
+
+The header class reaches ``rx_tready``, ``rx_open``, ``rx_region_open`` and
+``rx_t0`` in the cycle the word arrives. The lanes therefore give the region
+control their done and first-word terms with the class in the last term, and
+the lane mask is applied after ``ln_done``.
+
+Region number stages
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - T0
+     - Each clean frame (its trailer may arrive in this cycle) votes for the
+       lanes that carry its number. The votes of a lane are a thermometer from
+       a sorting network of AND and OR pairs. The lanes whose number has the
+       most votes are registered (``tied_q``).
+   * - T0 + 1
+     - The tie rule picks one tied lane, and R, R + 1 and R + 2 are selected
+       from the header number registers (or from R + 1 when a clean frame
+       carries it, or when no frame is clean). The region number, bit 36 and
+       the number error lanes are registered. The headers of the next region
+       are judged against these selected values in this cycle.
+   * - T0 + 2
+     - R, R + 1 and R + 2 are registers again.
+   * - T0 + 4
+     - Status and region events at H.
+
+No header waits for R, so the first header of the next region is taken at
+T0 + 1 as before. The relations between header numbers (equal, ahead) come
+from the number registers, which hold the numbers of the closed region through
+T0 + 1. A frame whose header was taken in the cycle before its trailer is
+therefore covered too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``ref_valid_q``, ``ref_q``
+     - 1, 8
+     - R, loaded at T0 + 1
+   * - ``exp_q``, ``hold_q``
+     - 8 each
+     - R + 1 (E) and R + 2, the number of a header one ahead
+   * - ``tied_q``
+     - 6
+     - Lanes whose clean number got the most votes, loaded at T0
+   * - ``late_q`` per lane
+     - 7
+     - Lateness count m, saturating at 126
+   * - ``held_once_q`` per lane
+     - 1
+     - The header at the lane input was held once
+   * - ``held_q``, ``ln_hdr_exp`` per lane
+     - 1 each
+     - The lane holds a header in this region, and its last header number was
+       R + 1
+
+The clock gates of the lane input word, the CRC word and state and the store
+operands take enables that are low in reset, so they have no reset of their
+own.
 
 Vertex finder
 -------------
