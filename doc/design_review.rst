@@ -195,14 +195,14 @@ test that runs in CI yet.
      - High
      - Only a lane inside a frame discards. A lane late through a close has its
        lateness count raised, so its late frame is discarded as behind.
-     - not yet covered
+     - Receiver unit test ``test_watchdog_lane_outside_frame``
    * - DR-23
      - One CRC-clean header far ahead becomes the reference and makes every
        other lane discard its frames for up to 127 regions.
      - High
      - The region number is E when a clean frame carries it, and only frames
        one behind (more after watchdog closes) are discarded.
-     - not yet covered
+     - Receiver unit test ``test_expected_preferred``
    * - DR-24
      - With lockstep sources a header two ahead (a wrong number E + 2) is held
        twice. The second hold waits for frames that cannot start, so the region
@@ -210,7 +210,7 @@ test that runs in CI yet.
      - High
      - Only a header one ahead is held, and only once. Any other distance is
        taken.
-     - not yet covered
+     - Receiver unit test ``test_two_ahead_taken``
    * - DR-25
      - With lockstep sources, a repeated frame on one lane and a lost frame on
        another leave the two lanes two frames apart. Every region then waits
@@ -227,7 +227,7 @@ test that runs in CI yet.
      - High
      - A lateness count per lane widens the behind window by one for each such
        close.
-     - not yet covered
+     - Receiver unit test ``test_behind_late``
    * - DR-27
      - A corrupted header whose number lands one or two ahead is held for two
        regions and then taken, and the lane's real frames are discarded after
@@ -235,21 +235,22 @@ test that runs in CI yet.
      - High
      - Hold only at one ahead and only once. The note states that such a header
        costs up to two regions.
-     - not yet covered
+     - Receiver unit tests ``test_hold_then_take`` and
+       ``test_two_ahead_taken``
    * - DR-28
      - A CRC-clean frame numbered E + 1 that carries the candidates of region E
        is taken as a lost frame, and the region that takes it is marked good.
      - Medium
      - None. The block trusts a CRC-clean number, and the note states the
        outcome.
-     - not yet covered
+     - Receiver unit test ``test_region_number_error``
    * - DR-29
      - After a reset with one lane on a wrong number, the highest-number rule
        makes that lane the reference and every other lane counts number errors.
      - Medium
      - The region number is the number carried by the most clean frames, with
        the highest rule only on a tie.
-     - not yet covered
+     - Receiver unit test ``test_plurality``
    * - DR-30
      - With one lane enabled, a far wrong number becomes the region number and
        no bit marks it. It was not stated whether a CRC-bad frame counts for
@@ -257,32 +258,35 @@ test that runs in CI yet.
      - Medium
      - Bit 36 is set when R is valid and the region number is not E. A CRC-bad
        frame carries no number.
-     - not yet covered
+     - Receiver unit tests ``test_number_not_expected`` and
+       ``test_corrupt_header``
    * - DR-31
      - A header that would be held in the watchdog closing cycle could be
        either a delivery or a discarded frame.
      - Low
      - A hold in the closing cycle is a delivery and the header stays held
        (Requests that meet).
-     - not yet covered
+     - Receiver unit test ``test_hold_at_watchdog_close``
    * - DR-32
      - A held header judged again in the completion cycle would open the next
        region in the T0 cycle, where a commit takes effect.
      - Low
      - A header is judged at the earliest in the cycle after the completion.
-     - not yet covered
+     - Receiver unit test ``test_hold_then_take``, with ``rx_open`` checked
+       against the model in every cycle
    * - DR-33
      - A watchdog close with no CRC-clean frame made R invalid, so a late frame
        of that region was taken into the next one.
      - Low
      - R keeps the region number (E) when it was valid.
-     - not yet covered
+     - Receiver unit test ``test_watchdog_lane_outside_frame``
    * - DR-34
      - It was not stated how often a lane holding a header counts a number
        error.
      - Low
      - A header is held at most once, for one region, and counts one error.
-     - not yet covered
+     - Receiver unit tests ``test_hold_then_take`` and
+       ``test_region_number_error``
    * - DR-35
      - A registered tready cannot refuse a trailer at the port, so a source
        that sends a region's last trailer before the 36-cycle spacing has it
