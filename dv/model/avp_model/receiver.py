@@ -23,11 +23,11 @@ def ahead(number, reference):
 
 
 def highest(numbers):
-    best = numbers[0]
-    for number in numbers[1:]:
-        if ahead(number, best):
-            best = number
-    return best
+    """Number of the lowest lane that no other is ahead of, in lane order; the lowest lane when they wrap."""
+    for number in numbers:
+        if not any(ahead(other, number) for other in numbers):
+            return number
+    return numbers[0]
 
 
 def plurality(numbers):

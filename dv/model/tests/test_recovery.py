@@ -241,3 +241,12 @@ def test_lane_outside_the_mask_drains_its_buffer():
     runner.run_until_idle()
     assert runner.accept_cycles[5][-1] - runner.accept_cycles[5][-30] == 29
     assert summary(runner) == [(4, [])]
+
+
+def test_tie_that_wraps_gives_the_lowest_lane():
+    from avp_model.receiver import plurality
+
+    # 100 is ahead of 0, 200 of 100 and 0 of 200, so no tied number leads
+    assert plurality([0, 0, 100, 100, 200, 200]) == 0
+    assert plurality([200, 200, 0, 0, 100, 100]) == 200
+    assert plurality([5, 6, 6, 5]) == 6
