@@ -19,5 +19,6 @@ dv/checkers/avp_pu_fold_chk.sv
 dv/checkers/avp_seq_chk.sv
 dv/checkers/avp_sort_array_chk.sv
 dv/checkers/avp_sort_chk.sv
+dv/checkers/avp_top_chk.sv
 dv/checkers/avp_vertex_chk.sv
 dv/checkers/avp_weight_chk.sv
