@@ -212,10 +212,20 @@ module avp_latency_fv #(
   // RECEIVER LANES
   logic [2:0]       lane_state [LANES];
   logic [LANES-1:0] lane_running;
+  logic [LANES-1:0] lane_pass;
+  logic [LANES-1:0] lane_idle;
+  logic [LANES-1:0] lane_body;
+  logic [LANES-1:0] lane_delivered;
+  logic [6:0]       lane_late [LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rx_lane
-    assign lane_state[lane]   = dut.u_link_rx.g_lane[lane].u_lane.state_q;
-    assign lane_running[lane] = dut.u_link_rx.g_lane[lane].u_lane.running_q;
+    assign lane_state[lane]     = dut.u_link_rx.g_lane[lane].u_lane.state_q;
+    assign lane_running[lane]   = dut.u_link_rx.g_lane[lane].u_lane.running_q;
+    assign lane_pass[lane]      = dut.u_link_rx.g_lane[lane].u_lane.pass_q;
+    assign lane_idle[lane]      = dut.u_link_rx.g_lane[lane].u_lane.idle_q;
+    assign lane_body[lane]      = dut.u_link_rx.g_lane[lane].u_lane.body_q;
+    assign lane_delivered[lane] = dut.u_link_rx.g_lane[lane].u_lane.delivered_q;
+    assign lane_late[lane]      = dut.u_link_rx.g_lane[lane].u_lane.late_q;
   end
 
   logic [SLOTS-1:0] slot_at_outrd;
@@ -262,11 +272,26 @@ module avp_latency_fv #(
       assert (dut.u_link_rx.interval_ok_q == (since_t0 >= INTERVAL));
       if (since_t0 < INTERVAL) assert (dut.u_link_rx.gap_q == since_t0);
       if (dut.u_link_rx.region_open_q) assert (!cfg_open_q && mask_q != '0);
+      assert (dut.u_link_rx.exp_q == dut.u_link_rx.ref_q + 8'd1);
+      assert (dut.u_link_rx.hold_q == dut.u_link_rx.ref_q + 8'd2);
+      if (dut.u_link_rx.end_s1) begin
+        assert ((dut.u_link_rx.tied_q & ~dut.u_link_rx.frame_clean) == '0);
+        assert ((dut.u_link_rx.tied_q != '0) == (dut.u_link_rx.frame_clean != '0));
+      end
       for (int lane = 0; lane < LANES; lane++) begin
-        assert (lane_state[lane] <= 3'd4);
+        assert (lane_state[lane] <= 3'd5);
         assert (lane_running[lane] == settled);
+        assert (lane_pass[lane] == (settled && lane_state[lane] <= 3'd1));
+        assert (lane_idle[lane] == (lane_state[lane] == 3'd2));
+        assert (lane_body[lane] == (lane_state[lane] == 3'd3));
+        assert (lane_delivered[lane] == (lane_state[lane] >= 3'd4));
+        assert (lane_late[lane] <= 7'd126);
+        if (!dut.u_link_rx.end_s1) begin
+          if (dut.u_link_rx.frame_clean[lane] || dut.u_link_rx.frame_crc_err[lane]) assert (lane_state[lane] == 3'd4);
+          if (dut.u_link_rx.frame_held[lane]) assert (lane_state[lane] == 3'd5);
+        end
         if (lane_state[lane] >= 3'd3) assert (dut.u_link_rx.region_open_q);
-        if (lane_state[lane] == 3'd4) assert (dut.u_link_rx.interval_ok_q);
+        if (lane_state[lane] >= 3'd4) assert (dut.u_link_rx.interval_ok_q);
       end
 
       // H follows T0
