@@ -885,7 +885,7 @@ Samples
 ~~~~~~~
 
 A PU charged slot whose in-cone bit is set gives one sample: its alpha ``a``
-(16 bits signed, LSB 2^-10) in its zone ``z``, found from its |eta| with the
+(16 bits signed, LSB 2^-10) in its zone ``z``, found from its ``|eta|`` with the
 region's zone boundaries as for a neutral. A slot without a pair in the cone
 gives no sample. Per zone the estimator keeps the region's count ``n`` (0 to
 48), sum ``S`` of ``a`` (signed, LSB 2^-10) and sum ``T`` of ``a^2``

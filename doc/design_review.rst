@@ -195,14 +195,17 @@ test that runs in CI yet.
      - High
      - Only a lane inside a frame discards. A lane late through a close has its
        lateness count raised, so its late frame is discarded as behind.
-     - Receiver unit test ``test_watchdog_lane_outside_frame``
+     - Receiver unit test ``test_watchdog_lane_outside_frame``; top-level
+       tests ``IndependentHeaderAtWatchdogClose``,
+       ``LockstepHeaderAtWatchdogClose`` and ``LockstepStoppedLane``
    * - DR-23
      - One CRC-clean header far ahead becomes the reference and makes every
        other lane discard its frames for up to 127 regions.
      - High
      - The region number is E when a clean frame carries it, and only frames
        one behind (more after watchdog closes) are discarded.
-     - Receiver unit test ``test_expected_preferred``
+     - Receiver unit test ``test_expected_preferred``; top-level tests
+       ``IndependentFarAheadNumber`` and ``LockstepFarAheadNumber``
    * - DR-24
      - With lockstep sources a header two ahead (a wrong number E + 2) is held
        twice. The second hold waits for frames that cannot start, so the region
@@ -210,7 +213,8 @@ test that runs in CI yet.
      - High
      - Only a header one ahead is held, and only once. Any other distance is
        taken.
-     - Receiver unit test ``test_two_ahead_taken``
+     - Receiver unit test ``test_two_ahead_taken``; top-level tests
+       ``IndependentTwoAheadNumber`` and ``LockstepTwoAheadNumber``
    * - DR-25
      - With lockstep sources, a repeated frame on one lane and a lost frame on
        another leave the two lanes two frames apart. Every region then waits
@@ -219,7 +223,8 @@ test that runs in CI yet.
      - High
      - None within a two-word buffer. The note states the limit, and the README
        lists it as a known issue.
-     - not yet covered
+     - Top-level test ``LockstepDuplicateFrame`` injects the case and is a
+       listed known failure, because it expects recovery
    * - DR-26
      - A lane that stalls between frames for three or more regions closed by
        the watchdog resumes with frames three behind, which are taken, and
@@ -295,4 +300,5 @@ test that runs in CI yet.
      - The trailer is held in the input buffer and T0 is named from the
        receiver. The note states that the latency from acceptance is then
        longer than 180 cycles.
-     - not yet covered
+     - Top-level test ``FullRateLanes`` (back-to-back regions with trailers
+       held in the buffers)
