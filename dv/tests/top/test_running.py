@@ -268,7 +268,7 @@ class RunningBadRegions(RunningTest):
         await self.wait_regions(done + 1)
         await self.drain()
         after_watchdog = await self.read_estimate()
-        await self.send([None] * 5 + [[0]])
+        # Lane 5 had no frame in flight at the close, so it does not discard and needs no flush
         await self.send_generated("typical", count=4)
         await self.drain()
         await self.read_estimate()
