@@ -125,7 +125,7 @@ requirements' figures.
 | Paths from an input port to an output port | none | none | `make synth` |
 | Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit; below +150 ps at unit input-to-output paths and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes, on the RTL before this round; not run again | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.4% of lines (2,397 of 2,437), 99.3% of branches (1,016 of 1,023), from lcov, on the RTL before this round | `make test`, `make coverage-report` |
+| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 22 tasks in 11 jobs, all unbounded by k-induction | `make formal` |
 | Mutants | every row caught or closed | 33 of 34 killed, 1 proved equivalent, none waived, on the RTL before this round | `make mutants` |
