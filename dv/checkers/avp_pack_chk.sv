@@ -106,6 +106,10 @@ module avp_pack_chk #(
   a_quiet_in_reset :
   assert property (@(negedge clk) chk_clocked && !rst_n |-> m_tvalid == '0);
 
+  a_flag_clear_in_reset :
+  assert property (@(negedge clk) chk_clocked && !rst_n |-> pk_bp_flag == '0)
+  else $error("sustained-backpressure flag set during reset: %b", pk_bp_flag);
+
   // PER LANE
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_candidate_format :
