@@ -201,6 +201,8 @@ class PlanCoverage:
 
     def reset(self):
         self.commit_waiting = False
+        self.commit_effect = False
+        self.commit_write_t0 = False
         self.access_cycles = 0
         self.busy_at_setup = False
         self.results.clear()
@@ -221,14 +223,21 @@ class PlanCoverage:
         # COMMIT AND BANK
         commit_write = (access is not None and access.write and access.address & 0x1FFC == C.COMMIT
                         and access.data & 1)
-        if commit_write and not self.pending:
+        # A write acts in its effect cycle, the cycle after it completes
+        if self.commit_effect:
+            self.commit_effect = False
             if config.pending:
                 self.commit_waiting = True
             else:
-                sample_commit("at T0" if result is not None else "while idle")
+                at_t0 = self.commit_write_t0 or result is not None
+                sample_commit("at T0" if at_t0 else "while idle")
         elif self.commit_waiting and not config.pending:
             self.commit_waiting = False
             sample_commit("pending over a region")
+        if commit_write and not self.pending and not config.pending:
+            # The bin counts a commit that meets T0 in its write cycle or in its effect cycle
+            self.commit_effect = True
+            self.commit_write_t0 = result is not None
         if (self.pending or commit_write) and not config.pending:
             sample_bank("swap" if config.active_bank != self.bank else "no swap without a write")
         if access is not None and access.write and self.pending:
