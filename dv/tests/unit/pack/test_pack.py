@@ -258,6 +258,23 @@ async def test_reset_mid_frame(dut):
 
 
 @cocotb.test()
+async def test_reset_with_flag_set(dut):
+    # The sink stalls until both backpressure flags are up, then reset comes
+    first = Bench(dut, 31, limit=4, ready=lambda cycle, lane: 0)
+    await first.reset()
+    for number in range(2):
+        first.add(random_frame(first.rng, 20 + number * INTERVAL, 0.0, full=True), number)
+    await first.run(stop=20 + INTERVAL + 200)
+    assert int(dut.pk_bp_flag.value) == 0b11, "the stalled sink did not raise both flags"
+    second = Bench(dut, 32, limit=4)
+    await second.reset(start_clock=False)
+    assert int(dut.pk_bp_flag.value) == 0, "a flag was left set through the reset"
+    for number in range(3):
+        second.add(random_frame(second.rng, 20 + number * INTERVAL), (number + 2) % TAGS)
+    await second.run()
+
+
+@cocotb.test()
 async def test_bad_regions(dut):
     bench, frames, _ = await run_frames(dut, 28, 12, bad_rate=1.0)
     assert all(frame.sent == 0 for frame in frames)
