@@ -128,7 +128,7 @@ requirements' figures.
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 22 tasks in 11 jobs, all unbounded by k-induction | `make formal` |
-| Mutants | every row caught or closed | 33 of 34 killed, 1 proved equivalent, none waived, on the RTL before this round | `make mutants` |
+| Mutants | every row caught or closed | 31 rows after seven whose lines are gone were removed and six drawn: 28 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved) | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 47 minutes on 2 cores (46:59), on the RTL before this round | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
