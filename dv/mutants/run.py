@@ -96,12 +96,14 @@ def builds(tree, row, log):
 
 
 def run_test(tree, test, sim, log, timeout):
-    script = tree / "dv" / "tests" / test / "run.py"
+    # The test field names a folder of dv/tests, then the arguments of its runner
+    folder, *arguments = test.split()
+    script = tree / "dv" / "tests" / folder / "run.py"
     if not script.is_file():
         return "no_test", None
-    env = dict(os.environ, SIM=sim, BUILD_DIR=str(tree / "build" / test / sim))
+    env = dict(os.environ, SIM=sim, BUILD_DIR=str(tree / "build" / folder / sim))
     with open(log, "w") as handle:
-        process = subprocess.Popen([sys.executable, str(script.relative_to(tree))], cwd=tree, env=env,
+        process = subprocess.Popen([sys.executable, str(script.relative_to(tree)), *arguments], cwd=tree, env=env,
                                    stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -189,9 +191,10 @@ def main():
     baseline = {}
 
     def run_baseline(test):
-        tree = build / "baseline" / test.replace("/", "_")
+        name = re.sub(r"\W+", "_", test)
+        tree = build / "baseline" / name
         copy_tree(tree)
-        state, _ = run_test(tree, test, args.sim, tree.parent / f"{test.replace('/', '_')}.log", args.timeout)
+        state, _ = run_test(tree, test, args.sim, tree.parent / f"{name}.log", args.timeout)
         return test, state
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -236,11 +239,12 @@ def main():
     for row in results:
         counts[row["status"]] = counts.get(row["status"], 0) + 1
     closed = ("killed", "equivalent", "waived")
+    # A row whose test does not pass on the unchanged tree was not judged, which fails the run
     not_run = sum(row["status"].startswith("not_judged") for row in results)
-    open_rows = [row for row in results if row["status"] not in closed and not row["status"].startswith("not_judged")]
+    open_rows = [row for row in results if row["status"] not in closed]
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
           f"{counts.get('equivalent', 0)} equivalent, {counts.get('waived', 0)} waived, "
-          f"{not_run} not run, {len(open_rows) - counts.get('survived', 0)} other, table {results_file}")
+          f"{not_run} not run, {len(open_rows) - counts.get('survived', 0) - not_run} other, table {results_file}")
     for row in open_rows:
         print(f"mutants: row {row['id']} is open ({row['status']})")
     return 1 if open_rows else 0
