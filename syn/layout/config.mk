@@ -40,7 +40,16 @@ endif
 ifeq ($(UNIT),avp_classify)
   export CORE_UTILIZATION ?= 8
 endif
-export CORE_UTILIZATION ?= 40
+
+# The reset synchronizer is two flip-flops, and a core sized from its cells is
+# too narrow for the power straps, so its die is given outright.
+ifeq ($(UNIT),avp_reset_sync)
+  export DIE_AREA  = 0 0 20 20
+  export CORE_AREA = 2 2 18 18
+endif
+ifneq ($(UNIT),avp_reset_sync)
+  export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
