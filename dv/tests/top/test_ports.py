@@ -1,6 +1,7 @@
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiStreamFrame
 
 from avp_env import SYNC_EDGES, AvpTest
 from avp_model import config as C
@@ -150,7 +151,10 @@ class FirstCycleOnEveryPort(PortTest):
         for sink in self.bench.sinks:
             sink.clear_pause_generator()
             sink.pause = True
-        await self.send([frame(0x40, [F.pack(77, 0, 0, 0, 0)])] * F.LANES)
+        # Queue the frames on the sources directly. The driver waits for short source queues, which
+        # cannot drain while rst_n is held low, so going through it would keep the block in reset.
+        for source in self.bench.sources:
+            source.send_nowait(AxiStreamFrame(frame(0x40, [F.pack(77, 0, 0, 0, 0)])))
         await self.release()
         first = await self.this_cycle()
         board = self.scoreboard
