@@ -1,5 +1,8 @@
+import functools
+
 import cocotb
 import pyuvm
+from cocotb.triggers import Event
 from cocotbext.axi import AxiStreamFrame
 
 from avp_env import AvpTest
@@ -95,13 +98,15 @@ class LockstepLostFrame(LostFrame):
 
 # DUPLICATE FRAME
 class DuplicateFrame(RecoveryTest):
+    repeats = {245: FAULTY, 255: FAULTY}
+
     def inject(self, steps):
-        frames = lane_frames(steps, FAULTY)
-        for number in (255, 245):
+        for number, lane in sorted(self.repeats.items(), reverse=True):
+            frames = lane_frames(steps, lane)
             step = step_of(number)
             frames.insert(step + 1, frames[step])
-        set_lane(steps, FAULTY, frames)
-        return [245, 255]
+            set_lane(steps, lane, frames)
+        return sorted(self.repeats)
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -113,6 +118,15 @@ class IndependentDuplicateFrame(DuplicateFrame):
 class LockstepDuplicateFrame(DuplicateFrame):
     seed = 304
     lockstep = True
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class LockstepDuplicateFrameTwoLanes(DuplicateFrame):
+    # A lock-step source stays a frame behind on a lane after each repeat there. Repeats on two lanes keep
+    # every lane within the one frame that the input buffer holds.
+    seed = 319
+    lockstep = True
+    repeats = {245: FAULTY, 255: FAULTY + 2}
 
 
 # FAR-AHEAD NUMBER, THEN RIGHT NUMBERS
@@ -284,23 +298,74 @@ class LockstepStoppedLane(StoppedLane):
 
 
 # RESET WITH LANES IN DIFFERENT PHASES, THEN LANE MASK CHANGES
+PAUSED = FAULTY
+WAITING = FAULTY + 1
+
+
 class ResetAndMask(RecoveryTest):
     count = 40
+    phase_step = 7
 
     def inject(self, steps):
         return []
 
+    def custom(self):
+        custom = {(PAUSED, self.phase_step): self.pause_in_frame, (WAITING, self.phase_step): self.send_after_reset}
+        self.queued = 0
+        for step in range(self.count):
+            custom[(0, step)] = functools.partial(self.send_counted, step)
+            if step > self.phase_step:
+                custom[(FAULTY, step)] = functools.partial(self.send_paced, step)
+        return custom
+
+    async def send_counted(self, step, source, words):
+        source.send_nowait(AxiStreamFrame(list(words)))
+        self.queued = step + 1
+
+    async def send_paced(self, step, source, words):
+        # Outside the mask the lane takes a word every cycle, so an unpaced source would run many frames
+        # ahead of the others. Hold each frame until lane 0 has begun the same step.
+        source_zero = self.bench.sources[0]
+        await wait_until(self, lambda: self.queued - source_zero.queue_occupancy_frames > step,
+                         f"lane 0 beginning frame {step}")
+        source.send_nowait(AxiStreamFrame(list(words)))
+
+    async def pause_in_frame(self, source, words):
+        # Stop the source right after the header, so the lane is inside its frame when the others deliver
+        await wait_until(self, lambda: source_done(source), f"lane {PAUSED} finishing its frame")
+        source.clear_pause_generator()
+        source.pause = False
+        source.send_nowait(AxiStreamFrame(list(words)))
+        while not self.scoreboard.in_frame[PAUSED]:
+            await cycle_after(self, self.scoreboard.cycle + 1)
+        source.pause = True
+        await self.released.wait()
+        source.pause = False
+
+    async def send_after_reset(self, source, words):
+        await self.released.wait()
+        source.send_nowait(AxiStreamFrame(list(words)))
+
+    def phases_differ(self):
+        receiver = self.scoreboard.model.receiver
+        lanes = receiver.lanes
+        waiting = lanes[WAITING]
+        return (receiver.open and lanes[PAUSED].started and not waiting.started and not waiting.delivered
+                and any(lane.delivered for lane in lanes))
+
     async def traffic(self, steps):
+        # Every frame of the workload fits in 36 cycles, so without the paused and the waiting lane every
+        # trailer waits for the 36-cycle rule and all lanes complete in the same cycle.
         board = self.scoreboard
         receiver = board.model.receiver
-        stream = cocotb.start_soon(play(self, steps, self.lockstep))
-        await self.wait_regions(self.start + 6)
-        await wait_until(self, lambda: receiver.open and any(lane.delivered for lane in receiver.lanes)
-                         and any(lane.started for lane in receiver.lanes), "lanes in different phases")
+        self.released = Event()
+        stream = cocotb.start_soon(play(self, steps, self.lockstep, self.custom()))
+        await wait_until(self, self.phases_differ, "lanes in different phases")
         phases = [("delivered" if lane.delivered else "in frame" if lane.started else "between", len(lane.buffer))
                   for lane in receiver.lanes]
-        self.logger.info(f"reset with lanes in phases {phases}")
+        self.logger.info(f"reset in cycle {board.cycle} with lanes in phases {phases}")
         await self.reset(sync=False)
+        self.released.set()
         self.marks = [len(board.results)]
         await self.wait_regions(self.marks[0] + 5)
         for mask in (0x3F & ~(1 << FAULTY), 0x3F):
@@ -322,8 +387,13 @@ class ResetAndMask(RecoveryTest):
             if late or len(after) < 5:
                 board.error(f"lanes did not agree within two regions after the {event}: "
                             f"{[(r.number, sorted(r.flags)) for r in after]}")
-        if timeouts(results[self.start:]):
-            board.error(f"regions {timeouts(results[self.start:])} were closed by the watchdog")
+        # A lane that enters the mask between frames discards its whole next frame, so with sources that wait
+        # for each other the region it misses is closed by the watchdog. That region is one of the two.
+        settling = {index for mark in self.marks for index in range(mark, mark + 2)}
+        late = timeouts([result for index, result in enumerate(results) if index >= self.start
+                         and index not in settling])
+        if late:
+            board.error(f"regions {late} were closed by the watchdog")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
