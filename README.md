@@ -89,10 +89,10 @@ make ci
 It runs `make lint` (the Verible format check, then Verilator and slang on
 the whole design and the bound checkers), `make test` (the model tests, every
 unit test and the directed top-level tests on both simulators, and the
-1,000-region random regression on the simulator named in the Tools note, on
-fixed seeds, with line coverage on Verilator), `make elab` (synthesis reads
-the design and reports no unintended latch, loop, or undriven or multiply
-driven net), `make formal` (SymbiYosys proofs at small sizes),
+random regression of at least 1,020 regions on the simulator named in the
+Tools note, on fixed seeds, with line coverage on Verilator), `make elab`
+(synthesis reads the design and reports no unintended latch, loop, or
+undriven or multiply driven net), `make formal` (SymbiYosys proofs at small sizes),
 `make coverage-report` (line and branch coverage from lcov, and the cover
 points of the verification plan) and `make mutants` (every row of the mutant
 table whose test passes on the unchanged tree). `.ci/run` installs the Debian
@@ -127,8 +127,8 @@ requirements' figures.
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes, on the RTL before this round; not run again | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 22 tasks in 11 jobs, all unbounded by k-induction | `make formal` |
-| Mutants | every row caught or closed | 31 rows after seven whose lines are gone were removed and six drawn: 28 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved) | `make mutants` |
+| Formal proofs at small sizes | proven | 22 tasks in 11 jobs: 12 proof tasks unbounded by k-induction, and 10 cover tasks with every cover statement reached | `make formal` |
+| Mutants | every row caught or closed | 31 rows, after nine whose lines are gone were removed (rows 6, 11, 14, 17, 25, 27, 28, 31 and 34) and six more were drawn: 28 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved) | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 47 minutes on 2 cores (46:59), on the RTL before this round | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
