@@ -144,7 +144,8 @@ All offsets are exact and the same in every mode. Strobes come from
    * - H + 120 .. H + 143
      - Fold slot of the running estimate, state change at H + 143
    * - H + 170
-     - Packer starts reading the delay buffers (strobe ``outrd``)
+     - Packer frame start (strobe ``outrd``), first delay buffer read at
+       H + 172
    * - H + 174
      - First output word at the head of both FIFOs, at the port one cycle
        later
@@ -193,7 +194,7 @@ register).
      - Sort window closed, drain pair 0
    * - ``outrd``
      - H + 170
-     - Packer delay buffer read
+     - Packer frame start
 
 
 Unit interfaces
@@ -321,7 +322,7 @@ Broadcast scheduler, array, accumulators and weight unit
    * - ``bc_chg_n``, ``bc_chg_tag``, ``bc_chg_word``, ``bc_chg_idx``
      - 4, 3, 8 x 58, 8 x 8
      - Passing charged pushed into the holding FIFO, dense, up to eight per
-       cycle between H + 21 and H + 40
+       cycle from H + 22 to H + 33
    * - ``bc_info_v``, ``bc_info_tag``, ``bc_nbr_n``, ``bc_pv_n``, ``bc_slot_n``, ``bc_capped``
      - 1, 3, 7, 7, 6, 1
      - Region occupancy at H + 42
@@ -610,8 +611,13 @@ their own at the ASAP7 slow corner (RVT cells, 2,222 ps clock with 100 ps
 uncertainty) to settle the engine's pipeline depth before the rest of the
 design leaned on it. The engine has ten stages and the row adds a three-level
 carry-save tree, so a beat's row sums leave the array 14 cycles after it
-enters. The slack is the synthesis estimate before placement. The figures come
-from ``make synth-engine``.
+enters. The slack is the synthesis estimate before placement. No make target
+runs these syntheses. They use the unit synthesis script of the Tools note
+with the constraints in ``syn/engine`` (Pair engine and row synthesis,
+section Setup). All three figures are from an older RTL of these units,
+before the engine product was split into 8 x 8 partial products and before
+the array's row sum loading and stage 1 clock gates, and they were not run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -715,8 +721,9 @@ Buffers
      - Scheduler, H + 22 .. H + 33, written one cycle later
      - Sorter, four per cycle from H + 84
      - To H + 107
-     - Three regions of 96 overlap, peak 196 of 224 (Formal proofs, section
-       Holding FIFO occupancy)
+     - Three regions of 96 overlap, peak 196 of 224 worked out by hand. The
+       proof covers a reduced size with the same schedule (Formal proofs,
+       section Holding FIFO occupancy).
    * - Sorter drain register
      - Sorter, H + 120
      - Drain, H + 120 .. H + 151
