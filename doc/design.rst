@@ -612,7 +612,7 @@ uncertainty) to settle the engine's pipeline depth before the rest of the
 design leaned on it. The engine has ten stages and the row adds a three-level
 carry-save tree, so a beat's row sums leave the array 14 cycles after it
 enters. The slack is the synthesis estimate before placement. No make target
-runs these syntheses. They use the unit synthesis script of the Tools note
+runs these syntheses. They use the unit synthesis script in ``tools/syn``
 with the constraints in ``syn/engine`` (Pair engine and row synthesis,
 section Setup). All three figures are from an older RTL of these units,
 before the engine product was split into 8 x 8 partial products and before
