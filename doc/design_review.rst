@@ -1,16 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reading it against the
-requirements and working concrete cases through it: operations that meet on
-the same state, full queues, errors and resets in mid-operation, and the
-timing and power budgets. A second review of the plan added DR-17 to DR-21.
-The registered ports and the new recovery rules of the receiver were reviewed
-the same way before their RTL, on the interface note alone, and added DR-22
-to DR-35.
-Each row gives the failing case, its severity, the fix in the specification,
-and the test or run that covers it. A row marked "not yet covered" has no
-test that runs in CI yet.
+Each row of the table below is a case in which an earlier version of the
+interface and microarchitecture notes failed: operations that meet on the same
+state, full queues, errors and resets in mid-operation, and the timing and
+power budgets. DR-22 to DR-35 concern the registered ports and the recovery
+rules of the receiver. A row gives the failing case, its severity, the fix in
+the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +31,8 @@ test that runs in CI yet.
      - The completing trailer's data and a candidate accepted just before T0
        reach the store and histogram after the compute side starts reading.
      - Medium
-     - Bank and histogram handover at H = T0 + 4; every write lands by
-       H - 1; compute offsets count from H.
+     - Bank and histogram handover at H = T0 + 4. Every write lands by
+       H - 1, and compute offsets count from H.
      - Top-level test ``VertexCorners`` (charged and neutral one cycle
        before T0); receiver proof in ``make formal`` (writes land by T0 + 3,
        no write to a bank from its H)
@@ -53,7 +49,7 @@ test that runs in CI yet.
        error of 0.01 at sigma 1 alone costs 2.04/256.
      - Medium
      - Alpha budget of 0.005 sigma at the smallest allowed sigma (1.0 in
-       every zone); formats sized from it.
+       every zone), with the formats sized from it.
      - Top-level test ``Accuracy`` (shares within 2/256 and 0.04)
    * - DR-05
      - About 120,000 storage flops clock at every occupancy because ASAP7 has
@@ -61,15 +57,17 @@ test that runs in CI yet.
      - Medium
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
-     - Idle-gate assertion on the histogram sets in the vertex checker;
-       ``make power`` at quarter and full occupancy, which gives 46.1% against
-       the 40% target (a known issue of the README)
+     - Idle-gate assertion on the histogram sets in the vertex checker, and
+       ``make power`` at quarter and full occupancy. The last measured ratio,
+       46.1%, is from an older RTL, before the latest clock gates were added,
+       and it misses the 40% target. The present RTL has not been
+       measured (a known issue of the README).
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
      - High
-     - The watchdog closes the region as bad; missing lanes discard to their
-       next tlast; a commit applies whenever no region is open.
+     - The watchdog closes the region as bad, and missing lanes discard to
+       their next tlast. A commit applies whenever no region is open.
      - Top-level test ``WatchdogSilentLane``; receiver unit test
    * - DR-07
      - Trailers on all six lanes in one cycle complete a region 26 cycles
@@ -82,15 +80,15 @@ test that runs in CI yet.
    * - DR-08
      - A reset or a lost frame leaves lanes one frame apart for good.
      - High
-     - Discard through the first tlast after reset; realignment by region
-       number.
+     - Discard through the first tlast after reset, and realignment by
+       region number.
      - Top-level tests ``ResetMidTraffic`` and ``LostInputFrame``;
        receiver unit test
    * - DR-09
      - Region n's first weights leave while region n - 1's sort window is open.
      - High
      - The sort window opens with the region's first weight and lasts 36
-       cycles; a region's weights span 32 cycles.
+       cycles, while a region's weights span 32 cycles.
      - Top-level test ``DefaultModeOccupancies`` (back-to-back full
        regions at 36-cycle spacing); sorter unit test
    * - DR-10
@@ -98,7 +96,7 @@ test that runs in CI yet.
        across two configurations.
      - Medium
      - A commit takes effect only at the end of a cycle with no region open
-       or at T0; tready for a first word comes from the configuration in
+       or at T0, and tready for a first word comes from the configuration in
        force.
      - Top-level test ``CommitTiming``; configuration unit test
    * - DR-11
@@ -106,7 +104,7 @@ test that runs in CI yet.
        weights, so it depends on region spacing, and bad regions fold.
      - Medium
      - Every estimator change happens in the region's fold slot in region
-       order; bad regions and other modes do not fold.
+       order. Bad regions and other modes do not fold.
      - Top-level test ``RunningSpacing`` (36-cycle and about 150-cycle
        spacing give the same words) and ``RunningBadRegions``; estimator
        unit tests ``test_restart_and_use_rule_with_gaps`` and
@@ -121,8 +119,8 @@ test that runs in CI yet.
      - Under sustained backpressure a frame loses its trailer and the region
        vanishes with its flags.
      - Medium
-     - A candidate is written only with two free entries; a frame with no
-       room for its trailer is counted as lost with a sticky flag.
+     - A candidate is written only with two free entries, and a frame with
+       no room for its trailer is counted as lost with a sticky flag.
      - Top-level test ``OutputBackpressure``; packer unit test and
        packer proof in ``make formal``
    * - DR-14
@@ -138,36 +136,36 @@ test that runs in CI yet.
        more pairs than 36 beats provide.
      - Medium
      - The 96-entry neighbor cap is part of the algorithm, PV charged first,
-       flagged and counted; the model applies the same selection.
+       flagged and counted. The model applies the same selection.
      - Top-level test ``ChargedPlusNeutralCap``
    * - DR-16
      - The pair array and the vertex finder are each far past the layout size
        limit.
      - Medium
-     - Those units are laid out at reduced sizes through their parameters;
-       the full design is synthesized and timed.
+     - Those units are laid out at reduced sizes through their parameters,
+       and the full design is synthesized and timed.
      - ``make pnr`` at reduced sizes and ``make synth`` at full size
    * - DR-17
      - A bit error in one header number (100 read as 164) makes every lane
        discard good frames for up to 64 regions, because the number was
        trusted before the CRC.
      - High
-     - The reference number is set at completion from CRC-clean frames only;
-       a CRC error costs only its own region.
+     - The reference number is set at completion from CRC-clean frames only,
+       so a CRC error costs only its own region.
      - Top-level test ``CrcAndNumberErrors``; receiver unit test
    * - DR-18
      - In the running-estimate mode a zone with one PU slot per region has a
        region variance of zero, and the running variance collapses.
      - Medium
-     - The moving average is taken over the region mean and mean square; the
-       variance is derived from them.
+     - The moving average is taken over the region mean and mean square, and
+       the variance is derived from them.
      - Top-level test ``RunningOneSlotPerZone``; estimator unit test
        ``test_variance_floor``
    * - DR-19
      - The first two running-estimate regions after a mode change use reset or
        stale constants, and a bad first region skips the restart.
      - Medium
-     - Those regions use the fixed constants of their own record; the restart
+     - Those regions use the fixed constants of their own record. The restart
        happens at the first running region even if it is bad.
      - Top-level tests ``RunningFirstRegions`` and ``RunningModeChanges``;
        estimator unit tests ``test_restart_and_use_rule_with_gaps`` and
@@ -184,7 +182,7 @@ test that runs in CI yet.
        mix of two settings that was never committed.
      - Medium
      - Shadow register and table writes are refused with PSLVERR while a
-       commit is pending; the pending state is readable.
+       commit is pending, and the pending state is readable.
      - Top-level test ``WritesRefusedWhilePending``; configuration unit
        test
    * - DR-22
