@@ -2,7 +2,7 @@ Verification plan
 =================
 
 We verify the block against one Python transaction-level model, written from
-the interface and microarchitecture notes without reading the RTL. The model
+the interface and microarchitecture notes. The model
 predicts every output word, bit for bit, from the input frames, their
 acceptance cycles and the register writes. A floating-point path in NumPy and
 SciPy computes alpha and the weights in double precision from the same integer
@@ -17,8 +17,10 @@ The top-level testbench is written in cocotb with pyuvm. Six cocotbext-axi
 sources drive the input lanes, two sinks with random backpressure take the
 output lanes, and a cocotbext-apb master drives the register port. A
 scoreboard compares every output frame with the model, and a latency monitor
-checks that the first output word of every region is presented exactly in
-cycle T0 + 180. Functional coverage is collected with
+checks that the first output word of a region is presented exactly in cycle
+T0 + 180 on every lane on which every word of the earlier frames was
+transferred before that cycle, which is the condition of the interface note.
+Functional coverage is collected with
 cocotb-coverage. Workloads are generated regions: a hard-scatter jet over many
 pileup vertices with Gaussian z spread and power-law pT, at chosen
 occupancies. Inputs that the project writes itself are kept in
@@ -63,7 +65,10 @@ from the model.
 
 SystemVerilog checkers are bound to the RTL in every run. They check the
 AXI4-Stream and APB handshakes, FIFO overflow and underflow, store bank
-ownership, T0 spacing of at least 36 cycles and the fixed latency.
+ownership, T0 spacing of at least 36 cycles and the fixed latency. The
+latency checker is stricter than the interface note. It checks only a lane
+on which tvalid was never held low by tready since reset, so it sees fewer
+regions than the latency monitor.
 
 The pair engine, the pair array, the sorter, the link receiver and the
 pileup estimator have unit testbenches of their own, and the other units have
@@ -130,7 +135,8 @@ Test plan
        output ``tready`` throttling at 10, 30 and 60% over 36 regions
        (``OutputThrottling``); reset in mid-traffic followed by a word on every
        input lane with both output ``tready`` low, an APB read and an APB
-       write, each in the first cycle after reset (``FirstCycleOnEveryPort``).
+       write, each in the first cycle after reset (``FirstCycleOnEveryPort``,
+       listed as a known failure).
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
@@ -138,14 +144,17 @@ Test plan
      - Each case runs twice, with lanes that stream on their own
        (``Independent...``) and with sources that hold each lane's next frame
        until every lane has finished the current one (``Lockstep...``): a lost
-       frame and a repeated frame at region 245 and across the wrap at 255; a
+       frame and a repeated frame at region 245 and across the wrap at 255
+       (the repeated frames with lock-step sources, ``LockstepDuplicateFrame``,
+       are listed as a known failure); a
        CRC-clean number 100 ahead, then right numbers; wrong numbers E + 1,
        E - 1 and E - 2, also across the wrap; a number two ahead; a source
        that restarts at 0 alone for four regions; a header accepted in the
        closing cycle of a watchdog close; a stopped lane that the lane mask
        drops after three watchdog closes; a reset with lanes in different
-       phases, then the lane dropped from and returned to the mask. Every
-       region is compared with the model. A test also fails when a region of
+       phases, then the lane dropped from and returned to the mask
+       (``IndependentResetAndMask`` and ``LockstepResetAndMask``, both listed
+       as known failures). Every region is compared with the model. A test also fails when a region of
        the other lanes is missing, when a region is bad outside the two regions
        that follow a fault, or when the watchdog closes a region that the note
        does not close.
@@ -197,10 +206,10 @@ sources do.
 Every output word of every region is compared with the model, and the
 invariants above are checked on every region with at least one output frame
 (a region whose frames were lost on both lanes has nothing to check). The
-latency is checked on every lane whose output FIFO was empty when the
-region's frame started, which is the condition of the interface note. A run
-of the random suites on the current RTL, with the running estimate in the
-mix, gave:
+latency is checked as the latency monitor checks it in every test. The four
+tests run in ``make test``. One run of them, on an older RTL that had the
+running estimate but not yet the registered ports, the recovery rules of the
+receiver or the clock gates of every pipeline stage, gave:
 
 .. list-table::
    :header-rows: 1
@@ -410,10 +419,10 @@ it. The runner now starts such waiting shards after the unit tests.
 Before the change the same directed tests cost four -O0 builds
 (4 x 293 s) and at least 436 s of Verilator simulation (95 us of design time
 at 220 ns/s), at least 1,610 s of CPU, or 13 to 14 minutes on 2 cores. With
-the shared -O1 build they cost about 510 s, and the 1,032 random regions about
-110 s more. The mutant runs of the top-level tests build their own models and
-also use -O1, which is cheaper for them because each runs all 20 directed
-tests.
+the shared -O1 build they cost about 510 s, and the random regression about
+110 s more. The mutant rows of the top-level tests build their own models and
+also use -O1, which is cheaper for them because each runs every test of its
+module.
 
 Four unit suites (``clock_gate``, ``config``, ``sort`` and
 ``store_classify``) took 154 s of wall time and 240 s of CPU on both
