@@ -487,7 +487,7 @@ Region number stages
      - Status and region events at H.
 
 No header waits for R, so the first header of the next region is taken at
-T0 + 1 as before. The relations between header numbers (equal, ahead) come
+T0 + 1. The relations between header numbers (equal, ahead) come
 from the number registers, which hold the numbers of the closed region through
 T0 + 1. A frame whose header was taken in the cycle before its trailer is
 therefore covered too.
