@@ -46,7 +46,7 @@
 #define AVP_REG_CNT0          0x0100u
 #define AVP_REG_CDF0          0x1000u
 
-/* Indexed access, zone z = 0..3, boundary b = 0..2 */
+/* INDEXED ACCESS */
 #define AVP_REG_ZONE_B(b)     (AVP_REG_ZONE_B0 + 4u * (uint32_t)(b))
 #define AVP_REG_Z0_WIN(z)     (AVP_REG_Z0_WIN0 + 4u * (uint32_t)(z))
 #define AVP_REG_PU_MEAN(z)    (AVP_REG_PU_MEAN0 + 4u * (uint32_t)(z))
@@ -54,7 +54,7 @@
 #define AVP_REG_THRESH(z)     (AVP_REG_THRESH0 + 4u * (uint32_t)(z))
 #define AVP_REG_PU_RMEAN(z)   (AVP_REG_PU_RMEAN0 + 4u * (uint32_t)(z))
 #define AVP_REG_PU_RIVAR(z)   (AVP_REG_PU_RIVAR0 + 4u * (uint32_t)(z))
-#define AVP_REG_CNT(c)        (AVP_REG_CNT0 + 4u * (uint32_t)(c))
+#define AVP_REG_CNT(c)        (AVP_REG_CNT0 + 4u * (uint32_t)(c)) /* any write clears */
 #define AVP_REG_CDF(i)        (AVP_REG_CDF0 + 4u * (uint32_t)(i))
 
 #define AVP_ZONES             4u
@@ -85,6 +85,12 @@
 #define AVP_PU_RIVAR_RESET    0x0000FFFFu
 #define AVP_CNT_RESET         0x00000000u
 
+/* VERSION */
+#define AVP_VERSION_MAJOR_SHIFT 16u
+#define AVP_VERSION_MAJOR_MASK  0xFFFF0000u
+#define AVP_VERSION_MINOR_SHIFT 0u
+#define AVP_VERSION_MINOR_MASK  0x0000FFFFu
+
 /* CTRL */
 #define AVP_CTRL_BYPASS       (1u << 0)
 #define AVP_CTRL_AMODE        (1u << 1)
@@ -97,7 +103,7 @@
 #define AVP_COMMIT_REQUEST    (1u << 0)
 #define AVP_COMMIT_PENDING    (1u << 0)
 
-/* Field masks of the shadow registers */
+/* SHADOW REGISTER FIELDS */
 #define AVP_LANE_MASK_MASK    0x0000003Fu
 #define AVP_WATCHDOG_MASK     0x0000FFFFu
 #define AVP_CONE2_MASK        0x00007FFFu
@@ -113,13 +119,13 @@
 #define AVP_CDF_MASK          0x000001FFu
 #define AVP_CDF_MAX           256u
 
-/* STATUS, LOST bits are write 1 to clear */
+/* STATUS */
 #define AVP_STATUS_PENDING    (1u << 0)
 #define AVP_STATUS_OPEN       (1u << 1)
 #define AVP_STATUS_CDFBANK    (1u << 2)
 #define AVP_STATUS_TBLWR      (1u << 3)
 #define AVP_STATUS_LOST_SHIFT 4u
-#define AVP_STATUS_LOST(l)    (1u << (AVP_STATUS_LOST_SHIFT + (uint32_t)(l)))
+#define AVP_STATUS_LOST(l)    (1u << (AVP_STATUS_LOST_SHIFT + (uint32_t)(l))) /* write 1 to clear */
 #define AVP_STATUS_BP_SHIFT   6u
 #define AVP_STATUS_BP(l)      (1u << (AVP_STATUS_BP_SHIFT + (uint32_t)(l)))
 
@@ -133,7 +139,7 @@
 #define AVP_OCC_NBR_SHIFT     24u
 #define AVP_OCC_NBR_MASK      0x7F000000u
 
-/* COUNTER INDICES, read at AVP_REG_CNT(c), any write clears */
+/* COUNTER INDICES */
 #define AVP_CNT_REGIONS       0u
 #define AVP_CNT_BAD           1u
 #define AVP_CNT_CH_KEPT       2u
