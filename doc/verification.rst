@@ -144,20 +144,19 @@ Test plan
      - Each case runs twice, with lanes that stream on their own
        (``Independent...``) and with sources that hold each lane's next frame
        until every lane has finished the current one (``Lockstep...``): a lost
-       frame and a repeated frame at region 245 and across the wrap at 255
-       (the repeated frames with lock-step sources, ``LockstepDuplicateFrame``,
-       are listed as a known failure); a
-       CRC-clean number 100 ahead, then right numbers; wrong numbers E + 1,
-       E - 1 and E - 2, also across the wrap; a number two ahead; a source
-       that restarts at 0 alone for four regions; a header accepted in the
-       closing cycle of a watchdog close; a stopped lane that the lane mask
-       drops after three watchdog closes; a reset with lanes in different
-       phases, then the lane dropped from and returned to the mask
+       frame and a repeated frame at region 245 and across the wrap at 255 (the
+       repeated frames with lock-step sources, ``LockstepDuplicateFrame``, are
+       listed as a known failure); a CRC-clean number 100 ahead, then right
+       numbers; wrong numbers E + 1, E - 1 and E - 2, also across the wrap; a
+       number two ahead; a source that restarts at 0 alone for four regions; a
+       header accepted in the closing cycle of a watchdog close; a stopped lane
+       that the lane mask drops after three watchdog closes; a reset with lanes
+       in different phases, then the lane dropped from and returned to the mask
        (``IndependentResetAndMask`` and ``LockstepResetAndMask``, both listed
-       as known failures). Every region is compared with the model. A test also fails when a region of
-       the other lanes is missing, when a region is bad outside the two regions
-       that follow a fault, or when the watchdog closes a region that the note
-       does not close.
+       as known failures). Every region is compared with the model. A test also
+       fails when a region of the other lanes is missing, when a region is bad
+       outside the two regions that follow a fault, or when the watchdog closes
+       a region that the note does not close.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the
