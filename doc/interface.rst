@@ -4,11 +4,14 @@ Avens-PUPPI interface
 Avens-PUPPI takes the particle candidates of one detector region on six input
 lanes, finds the primary vertex, weights every neutral by its local pileup
 shape and returns up to 64 weighted candidates on two output lanes. It accepts
-one region every 36 cycles and returns the first output word of a region
-exactly 180 cycles after the region's last input word, whatever the occupancy
-and the mode. Everything in this note is seen at the ports and registers. The
-arithmetic behind the weights is given in the microarchitecture notes (section
-Numeric formats), which are part of this specification.
+one region every 36 cycles. The first output word of a region is presented
+exactly 180 cycles after the region's T0, whatever the occupancy and the mode,
+on a lane that has transferred the words of its earlier frames (see Latency and
+output flow). For a source that keeps the 36-cycle interval, T0 is the cycle of
+the region's last input word (see Regions). Everything in this note is seen at
+the ports and registers. The arithmetic behind the weights is given in the
+microarchitecture notes (section Numeric formats), which are part of this
+specification.
 
 Ports
 -----
@@ -269,9 +272,13 @@ candidate for tie breaking and self exclusion.
 
 The receiver takes and discards one word per cycle from the buffer of a lane
 outside ``LANE_MASK``, so that lane's tready is high from the second cycle
-after it left the mask. A
-lane that enters the mask through a commit discards its words up to and
-including its next tlast before it takes part.
+after it left the mask. These words are not judged and not counted. A commit
+takes effect only while no region is open or at a T0 (see Commit), so a lane
+that leaves the mask is never inside a frame of an open region. A header that
+the lane holds is dropped with the other words, and a lane that was
+discarding drops the rest of that frame without counting it. A lane that
+enters the mask through a commit discards its words up to and including its
+next tlast before it takes part.
 
 Processing
 ----------
@@ -298,20 +305,24 @@ update a running pileup mean and inverse variance per zone once per region.
 From the third region of a run of running regions on, each region uses the
 estimate left by the region two before it in place of ``PU_MEAN`` and
 ``PU_IVAR``. The first two regions of a run use the constants of their own
-record, and the first region of a run restarts the estimate from them. Bad
-regions do not update the estimate. The arithmetic and the rules are given in
+record, and the first region of a run restarts the estimate from them. A bad
+region does not fold its samples into the estimate, but a bad first region of
+a run still restarts it. The arithmetic and the rules are given in
 the microarchitecture notes (section Running pileup estimate). The estimate
 can be read in ``PU_RMEAN`` and ``PU_RIVAR``.
 
 Output frames
 -------------
 
-Each output lane sends exactly one frame per region, also for an empty or bad
-region. The candidates that pass are ranked by weighted pT (pT in bypass),
-largest first, with ties to the lower index, and the first
-``n = min(K, held)`` are sent, where ``held`` is at most 64. Lane 0 sends the
-even ranks and lane 1 the odd ranks, each in rank order, followed by a trailer
-word with tlast. A bad region sends no candidates.
+Each output lane sends one frame per region, also for an empty or bad region.
+The exceptions are a frame lost because the lane's output FIFO had no room for
+its trailer (see Latency and output flow) and a frame cut off by reset (see
+Reset). The candidates that pass are ranked by weighted pT (pT in bypass),
+largest first, with ties to the lower index. With ``passed`` the number of
+candidates that pass (every kept candidate in bypass), the first ``n = min(K,
+passed, 64)`` are sent. Lane 0 sends the even ranks and lane 1 the odd ranks,
+each in rank order, followed by a trailer word with tlast. A bad region sends
+no candidates.
 
 An output candidate word is the input word with bits 63:58 cleared. For a
 weighted neutral the pT field holds the weighted pT and the z0 field holds the
@@ -328,9 +339,9 @@ input word.
    * - 15:8
      - Candidate words sent on this lane in this frame
    * - 23:16
-     - Candidates meant for both lanes, min(K, held), zero for a bad region
+     - Candidates meant for both lanes, n, zero for a bad region
    * - 31:24
-     - Candidates that passed the weight stage, before the K and capacity cuts
+     - Candidates that passed (``passed``), before the K and capacity cuts
    * - 32
      - Charged truncated
    * - 33
@@ -355,7 +366,10 @@ input word.
      - Zero
 
 A region is bad when bit 35, 36 or 37 is set. The region number is given
-in Errors and recovery.
+in Errors and recovery. A bad region runs through the schedule like a good
+one, so its trailer carries ``passed`` in bits 31:24 and the truncation and
+neighbor flags in bits 32 to 34. Bits 15:8, 23:16 and 39 are zero, because no
+candidate is sent.
 
 Latency and output flow
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -510,11 +524,39 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Unused bits read as
-zero and are ignored on write. A register read or write takes one wait
-state, and table accesses take more (see Transfer timing below).
-An access to an unmapped address, a write to a read-only register and a write
-that the commit rule refuses complete with ``apb_pslverr`` high, change nothing
-and read as zero.
+zero and are ignored on write. A register read or write takes one wait state.
+A table read takes more, and a table write can wait for its bank (see
+Transfer timing below). A read of an unmapped address returns zero with
+``apb_pslverr`` high, and a read of any other address completes without it.
+A write acts by the register it reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write to
+     - ``apb_pslverr``
+     - Effect
+   * - A shadow register (CTRL and 0x010 to 0x074) or a CDF table entry, no
+       commit pending
+     - Low
+     - The fields are stored, with the limits of the register table
+   * - A shadow register or a CDF table entry while a commit is pending
+     - High
+     - None
+   * - COMMIT
+     - Low
+     - Bit 0 = 1 requests a commit when none is pending. Bit 0 = 0, or a
+       commit already pending, has no effect.
+   * - STATUS
+     - Low
+     - Each of bits 5:4 written as 1 clears the LOST bit of its lane. The
+       other bits are ignored.
+   * - A counter
+     - Low
+     - The counter is cleared (see Counters)
+   * - ID, VERSION, LAST_OCC, PU_RMEAN, PU_RIVAR or an unmapped address
+     - High
+     - None
 
 .. list-table::
    :header-rows: 1
@@ -533,7 +575,7 @@ and read as zero.
      - VERSION
      - RO
      - 0x00010000
-     - Register map version
+     - Register map version, 31:16 major and 15:0 minor (version 1.0)
    * - 0x008
      - CTRL
      - RW shadow
@@ -545,7 +587,8 @@ and read as zero.
      - COMMIT
      - W, R
      - 0
-     - Write 1 to bit 0 to request a commit; bit 0 reads the pending state
+     - Bit 0 requests a commit when written as 1 and reads the pending
+       state
    * - 0x010
      - LANE_MASK
      - RW shadow
@@ -555,18 +598,18 @@ and read as zero.
      - WATCHDOG
      - RW shadow
      - 0x400
-     - 15:0 cycles a region may stay open; 0 acts as 1
+     - 15:0 cycles a region may stay open, with 0 acting as 1
    * - 0x018
      - CONE2
      - RW shadow
      - 0x2059
-     - 14:0 cone radius squared in (pi/720)^2; a field value above 14400
-       stores 14400
+     - 14:0 cone radius squared in (pi/720)^2, with a field value above
+       14400 stored as 14400
    * - 0x01C
      - FLOOR2
      - RW shadow
      - 0x4
-     - 14:0 Delta-R floor squared; 0 acts as 1
+     - 14:0 Delta-R floor squared, with 0 acting as 1
    * - 0x020, 0x024, 0x028
      - ZONE_B0..2
      - RW shadow
@@ -587,7 +630,8 @@ and read as zero.
      - PU_IVAR0..3
      - RW shadow
      - 0xFFFF
-     - 15:0 inverse variance, LSB 2^-16; 0 is allowed and gives chi-square 0
+     - 15:0 inverse variance, LSB 2^-16 (0 is allowed and gives chi-square
+       0)
    * - 0x060 + 4z
      - THRESH0..3
      - RW shadow
@@ -605,11 +649,11 @@ and read as zero.
      - 15:0 sustained-backpressure limit in cycles
    * - 0x080
      - STATUS
-     - RO, W1C
+     - R, W1C
      - 0
      - 0 commit pending, 1 region open, 2 active CDF bank, 3 shadow table
-       written since the last swap, 5:4 lost frame on lane 0, 1 (sticky,
-       write 1 to clear), 7:6 sustained backpressure on lane 0, 1
+       written since the last swap, 5:4 lost frame on lane 0, 1 (sticky),
+       7:6 sustained backpressure on lane 0, 1
    * - 0x084
      - LAST_OCC
      - RO
@@ -628,14 +672,14 @@ and read as zero.
      - 15:0 running inverse variance of zone z, LSB 2^-16
    * - 0x100 + 4c
      - CNT0..29
-     - RO, write clears
+     - R, write clears
      - 0
      - Counters, see below
    * - 0x1000 + 4i
      - CDF0..1023
      - RW shadow table
      - undefined
-     - 8:0 weight of CDF code i; a field value above 256 stores 256
+     - 8:0 weight of CDF code i, with a field value above 256 stored as 256
 
 The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
 
@@ -718,11 +762,14 @@ its effect cycle. At that point the shadow registers become the configuration
 in force. The receiver decides whether to take a first word with the
 configuration in force, and a region copies its record from that same
 configuration when it opens, so every region runs with one configuration from
-its first word to its last output word. A commit that is pending in a region's
-opening cycle waits for that region's T0. A region stuck open is closed by the
-watchdog, so a commit never waits forever. ``LANE_MASK`` and ``BP_LIMIT`` are
-in force from cycle c + 2, which the receiver names c + 1, and ``WATCHDOG``
-from the next region.
+its first word to its last output word. ``BP_LIMIT`` is the exception. It is
+not part of a region's record, and it applies to the output lanes from the
+commit on (see Latency and output flow), also to the frames of regions that
+opened before. A commit that is pending in a region's opening cycle waits for
+that region's T0. A region stuck open is closed by the watchdog, so a commit
+never waits forever. The new ``LANE_MASK`` applies to the words that the
+receiver takes from cycle c + 1 on, named as in Regions, and the new
+``WATCHDOG`` to the regions that open from then on.
 
 While a commit is pending, writes to the shadow registers (CTRL and 0x010 to
 0x074) and to the CDF table are refused with ``apb_pslverr`` and change
@@ -739,8 +786,20 @@ the shadow bank. A commit swaps the banks only when the shadow table was
 written since the last swap. A region uses the bank that was active when it
 opened, until its last weight. After a swap the new shadow bank may still be
 read by regions in flight. A table access to it then waits with
-``apb_pready`` low until the last of those regions has passed the weight unit,
-which takes at most about 130 cycles.
+``apb_pready`` low until the last of those regions has passed the weight unit.
+When the banks swap at the end of cycle S, the new shadow bank is free again
+from cycle S + 125 at the latest, so only an access with an access cycle in
+S + 1 to S + 124 can wait for it.
+
+Because the banks are undefined after reset (see Reset), software must write
+every entry of the shadow table before a commit that leaves bypass, so that
+this commit swaps a defined table in. After a swap the shadow bank holds the
+table that was active before it, which is undefined after the first swap since
+reset. Software therefore writes the whole table before each commit that is to
+change it. A later commit without a table write keeps the active bank. The
+weights of a region outside bypass that reads an entry not written since reset
+are undefined, and so are its output words and the counts of its trailer. The
+block flags no error for it.
 
 Counters
 ~~~~~~~~
@@ -784,8 +843,7 @@ region in T0 + 5 and not when it arrives.
      - Watchdog closures
      - T0 + 5
    * - 9
-     - Input frames discarded after reset, by the recovery rules and by lane
-       mask entry
+     - Input frames discarded, see below
      - The cycle after the one in which the frame's tlast is taken from the
        input buffer
    * - 10, 11
@@ -812,11 +870,23 @@ region in T0 + 5 and not when it arrives.
      - Region number errors, lanes 0 to 5
      - T0 + 5
 
+Counter 9 counts one for each frame that a lane in ``LANE_MASK`` discards:
+
+- the frame that a lane discards after reset
+- a frame whose header is behind, a one-word frame included
+- the rest of a frame that a lane was inside when the watchdog closed the
+  region
+- the frame that a lane discards after it enters the mask.
+
+The words that a lane outside the mask drops do not count, and neither does a
+frame whose tlast leaves the buffer while its lane is outside the mask.
+
 A region has 36 broadcast beats, beat b = 0 to 11 of group g = 0 to 2.
-Counter 17 adds 128 in each of them, and counter 16 adds eight for every
-engine row enabled in that beat (a row with a slot, in a beat with at least
-one neighbor entry). The engine enable duty is counter 16 divided by counter
-17.
+Counter 17 adds 128 in each of them, in every mode and also for a bad region.
+Counter 16 adds eight for every engine row enabled in that beat (a row with a
+slot, in a beat with at least one neighbor entry). In bypass no row is
+enabled, so counter 16 adds nothing. The engine enable duty is counter 16
+divided by counter 17.
 
 A read whose data is taken in cycle A (see Transfer timing) returns the events
 counted up to cycle A - 2. The counters of a region that count in T0 + 5 are
@@ -856,6 +926,20 @@ Requests that meet
        meet the swap.
    * - Table write and a region reading the same bank
      - The write waits with ``apb_pready`` low until the bank is free.
+   * - Reset and an APB transfer
+     - The transfer does not complete while the block is in reset (see Reset)
+       and changes nothing. A master that holds it through reset sees it
+       complete after reset like a transfer presented in the first cycle
+       after reset, acting on the reset state.
+   * - Reset and a pending commit
+     - The commit is dropped. The shadow registers and the configuration in
+       force both return to their reset values, bank 0 is active and STATUS
+       bits 0 and 3 are clear.
+   * - Reset and a table access waiting on a busy bank
+     - The access does not complete while the block is in reset. Reset ends
+       every region in flight, so an access that its master holds through
+       reset does not wait for the bank. It reaches bank 1, the shadow bank
+       after reset.
    * - STATUS.LOST clear and a frame lost in the completing access cycle of
        the clearing write
      - The bit stays set, as it does for a frame lost later.
