@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
@@ -144,6 +145,75 @@ class BackToBackCounterClear(AvpTest):
         await self.drain()
         await check_burst(self, [(False, C.STATUS, 0), (True, C.CNT0 + 4 * C.CNT_CH_KEPT, 0),
                                  (False, C.CNT0 + 4 * C.CNT_CH_KEPT, 0), (False, C.CNT0, 0)])
+
+
+# STATUS AND ESTIMATE READS WHILE REGIONS FLOW
+# The scoreboard keeps the last 64 transfers, so each burst stays below that.
+BURST = 60
+
+
+async def status_bursts(test, commits):
+    for value in range(commits):
+        await check_burst(test, [(True, C.CDF0, value), (True, C.COMMIT, 1)] + [(False, C.STATUS, 0)] * BURST)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class StatusWhileRegionsFlow(AvpTest):
+    seed = 207
+
+    async def traffic(self):
+        for _ in range(40):
+            await self.send_generated("typical")
+
+    async def body(self):
+        cocotb.start_soon(self.traffic())
+        await status_bursts(self, 8)
+        await self.drain()
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class StatusBackpressureFlag(AvpTest):
+    seed = 209
+
+    async def traffic(self):
+        for _ in range(24):
+            await self.send_generated("typical")
+
+    async def body(self):
+        await self.registers.write(C.BP_LIMIT, 2)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        self.bench.sink_backpressure(0.4, self.seed)
+        cocotb.start_soon(self.traffic())
+        await status_bursts(self, 4)
+        await self.drain()
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class EstimateReadAtFoldEnd(AvpTest):
+    seed = 208
+
+    async def traffic(self):
+        for _ in range(20):
+            await self.send_generated("typical")
+
+    async def body(self):
+        await self.registers.load_default_mode()
+        await self.registers.write(C.CTRL, (64 << 8) | 4)
+        await self.registers.write(C.COMMIT, 1)
+        await self.registers.wait_commit()
+        cocotb.start_soon(self.traffic())
+
+        # reads every third cycle fall on each side of the fold slot ends
+        start = self.scoreboard.cycle
+        for address in (C.PU_RMEAN0, C.PU_RIVAR0, C.PU_RMEAN0, C.PU_RIVAR0):
+            await check_burst(self, [(False, address, 0)] * BURST)
+        end = self.scoreboard.cycle
+        changes = [due for due, _ in self.scoreboard.model.estimator.changes if start < due < end]
+        self.logger.info(f"{len(changes)} estimate changes during the reads")
+        if not changes:
+            self.scoreboard.error("no fold slot changed the estimate during the reads")
+        await self.drain()
 
 
 # MODES, OCCUPANCY AND SPACING
