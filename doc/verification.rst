@@ -110,7 +110,11 @@ Test plan
    * - Configuration
      - Register map against the C header, commit with a first word and at T0
        (DR-10), writes refused while pending (DR-21), CDF bank swap and busy
-       bank wait
+       bank wait; STATUS read back to back while regions flow, with table
+       commits (``StatusWhileRegionsFlow``) and with output backpressure
+       (``StatusBackpressureFlag``), and the running estimate read across fold
+       slot ends (``EstimateReadAtFoldEnd``), all three listed as known
+       failures
    * - Output
      - Sustained backpressure with drops and lost frames (DR-13), K below the
        count
