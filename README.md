@@ -187,6 +187,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   and ``LockstepResetAndMask`` fail on a wait of the test itself that does
   not end within its cycle limit. They are listed known failures, and
   whether the test or the design is at fault has not been analysed.
+- The top-level tests ``StatusWhileRegionsFlow``, ``StatusBackpressureFlag``
+  and ``EstimateReadAtFoldEnd`` fail, because the model and the design differ
+  by one cycle on when STATUS bits 1 to 3 and 7:6 and the running estimate
+  registers change. They are listed known failures, and the interface note
+  does not give these cycles yet.
 - The holding FIFO proofs run at a reduced size that keeps the schedule. The
   full-size peak of 196 of 224 entries is worked out by hand from the same
   case.
