@@ -12,10 +12,17 @@ module avp_lane_rx (
   ln_ref_num,
   ln_exp_num,
   ln_hold_num,
+  ln_settled_valid,
+  ln_settled_num,
+  ln_settled_exp,
+  ln_settled_hold,
+  ln_option_num,
+  ln_option_pick,
   ln_region_end,
   ln_region_end_s1,
-  ln_timeout,
+  ln_watchdog_close,
   ln_first,
+  ln_first_settled,
   ln_done,
   ln_clean,
   ln_frame_clean,
@@ -38,6 +45,7 @@ module avp_lane_rx (
   parameter integer REGNUM_W = AVP_REGNUM_W;
   parameter integer CRC_W = AVP_CRC_W;
   parameter integer LATE_W = 7;
+  parameter integer OPTIONS = 8;  // values R can take in the cycle after T0
 
   localparam [LATE_W-1:0] LATE_MAX = 126;
 
@@ -55,11 +63,18 @@ module avp_lane_rx (
   input wire [REGNUM_W-1:0] ln_ref_num;
   input wire [REGNUM_W-1:0] ln_exp_num;  // R + 1
   input wire [REGNUM_W-1:0] ln_hold_num;  // R + 2
+  input wire ln_settled_valid;  // R, R + 1 and R + 2 from registers
+  input wire [REGNUM_W-1:0] ln_settled_num;
+  input wire [REGNUM_W-1:0] ln_settled_exp;
+  input wire [REGNUM_W-1:0] ln_settled_hold;
+  input wire [OPTIONS*REGNUM_W-1:0] ln_option_num;
+  input wire [OPTIONS-1:0] ln_option_pick;  // one-hot in the cycle after T0, else zero
   input wire ln_region_end;  // T0 of the open region
   input wire ln_region_end_s1;  // cycle after the T0
-  input wire ln_timeout;  // the T0 is a watchdog close
+  input wire ln_watchdog_close;  // the watchdog ends the region unless it completes
 
   output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
+  output wire ln_first_settled;  // ln_first against R from registers
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
   output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
   output wire ln_frame_clean;  // delivered frame passed its CRC, registered
@@ -102,29 +117,49 @@ module avp_lane_rx (
   // HEADER CLASS
   // Every rule on the header number sits here. A header is behind when its
   // number lies in [R - m, R], and one ahead when it is R + 2 and was not
-  // held before. The window is one range test of the word against bounds
-  // from registers. When the window wraps past zero, the range is its
-  // complement [R + 1, R - m - 1] and the result is inverted.
-  wire [REGNUM_W-1:0] late_num;
-  wire [REGNUM_W-1:0] window_low;
-  wire                window_wraps;
-  wire [REGNUM_W-1:0] range_low;
-  wire [REGNUM_W-1:0] range_high;
-  wire [REGNUM_W-1:0] number;
-  wire                in_range;
-  wire                behind;
-  wire                ahead_one;
+  // held before. When the window wraps past zero (m > R) its complement is
+  // [E, R - m - 1], so the header is then behind below E or from R - m up.
+  // Every bound is compared with the word directly.
+  //
+  // Two judgements are made. The settled one takes R from the registers and
+  // feeds ln_done and ln_first_settled, which decide the region end. It
+  // differs from the other only in the cycle after T0, where the interval
+  // rule keeps every delivery and the region end low. In that cycle R is
+  // selected from several options, so R - m is formed for each option and the
+  // window is selected after the subtracts.
+  wire    [REGNUM_W-1:0] late_num;
+  wire    [  REGNUM_W:0] settled_window;  // borrow and R - m
+  reg     [  REGNUM_W:0] window;
+  wire    [REGNUM_W-1:0] number;
+  wire                   behind;
+  wire                   ahead_one;
+  wire                   settled_behind;
+  wire                   settled_ahead_one;
+  integer                option;
 
-  assign late_num     = {{(REGNUM_W - LATE_W) {1'b0}}, late_q};
-  assign window_low   = ln_ref_num - late_num;
-  assign window_wraps = late_num > ln_ref_num;
-  assign range_low    = window_wraps ? ln_exp_num : window_low;
-  assign range_high   = window_wraps ? window_low - 1'b1 : ln_ref_num;
+  assign late_num       = {{(REGNUM_W - LATE_W) {1'b0}}, late_q};
+  assign settled_window = {1'b0, ln_settled_num} - {1'b0, late_num};
 
-  assign number       = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
-  assign in_range     = (number >= range_low) && (number <= range_high);
-  assign behind       = ln_ref_valid && (in_range ^ window_wraps);
-  assign ahead_one    = ln_ref_valid && !held_once_q && (number == ln_hold_num);
+  always @(*) begin
+    window = ln_region_end_s1 ? {(REGNUM_W + 1) {1'b0}} : settled_window;
+    for (option = 0; option < OPTIONS; option = option + 1) begin
+      if (ln_option_pick[option]) begin
+        window = window | ({1'b0, ln_option_num[option*REGNUM_W+:REGNUM_W]} - {1'b0, late_num});
+      end
+    end
+  end
+
+  assign number = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+
+  assign behind = ln_ref_valid && (window[REGNUM_W] ?
+    (number < ln_exp_num) || (number >= window[REGNUM_W-1:0]) :
+    (number <= ln_ref_num) && (number >= window[REGNUM_W-1:0]));
+  assign ahead_one = ln_ref_valid && !held_once_q && (number == ln_hold_num);
+
+  assign settled_behind = ln_settled_valid && (settled_window[REGNUM_W] ?
+    (number < ln_settled_exp) || (number >= settled_window[REGNUM_W-1:0]) :
+    (number <= ln_settled_num) && (number >= settled_window[REGNUM_W-1:0]));
+  assign settled_ahead_one = ln_settled_valid && !held_once_q && (number == ln_settled_hold);
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
@@ -184,15 +219,17 @@ module avp_lane_rx (
   wire deliver;
   wire crc_err;
 
-  // The header class arrives last, so the two outputs that reach the region
+  // The header class arrives last, so the outputs that reach the region
   // control are written with behind in the final term. They equal
   // header || single_word || hold and the delivered or held states, and
   // ln_done comes from the state registers alone, so that the receiver applies
-  // the lane mask after it.
+  // the lane mask after it. ln_done can take the settled judgement because a
+  // lane delivers only with ln_trailer_ok, which is low in the cycle after T0.
   assign ln_first = in_idle && !behind && (ln_trailer_ok || (!ahead_one && !ln_tlast));
+  assign ln_first_settled = in_idle && !settled_behind && (ln_trailer_ok || (!settled_ahead_one && !ln_tlast));
   assign deliver = single_word || trailer;
   assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
-    (idle_q && (ahead_one || (ln_tlast && !behind)))));
+    (idle_q && (settled_ahead_one || (ln_tlast && !settled_behind)))));
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 
@@ -218,22 +255,24 @@ module avp_lane_rx (
     endcase
 
     // A delivered or holding lane is released at T0. A lane inside a frame
-    // loses that frame when the watchdog closes the region.
-    if (ln_region_end) begin
-      if (state_next == ST_DONE || state_next == ST_HOLD) state_next = ST_IDLE;
-      else if (ln_timeout && state_next == ST_BODY) state_next = ST_DISCARD;
-    end
+    // loses that frame when the watchdog closes the region. Such a lane is
+    // enabled and not done, so the region cannot complete and the watchdog
+    // term alone decides.
+    if (ln_region_end && (state_next == ST_DONE || state_next == ST_HOLD)) state_next = ST_IDLE;
+    else if (ln_watchdog_close && state_next == ST_BODY) state_next = ST_DISCARD;
   end
 
   // LATENESS
   // A watchdog close counts against every lane that has not delivered, also
-  // one that took its header in the closing cycle.
+  // one that took its header in the closing cycle. An enabled lane that is
+  // not done keeps the region from completing, so the watchdog term is used
+  // without the completion of the other lanes.
   reg  [LATE_W-1:0] late_next;
 
   reg  [LATE_W-1:0] late_step;
   wire              late_close;
 
-  assign late_close = ln_region_end && ln_timeout && !ln_done;
+  assign late_close = ln_watchdog_close && !ln_done;
 
   always @(*) begin
     late_step = (late_q == LATE_MAX) ? LATE_MAX : late_q + 1'b1;

@@ -57,6 +57,9 @@ module avp_link_rx (
   localparam [GAP_W:0] GAP_END = INTERVAL[GAP_W:0];
   localparam integer CNT_W = IDX_W;
   localparam [LANES-1:0] ONE_LANE = 1;
+  localparam integer OPTIONS = LANES + 2;  // values of R in the cycle after T0
+  localparam integer OPTION_EXP = LANES;  // E stays R + 1
+  localparam integer OPTION_ZERO = LANES + 1;  // no frame to pick from
   localparam [REGNUM_W-1:0] HOLD_STEP = 2;  // a header at R + 2 is one ahead of E
   localparam [WD_W:0] WD_AHEAD = 2;  // this cycle and the next one
   localparam [CNT_W-1:0] NCH_MAX = NCH[CNT_W-1:0];
@@ -104,42 +107,46 @@ module avp_link_rx (
   output reg [LANE_CNT_W-1:0] rx_ev_ne_drop;
 
   // REGION STATE
-  reg                       region_open_q;
-  reg  [         TAG_W-1:0] region_tag_q;
-  reg  [         TAG_W-1:0] next_tag_q;
-  reg  [         GAP_W-1:0] gap_q;
-  reg                       interval_ok_q;
-  reg  [          WD_W-1:0] wd_limit_q;
-  reg  [          WD_W-1:0] wd_count_q;
-  reg                       wd_hit_q;
-  reg                       end_s1;  // cycle after T0
+  reg                         region_open_q;
+  reg  [           TAG_W-1:0] region_tag_q;
+  reg  [           TAG_W-1:0] next_tag_q;
+  reg  [           GAP_W-1:0] gap_q;
+  reg                         interval_ok_q;
+  reg  [            WD_W-1:0] wd_limit_q;
+  reg  [            WD_W-1:0] wd_count_q;
+  reg                         wd_hit_q;
+  reg                         end_s1;  // cycle after T0
 
-  wire                      region_end;
-  wire                      timeout;
+  wire                        region_end;
+  wire                        timeout;
+  wire                        watchdog_close;
 
   // REFERENCE
   // R is formed in the cycle after T0 and used from that cycle on
-  reg                       ref_valid_q;
-  reg  [      REGNUM_W-1:0] ref_q;
-  reg  [      REGNUM_W-1:0] exp_q;  // R + 1
-  reg  [      REGNUM_W-1:0] hold_q;  // R + 2
-  wire                      ref_valid;
-  wire [      REGNUM_W-1:0] ref_num;
-  wire [      REGNUM_W-1:0] exp_num;
-  wire [      REGNUM_W-1:0] hold_num;
+  reg                         ref_valid_q;
+  reg  [        REGNUM_W-1:0] ref_q;
+  reg  [        REGNUM_W-1:0] exp_q;  // R + 1
+  reg  [        REGNUM_W-1:0] hold_q;  // R + 2
+  wire                        ref_valid;
+  wire [        REGNUM_W-1:0] ref_num;
+  wire [        REGNUM_W-1:0] exp_num;
+  wire [        REGNUM_W-1:0] hold_num;
+  reg  [OPTIONS*REGNUM_W-1:0] option_num;
+  reg  [         OPTIONS-1:0] option_pick;
 
   // LANES
-  wire [         LANES-1:0] first;
-  wire [         LANES-1:0] done;
-  wire [         LANES-1:0] clean;
-  wire [         LANES-1:0] frame_clean;
-  wire [         LANES-1:0] frame_crc_err;
-  wire [         LANES-1:0] frame_held;
-  wire [         LANES-1:0] hdr_seen;
-  wire [LANES*REGNUM_W-1:0] hdr_num;
-  wire [         LANES-1:0] hdr_exp;
-  wire [         LANES-1:0] cand_valid_s1;
-  wire [  LANES*DATA_W-1:0] cand_data_s1;
+  wire [           LANES-1:0] first;
+  wire [           LANES-1:0] first_settled;
+  wire [           LANES-1:0] done;
+  wire [           LANES-1:0] clean;
+  wire [           LANES-1:0] frame_clean;
+  wire [           LANES-1:0] frame_crc_err;
+  wire [           LANES-1:0] frame_held;
+  wire [           LANES-1:0] hdr_seen;
+  wire [  LANES*REGNUM_W-1:0] hdr_num;
+  wire [           LANES-1:0] hdr_exp;
+  wire [           LANES-1:0] cand_valid_s1;
+  wire [    LANES*DATA_W-1:0] cand_data_s1;
 
   genvar lane;
   generate
@@ -147,35 +154,43 @@ module avp_link_rx (
       avp_lane_rx #(
         .WORD_W  (WORD_W),
         .DATA_W  (DATA_W),
-        .REGNUM_W(REGNUM_W)
+        .REGNUM_W(REGNUM_W),
+        .OPTIONS (OPTIONS)
       ) u_lane (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .ln_tdata        (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tvalid       (rx_tvalid[lane]),
-        .ln_tlast        (rx_tlast[lane]),
-        .ln_tready       (rx_tready[lane]),
-        .ln_enable       (cfg_lane_mask[lane]),
-        .ln_trailer_ok   (interval_ok_q),
-        .ln_ref_valid    (ref_valid),
-        .ln_ref_num      (ref_num),
-        .ln_exp_num      (exp_num),
-        .ln_hold_num     (hold_num),
-        .ln_region_end   (region_end),
-        .ln_region_end_s1(end_s1),
-        .ln_timeout      (timeout),
-        .ln_first        (first[lane]),
-        .ln_done         (done[lane]),
-        .ln_clean        (clean[lane]),
-        .ln_frame_clean  (frame_clean[lane]),
-        .ln_frame_crc_err(frame_crc_err[lane]),
-        .ln_frame_held   (frame_held[lane]),
-        .ln_hdr_seen     (hdr_seen[lane]),
-        .ln_hdr_num      (hdr_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hdr_exp      (hdr_exp[lane]),
-        .ln_cand_valid_s1(cand_valid_s1[lane]),
-        .ln_cand_data_s1 (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_discard   (rx_ev_discard[lane])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tvalid        (rx_tvalid[lane]),
+        .ln_tlast         (rx_tlast[lane]),
+        .ln_tready        (rx_tready[lane]),
+        .ln_enable        (cfg_lane_mask[lane]),
+        .ln_trailer_ok    (interval_ok_q),
+        .ln_ref_valid     (ref_valid),
+        .ln_ref_num       (ref_num),
+        .ln_exp_num       (exp_num),
+        .ln_hold_num      (hold_num),
+        .ln_settled_valid (ref_valid_q),
+        .ln_settled_num   (ref_q),
+        .ln_settled_exp   (exp_q),
+        .ln_settled_hold  (hold_q),
+        .ln_option_num    (option_num),
+        .ln_option_pick   (option_pick),
+        .ln_region_end    (region_end),
+        .ln_region_end_s1 (end_s1),
+        .ln_watchdog_close(watchdog_close),
+        .ln_first         (first[lane]),
+        .ln_first_settled (first_settled[lane]),
+        .ln_done          (done[lane]),
+        .ln_clean         (clean[lane]),
+        .ln_frame_clean   (frame_clean[lane]),
+        .ln_frame_crc_err (frame_crc_err[lane]),
+        .ln_frame_held    (frame_held[lane]),
+        .ln_hdr_seen      (hdr_seen[lane]),
+        .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp       (hdr_exp[lane]),
+        .ln_cand_valid_s1 (cand_valid_s1[lane]),
+        .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_discard    (rx_ev_discard[lane])
       );
     end
   endgenerate
@@ -183,6 +198,7 @@ module avp_link_rx (
   // OPEN AND COMPLETION
   wire            opening;
   wire            live;
+  wire            live_settled;
   wire            complete;
   wire            wd_expired;
   wire [WD_W-1:0] wd_limit_in;
@@ -194,11 +210,17 @@ module avp_link_rx (
   assign live           = region_open_q || opening;
   assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
 
+  // The region end takes the first words judged against R from registers.
+  // They differ from first only in the cycle after T0, where interval_ok_q
+  // is low, so R selected in that cycle stays off the T0 paths.
+  assign live_settled   = region_open_q || |first_settled;
+
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
   assign wd_expired     = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
 
-  assign region_end     = complete || (live && wd_expired && interval_ok_q);
+  assign watchdog_close = live_settled && wd_expired && interval_ok_q;
+  assign region_end     = complete || watchdog_close;
   assign timeout        = region_end && !complete;
 
   assign rx_open        = opening;
@@ -240,6 +262,13 @@ module avp_link_rx (
   end
 
   // INTERVAL RULE
+  // The settled judgement needs interval_ok_q low in the cycle after T0
+  generate
+    if (INTERVAL < 2) begin : g_interval_below_two
+      avp_link_rx_needs_an_interval_of_two u_stop ();
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_q         <= {GAP_W{1'b0}};
@@ -255,9 +284,13 @@ module avp_link_rx (
 
   // HEADER RELATIONS
   // From the number registers, which hold the numbers of a region's frames
-  // through the cycle after its T0
+  // through the cycle after its T0. The ahead relation is read in that cycle
+  // among tied lanes only. Their frames passed the CRC by T0, so their headers
+  // were taken before T0 and the relation registered in the T0 cycle still
+  // holds for them.
   reg     [LANES*LANES-1:0] same;  // bit i*LANES+j: lanes i and j carry one number
   reg     [LANES*LANES-1:0] ahead;  // bit i*LANES+j: the number of lane j is ahead of lane i
+  reg     [LANES*LANES-1:0] ahead_q;
   reg     [   REGNUM_W-1:0] step;
   integer                   i;
   integer                   j;
@@ -269,6 +302,14 @@ module avp_link_rx (
         same[i*LANES+j]  = (step == {REGNUM_W{1'b0}});
         ahead[i*LANES+j] = (step != {REGNUM_W{1'b0}}) && !step[REGNUM_W-1];
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= {(LANES * LANES) {1'b0}};
+    end else begin
+      ahead_q <= ahead;
     end
   end
 
@@ -335,7 +376,7 @@ module avp_link_rx (
     for (p = 0; p < LANES; p = p + 1) begin
       top[p] = tied_q[p];
       for (q = 0; q < LANES; q = q + 1) begin
-        if (tied_q[q] && ahead[p*LANES+q]) top[p] = 1'b0;
+        if (tied_q[q] && ahead_q[p*LANES+q]) top[p] = 1'b0;
       end
     end
 
@@ -345,23 +386,24 @@ module avp_link_rx (
 
   // REGION NUMBER
   // In the cycle after T0. The lanes still hold the region's frame results.
-  reg     [REGNUM_W-1:0] plural_num;
-  reg     [REGNUM_W-1:0] plural_exp;
-  reg     [REGNUM_W-1:0] plural_hold;
-  reg     [   LANES-1:0] known;
-  reg     [   LANES-1:0] known_first;
-  reg     [   LANES-1:0] seen_first;
-  reg     [REGNUM_W-1:0] known_num;
-  reg     [   LANES-1:0] mismatch;
-  integer                r;
+  // R, R + 1 and R + 2 are selected from one-hot options, the lanes' numbers
+  // and E, so that the lanes can select their windows with the same bits.
+  reg     [OPTIONS*REGNUM_W-1:0] option_exp;
+  reg     [OPTIONS*REGNUM_W-1:0] option_hold;
+  reg     [        REGNUM_W-1:0] next_num;
+  reg     [        REGNUM_W-1:0] next_exp;
+  reg     [        REGNUM_W-1:0] next_hold;
+  reg     [           LANES-1:0] known;
+  reg     [           LANES-1:0] known_first;
+  reg     [           LANES-1:0] seen_first;
+  reg     [        REGNUM_W-1:0] known_num;
+  reg     [           LANES-1:0] mismatch;
+  integer                        r;
 
-  wire                   any_clean;
-  wire                   any_exp;
-  wire                   next_valid;
-  wire                   keep_exp;
-  wire    [REGNUM_W-1:0] next_num;
-  wire    [REGNUM_W-1:0] next_exp;
-  wire    [REGNUM_W-1:0] next_hold;
+  wire                           any_clean;
+  wire                           any_exp;
+  wire                           next_valid;
+  wire                           keep_exp;
 
   assign any_clean  = |frame_clean;
   assign any_exp    = ref_valid_q && |(frame_clean & hdr_exp);
@@ -369,14 +411,33 @@ module avp_link_rx (
   assign keep_exp   = any_exp || !any_clean;
 
   always @(*) begin
-    plural_num  = {REGNUM_W{1'b0}};
-    plural_exp  = {REGNUM_W{1'b0}};
-    plural_hold = {REGNUM_W{1'b0}};
     for (r = 0; r < LANES; r = r + 1) begin
-      if (pick[r]) begin
-        plural_num  = plural_num | hdr_num[r*REGNUM_W+:REGNUM_W];
-        plural_exp  = plural_exp | (hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1);
-        plural_hold = plural_hold | (hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP);
+      option_num[r*REGNUM_W+:REGNUM_W]  = hdr_num[r*REGNUM_W+:REGNUM_W];
+      option_exp[r*REGNUM_W+:REGNUM_W]  = hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1;
+      option_hold[r*REGNUM_W+:REGNUM_W] = hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP;
+    end
+    option_num[OPTION_EXP*REGNUM_W+:REGNUM_W]   = exp_q;
+    option_exp[OPTION_EXP*REGNUM_W+:REGNUM_W]   = hold_q;
+    option_hold[OPTION_EXP*REGNUM_W+:REGNUM_W]  = hold_q + 1'b1;
+    option_num[OPTION_ZERO*REGNUM_W+:REGNUM_W]  = {REGNUM_W{1'b0}};
+    option_exp[OPTION_ZERO*REGNUM_W+:REGNUM_W]  = {REGNUM_W{1'b0}};
+    option_hold[OPTION_ZERO*REGNUM_W+:REGNUM_W] = {REGNUM_W{1'b0}};
+
+    option_pick                                 = {OPTIONS{1'b0}};
+    if (end_s1) begin
+      if (keep_exp) option_pick[OPTION_EXP] = 1'b1;
+      else if (pick == {LANES{1'b0}}) option_pick[OPTION_ZERO] = 1'b1;
+      else option_pick[LANES-1:0] = pick;
+    end
+
+    next_num  = {REGNUM_W{1'b0}};
+    next_exp  = {REGNUM_W{1'b0}};
+    next_hold = {REGNUM_W{1'b0}};
+    for (r = 0; r < OPTIONS; r = r + 1) begin
+      if (option_pick[r]) begin
+        next_num  = next_num | option_num[r*REGNUM_W+:REGNUM_W];
+        next_exp  = next_exp | option_exp[r*REGNUM_W+:REGNUM_W];
+        next_hold = next_hold | option_hold[r*REGNUM_W+:REGNUM_W];
       end
     end
 
@@ -396,10 +457,6 @@ module avp_link_rx (
     end
   end
 
-  assign next_num  = keep_exp ? exp_q : plural_num;
-  assign next_exp  = keep_exp ? hold_q : plural_exp;
-  assign next_hold = keep_exp ? hold_q + 1'b1 : plural_hold;
-
   // R, R + 1 AND R + 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,10 +472,11 @@ module avp_link_rx (
     end
   end
 
+  // The options are all clear outside the cycle after T0
   assign ref_valid = end_s1 ? next_valid : ref_valid_q;
-  assign ref_num   = end_s1 ? next_num : ref_q;
-  assign exp_num   = end_s1 ? next_exp : exp_q;
-  assign hold_num  = end_s1 ? next_hold : hold_q;
+  assign ref_num   = next_num | (ref_q & {REGNUM_W{!end_s1}});
+  assign exp_num   = next_exp | (exp_q & {REGNUM_W{!end_s1}});
+  assign hold_num  = next_hold | (hold_q & {REGNUM_W{!end_s1}});
 
   // REGION FLAGS
   reg             end_timeout_q;
