@@ -27,7 +27,10 @@ module avp_link_rx_chk (
   cand_valid_s1,
   end_s1,
   ref_valid_q,
-  ref_q
+  ref_q,
+  interval_ok_q,
+  first,
+  first_settled
 );
 
   `include "avp_params.vh"
@@ -71,6 +74,9 @@ module avp_link_rx_chk (
   input logic end_s1;  // cycle after T0
   input logic ref_valid_q;  // reference R
   input logic [AVP_REGNUM_W-1:0] ref_q;
+  input logic interval_ok_q;  // interval since the last T0 is over
+  input logic [LANES-1:0] first;  // first words judged against R in force
+  input logic [LANES-1:0] first_settled;  // the same against R from registers
 
   // RESET
   // Sampled without disable, so the edges inside reset are checked too. The
@@ -201,6 +207,17 @@ module avp_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rx_stat_valid && ref_valid_q |-> rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W] == ref_q)
   else $error("region number %0d at H differs from R %0d", rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W], ref_q);
+
+  // SETTLED JUDGEMENT
+  // The region end reads the first words judged against R from registers,
+  // which is exact only if no lane can deliver in the cycle after T0
+  a_interval_closed_after_t0 :
+  assert property (@(posedge clk) disable iff (!rst_n) end_s1 |-> !interval_ok_q && !rx_t0)
+  else $error("interval rule open in the cycle after T0");
+
+  a_settled_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !end_s1 |-> first_settled == first)
+  else $error("first words %b judged against R from registers, %b against R in force", first_settled, first);
 
   // INTERVAL BETWEEN T0
   int unsigned since_t0;
