@@ -448,10 +448,11 @@ Header judgement
 ~~~~~~~~~~~~~~~~
 
 A lane in its idle state judges the word at its input against R in the cycle
-the word arrives. The window of a behind header, [R - m, R], is one range test
-of the 8-bit number against two bounds formed from R and m. When the window
-wraps past zero we test the complement [R + 1, R - m - 1] and invert the
-result. A header one ahead (R + 2) that was not held before keeps tready low.
+the word arrives. The window of a behind header, [R - m, R], is tested by
+comparing the 8-bit number with R - m and with R, which are formed from
+registers. When the window wraps past zero (m > R) the header is behind when
+it lies below E or at R - m and above. A header one ahead (R + 2) that was not
+held before keeps tready low.
 Once the interval rule allows it, the lane counts as delivered and stays in its
 hold state until T0, and the header is judged again after that. Behind and
 one-ahead are exclusive because m is at most 126.
@@ -460,6 +461,25 @@ The header class reaches ``rx_tready``, ``rx_open``, ``rx_region_open`` and
 ``rx_t0`` in the cycle the word arrives. The lanes therefore give the region
 control their done and first-word terms with the class in the last term, and
 the lane mask is applied after ``ln_done``.
+
+Each lane makes two judgements of the same word. The settled one uses R,
+R + 1 and R + 2 from their registers. It drives ``ln_done`` and a copy of the
+first-word term, and through them the completion, the watchdog close and
+``rx_t0``. The other one uses R as selected in the cycle after T0 and drives
+``ln_first``, tready, the frame state, the lateness count and the header
+registers. The two differ only in the cycle after T0. In that cycle the
+interval rule holds ``interval_ok_q`` low, because INTERVAL is at least 2
+(the receiver refuses to elaborate otherwise), so no lane delivers and no
+region ends, and the settled judgement gives the region end exactly. A bound
+checker asserts both facts.
+
+In the cycle after T0, R is one of several options: the number register of
+each lane, E, or zero when the vote left no lane to pick. The options come
+from registers, so every lane forms R - m for each of them and selects its
+window with the one-hot pick, and the subtract is not in series with the
+pick. The watchdog term reaches the lateness count and the loss of a frame in
+flight without the completion of the other lanes, because a lane that is
+enabled and not done keeps the region from completing.
 
 Region number stages
 ~~~~~~~~~~~~~~~~~~~~
@@ -489,7 +509,11 @@ No header waits for R, so the first header of the next region is taken at
 T0 + 1 as before. The relations between header numbers (equal, ahead) come
 from the number registers, which hold the numbers of the closed region through
 T0 + 1. A frame whose header was taken in the cycle before its trailer is
-therefore covered too.
+therefore covered too. The ahead relation is registered in every cycle
+(``ahead_q``) and read at T0 + 1 among tied lanes only. A tied lane delivered
+a clean frame, so its header was taken before T0 and its number register does
+not change at the T0 edge. One-word frames and held headers, which can load
+the number register at T0, never pass the CRC and are never tied.
 
 .. list-table::
    :header-rows: 1
@@ -506,6 +530,9 @@ therefore covered too.
    * - ``tied_q``
      - 6
      - Lanes whose clean number got the most votes, loaded at T0
+   * - ``ahead_q``
+     - 36
+     - Bit i * 6 + j: the number of lane j is ahead of the number of lane i
    * - ``late_q`` per lane
      - 7
      - Lateness count m, saturating at 126
