@@ -1,4 +1,4 @@
-// Formal harness for the neighbor and row slot buffer ownership of the broadcast scheduler
+// Formal harness for the buffer ownership and the charged pushes of the broadcast scheduler
 module avp_bcast_fv #(
   parameter integer COLS     = 2,
   parameter integer ROWS     = 4,
@@ -271,7 +271,8 @@ module avp_bcast_fv #(
 
   // CHARGED PUSHES
   // What the scheduler hands the holding FIFO: pushes only in the CH_BEATS cycles from
-  // cls + CL_IN, at most COLS in a cycle and at most NCH for a region.
+  // cls + CL_IN, with the tag of the region, at most COLS in a cycle and at most NCH for
+  // a region. The sorter holding FIFO job assumes the window, the width and the tag.
   logic [3:0] chg_n;
   logic [7:0] chg_total;
 
@@ -288,6 +289,7 @@ module avp_bcast_fv #(
     if (rst_n) begin
       assert (chg_n <= COLS);
       if (chg_n != 0) assert (in_window(age_new, CL_IN, CL_IN + CH_BEATS - 1));
+      if (chg_n != 0) assert (dut.bc_chg_tag == tag);
       assert (chg_total + 8'(chg_n) <= NCH);
     end
   end
