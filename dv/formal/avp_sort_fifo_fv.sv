@@ -86,8 +86,9 @@ module avp_sort_fifo_fv #(
   // The cls strobes come at least INTERVAL cycles apart with tags counting
   // up, and the sequencer gives the sort and drain strobes of a region at
   // their fixed offsets, as the sequencer job proves. The pushes are free
-  // within the bound that the scheduler job proves: only in cls + CHG_FIRST
-  // to cls + CHG_LAST of the latest region, with its tag, at most COLS a cycle.
+  // within the bound that the avp_bcast job proves at the same COLS, NCH and
+  // INTERVAL: only in cls + CHG_FIRST to cls + CHG_LAST of the latest region,
+  // with its tag, at most COLS a cycle.
   logic             started;
   logic             seen;
   logic [      7:0] age_new;
