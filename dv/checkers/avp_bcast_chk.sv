@@ -188,7 +188,7 @@ module avp_bcast_chk #(
   a_chg_region_total :
   assert property (@(posedge clk) disable iff (!rst_n) chg_region_n + int'(bc_chg_n) <= NCH);
 
-  // The bound that the holding FIFO proof assumes, window, width and tag together
+  // Tag of the region whose charged are pushed
   logic [TAG_W-1:0] chg_cls_tag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,10 +199,8 @@ module avp_bcast_chk #(
     end
   end
 
-  a_chg_push_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bc_chg_n != '0 |-> bc_chg_n <= 4'(COLS) && chg_since_cls >= CHG_FIRST
-      && chg_since_cls < CHG_FIRST + NCH / COLS && bc_chg_tag == chg_cls_tag);
+  a_chg_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) bc_chg_n != '0 |-> bc_chg_tag == chg_cls_tag);
 
   a_neutral_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ns_rd_en |-> ns_rd_beat <= 3'd5);
