@@ -52,6 +52,8 @@ module avp_monitor (
   localparam integer NNE_W = AVP_RST_NNE_W;
   localparam integer OCC_W = NCH_W + NNE_W;
   localparam [ADD_W-1:0] ARRAY_INC = ROWS[ADD_W-1:0] * COLS[ADD_W-1:0];
+  localparam integer PART_W = 8;  // counter add step between carry selects
+  localparam integer PARTS = CNT_W / PART_W;
   localparam integer CNT_SLOTS = 1 << CNT_IDX_W;
 
   // LAST_OCC fields
@@ -96,6 +98,7 @@ module avp_monitor (
   reg                     arr_s1;
   reg                     watchdog_s1;
   reg     [   DISC_W-1:0] discard_s1;
+  reg     [    INC_W-1:0] eng_inc_s1;
   reg     [OUT_LANES-1:0] drop_s1;
   reg     [OUT_LANES-1:0] lost_s1;
   reg     [OUT_LANES-1:0] bp_s1;
@@ -118,7 +121,10 @@ module avp_monitor (
     end
   end
 
-  // The clear is registered with the events, so an event in the clear cycle is the new count
+  // The clear is registered with the events, so an event in the clear cycle
+  // is the new count. The engine increment is held like the discard count,
+  // because a gate on its nonzero test would put an OR of eight input bits in
+  // front of the latch.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_v_s1   <= 1'b0;
@@ -127,6 +133,7 @@ module avp_monitor (
       arr_s1      <= 1'b0;
       watchdog_s1 <= 1'b0;
       discard_s1  <= {DISC_W{1'b0}};
+      eng_inc_s1  <= {INC_W{1'b0}};
       drop_s1     <= {OUT_LANES{1'b0}};
       lost_s1     <= {OUT_LANES{1'b0}};
       bp_s1       <= {OUT_LANES{1'b0}};
@@ -140,6 +147,7 @@ module avp_monitor (
       arr_s1      <= pw_arr_inc;
       watchdog_s1 <= rx_ev_watchdog;
       discard_s1  <= discard_n;
+      eng_inc_s1  <= pw_eng_inc;
       drop_s1     <= pk_ev_drop;
       lost_s1     <= pk_ev_lost;
       bp_s1       <= pk_ev_bp;
@@ -154,10 +162,13 @@ module avp_monitor (
   // TRUNCATED CANDIDATES
   // The receiver reports a dropped candidate two cycles after the word was
   // taken, so the drops of a region arrive by H - 2 and those of the next
-  // region from H - 1 on. The drops are held for a cycle and summed, and the
-  // sum up to H - 2 is counted with the region status.
-  reg  [ DROP_W-1:0] ch_drop_q;
-  reg  [ DROP_W-1:0] ne_drop_q;
+  // region from H - 1 on. The drops are held for two cycles and summed, so
+  // that the sum in the cycle after the status, which the counters add, ends
+  // with the drops of H - 2 and the restart in that cycle takes those of H - 1.
+  reg  [ DROP_W-1:0] ch_drop_s1;
+  reg  [ DROP_W-1:0] ne_drop_s1;
+  reg  [ DROP_W-1:0] ch_drop_s2;
+  reg  [ DROP_W-1:0] ne_drop_s2;
   reg  [TRUNC_W-1:0] ch_pend_q;
   reg  [TRUNC_W-1:0] ne_pend_q;
   wire [TRUNC_W-1:0] ch_pend_sum;
@@ -167,22 +178,26 @@ module avp_monitor (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ch_drop_q <= {DROP_W{1'b0}};
-      ne_drop_q <= {DROP_W{1'b0}};
+      ch_drop_s1 <= {DROP_W{1'b0}};
+      ne_drop_s1 <= {DROP_W{1'b0}};
+      ch_drop_s2 <= {DROP_W{1'b0}};
+      ne_drop_s2 <= {DROP_W{1'b0}};
     end else begin
-      ch_drop_q <= rx_ev_ch_drop;
-      ne_drop_q <= rx_ev_ne_drop;
+      ch_drop_s1 <= rx_ev_ch_drop;
+      ne_drop_s1 <= rx_ev_ne_drop;
+      ch_drop_s2 <= ch_drop_s1;
+      ne_drop_s2 <= ne_drop_s1;
     end
   end
 
-  assign ch_pend_sum = ch_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q};
-  assign ne_pend_sum = ne_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q};
-  assign pend_load   = rx_stat_valid || (ch_drop_q != {DROP_W{1'b0}}) || (ne_drop_q != {DROP_W{1'b0}});
+  assign ch_pend_sum = ch_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_s2};
+  assign ne_pend_sum = ne_pend_q + {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_s2};
+  assign pend_load   = stat_v_s1 || (ch_drop_s2 != {DROP_W{1'b0}}) || (ne_drop_s2 != {DROP_W{1'b0}});
 
   // Pending drops clock gate
   avp_clock_gate u_gate_pend (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (pend_load),
     .test_en(1'b0),
     .gclk   (pend_gclk)
@@ -193,28 +208,27 @@ module avp_monitor (
       ch_pend_q <= {TRUNC_W{1'b0}};
       ne_pend_q <= {TRUNC_W{1'b0}};
     end else if (pend_load) begin
-      ch_pend_q <= rx_stat_valid ? {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_q} : ch_pend_sum;
-      ne_pend_q <= rx_stat_valid ? {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_q} : ne_pend_sum;
+      ch_pend_q <= stat_v_s1 ? {{(TRUNC_W - DROP_W) {1'b0}}, ch_drop_s2} : ch_pend_sum;
+      ne_pend_q <= stat_v_s1 ? {{(TRUNC_W - DROP_W) {1'b0}}, ne_drop_s2} : ne_pend_sum;
     end
   end
 
   // STAGE DATA
-  reg  [  NCH_W-1:0] stat_nch_s1;
-  reg  [  NNE_W-1:0] stat_nne_s1;
-  reg                stat_bad_s1;
-  reg  [TRUNC_W-1:0] stat_ch_trunc_s1;
-  reg  [TRUNC_W-1:0] stat_ne_trunc_s1;
-  reg  [  NBR_W-1:0] info_pv_s1;
-  reg                info_capped_s1;
-  reg  [  INC_W-1:0] eng_inc_s1;
-  wire               stat_gclk;
-  wire               info_gclk;
-  wire               eng_gclk;
+  // The gates of the input stage take their enables straight from the ports,
+  // with no logic in front of the latch.
+  reg  [NCH_W-1:0] stat_nch_s1;
+  reg  [NNE_W-1:0] stat_nne_s1;
+  reg  [TAG_W-1:0] stat_tag_s1;
+  reg              stat_bad_s1;
+  reg  [NBR_W-1:0] info_pv_s1;
+  reg              info_capped_s1;
+  wire             stat_gclk;
+  wire             info_gclk;
 
   // Status clock gate
   avp_clock_gate u_gate_stat (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (rx_stat_valid),
     .test_en(1'b0),
     .gclk   (stat_gclk)
@@ -222,18 +236,17 @@ module avp_monitor (
 
   always @(posedge stat_gclk) begin
     if (rx_stat_valid) begin
-      stat_nch_s1      <= rx_stat[AVP_RST_NCH+:NCH_W];
-      stat_nne_s1      <= rx_stat[AVP_RST_NNE+:NNE_W];
-      stat_bad_s1      <= stat_bad;
-      stat_ch_trunc_s1 <= ch_pend_q;
-      stat_ne_trunc_s1 <= ne_pend_q;
+      stat_nch_s1 <= rx_stat[AVP_RST_NCH+:NCH_W];
+      stat_nne_s1 <= rx_stat[AVP_RST_NNE+:NNE_W];
+      stat_tag_s1 <= rx_stat_tag;
+      stat_bad_s1 <= stat_bad;
     end
   end
 
   // Occupancy clock gate
   avp_clock_gate u_gate_info (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (bc_info_v),
     .test_en(1'b0),
     .gclk   (info_gclk)
@@ -243,21 +256,6 @@ module avp_monitor (
     if (bc_info_v) begin
       info_pv_s1     <= bc_pv_n;
       info_capped_s1 <= bc_capped;
-    end
-  end
-
-  // Engine count clock gate
-  avp_clock_gate u_gate_eng (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .en     (eng_load),
-    .test_en(1'b0),
-    .gclk   (eng_gclk)
-  );
-
-  always @(posedge eng_gclk) begin
-    if (eng_load) begin
-      eng_inc_s1 <= pw_eng_inc;
     end
   end
 
@@ -275,9 +273,9 @@ module avp_monitor (
     mon_add_s1[AVP_CNT_REGIONS*ADD_W+:ADD_W]  = {{(ADD_W - 1) {1'b0}}, 1'b1};
     mon_add_s1[AVP_CNT_BAD*ADD_W+:ADD_W]      = {{(ADD_W - 1) {1'b0}}, stat_bad_s1};
     mon_add_s1[AVP_CNT_CH_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NCH_W) {1'b0}}, stat_nch_s1};
-    mon_add_s1[AVP_CNT_CH_TRUNC*ADD_W+:ADD_W] = stat_ch_trunc_s1;
+    mon_add_s1[AVP_CNT_CH_TRUNC*ADD_W+:ADD_W] = ch_pend_q;
     mon_add_s1[AVP_CNT_NE_KEPT*ADD_W+:ADD_W]  = {{(ADD_W - NNE_W) {1'b0}}, stat_nne_s1};
-    mon_add_s1[AVP_CNT_NE_TRUNC*ADD_W+:ADD_W] = stat_ne_trunc_s1;
+    mon_add_s1[AVP_CNT_NE_TRUNC*ADD_W+:ADD_W] = ne_pend_q;
     mon_add_s1[AVP_CNT_PV*ADD_W+:ADD_W]       = {{(ADD_W - NBR_W) {1'b0}}, info_pv_s1};
     mon_add_s1[AVP_CNT_CAPPED*ADD_W+:ADD_W]   = {{(ADD_W - 1) {1'b0}}, info_capped_s1};
     mon_add_s1[AVP_CNT_WATCHDOG*ADD_W+:ADD_W] = {{(ADD_W - 1) {1'b0}}, 1'b1};
@@ -321,25 +319,52 @@ module avp_monitor (
   end
 
   // COUNTERS
+  // Each counter adds in bytes, every byte both with and without a carry in,
+  // and the carries pass from byte to byte through selects. The carry out of
+  // the top byte is the saturation.
   wire [  CNT_NUM*CNT_W-1:0] mon_count_flat;
   wire [CNT_SLOTS*CNT_W-1:0] mon_count_padded;
 
   genvar counter;
+  genvar part;
   generate
     for (counter = 0; counter < CNT_NUM; counter = counter + 1) begin : g_count
-      reg  [CNT_W-1:0] count_q;
-      wire [  CNT_W:0] sum;
-      wire [CNT_W-1:0] next;
-      wire             count_gclk;
+      reg     [       CNT_W-1:0] count_q;
+      wire    [       CNT_W-1:0] addend;
+      wire    [PARTS*PART_W-1:0] plain;
+      wire    [PARTS*PART_W-1:0] plus_one;
+      wire    [       PARTS-1:0] plain_carry;
+      wire    [       PARTS-1:0] plus_one_carry;
+      reg     [       CNT_W-1:0] sum;
+      reg     [         PARTS:0] carry;
+      wire    [       CNT_W-1:0] next;
+      wire                       count_gclk;
+      integer                    step;
 
-      assign sum = {1'b0, count_q} + {{(CNT_W + 1 - ADD_W) {1'b0}}, mon_add_s1[counter*ADD_W+:ADD_W]};
+      assign addend = {{(CNT_W - ADD_W) {1'b0}}, mon_add_s1[counter*ADD_W+:ADD_W]};
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        assign {plain_carry[part], plain[part*PART_W+:PART_W]} = {1'b0, count_q[part*PART_W+:PART_W]} +
+            {1'b0, addend[part*PART_W+:PART_W]};
+        assign {plus_one_carry[part], plus_one[part*PART_W+:PART_W]} = {1'b0, count_q[part*PART_W+:PART_W]} +
+            {1'b0, addend[part*PART_W+:PART_W]} + {{PART_W{1'b0}}, 1'b1};
+      end
+
+      always @(*) begin
+        carry[0] = 1'b0;
+        for (step = 0; step < PARTS; step = step + 1) begin
+          sum[step*PART_W+:PART_W] = carry[step] ? plus_one[step*PART_W+:PART_W] : plain[step*PART_W+:PART_W];
+          carry[step+1]            = carry[step] ? plus_one_carry[step] : plain_carry[step];
+        end
+      end
+
       assign next = mon_clr_s1[counter] ? {{(CNT_W - ADD_W) {1'b0}}, mon_inc_s1[counter*ADD_W+:ADD_W]} :
-          sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
+          carry[PARTS] ? {CNT_W{1'b1}} : sum;
 
       // Counter clock gate
       avp_clock_gate u_gate_count (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (mon_load[counter]),
         .test_en(1'b0),
         .gclk   (count_gclk)
@@ -362,10 +387,12 @@ module avp_monitor (
   assign mon_cnt_rdata    = mon_count_padded[cfg_cnt_idx*CNT_W+:CNT_W];
 
   // LAST REGION OCCUPANCY
-  // Kept counts per tag from H, read when the region's broadcast information
-  // arrives. Each tag and the register have their own clock gate.
+  // Kept counts per tag, written from the status stage in the cycle after H
+  // and read when the region's broadcast information arrives. A read of the
+  // tag being written in that cycle takes the status stage instead.
   wire [TAGS*OCC_W-1:0] mon_occ_rx;
   wire [     OCC_W-1:0] mon_occ_sel;
+  wire                  mon_occ_fresh;
   wire                  last_gclk;
 
   genvar tag;
@@ -375,12 +402,12 @@ module avp_monitor (
       wire             occ_load;
       wire             occ_gclk;
 
-      assign occ_load = rx_stat_valid && (rx_stat_tag == tag);
+      assign occ_load = stat_v_s1 && (stat_tag_s1 == tag);
 
       // Tag clock gate
       avp_clock_gate u_gate_occ (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (1'b1),
         .en     (occ_load),
         .test_en(1'b0),
         .gclk   (occ_gclk)
@@ -390,7 +417,7 @@ module avp_monitor (
         if (!rst_n) begin
           occ_q <= {OCC_W{1'b0}};
         end else if (occ_load) begin
-          occ_q <= {rx_stat[AVP_RST_NNE+:NNE_W], rx_stat[AVP_RST_NCH+:NCH_W]};
+          occ_q <= {stat_nne_s1, stat_nch_s1};
         end
       end
 
@@ -398,12 +425,13 @@ module avp_monitor (
     end
   endgenerate
 
-  assign mon_occ_sel = mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
+  assign mon_occ_fresh = stat_v_s1 && (stat_tag_s1 == bc_info_tag);
+  assign mon_occ_sel   = mon_occ_fresh ? {stat_nne_s1, stat_nch_s1} : mon_occ_rx[bc_info_tag*OCC_W+:OCC_W];
 
   // Occupancy register clock gate
   avp_clock_gate u_gate_last (
     .clk    (clk),
-    .rst_n  (rst_n),
+    .rst_n  (1'b1),
     .en     (bc_info_v),
     .test_en(1'b0),
     .gclk   (last_gclk)
