@@ -148,6 +148,11 @@ module avp_config (
   reg                        cfg_tbl_written;
   reg     [   OUT_LANES-1:0] cfg_lost;
   reg     [        TAGS-1:0] cfg_inflight;
+  reg     [       REC_W-1:0] cfg_live_prev;  // configuration in force one cycle before
+  reg                        cfg_fired_q;  // commit took effect at the end of the cycle before
+  reg                        cfg_open_q;  // region opened in the cycle before
+  reg     [       TAG_W-1:0] cfg_open_tag_q;
+  wire                       cfg_prev_gclk;
 
   // APB INPUT REGISTERS
   reg                        cfg_psel_q;
@@ -195,6 +200,7 @@ module avp_config (
   reg                        cfg_reg_mapped;
   wire                       cfg_reg_error;
   wire    [      DATA_W-1:0] cfg_status;
+  wire                       cfg_status_read;
   wire    [       CDF_W-1:0] cfg_tbl_value;
   wire    [  ZONES*ZB_W-1:0] cfg_zb_padded;
 
@@ -301,10 +307,12 @@ module avp_config (
     end
   end
 
+  // The gate takes apb_psel with no logic in front of its latch, so the
+  // address takes its reset value only from the reset edge.
   avp_clock_gate u_gate_in (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (apb_psel || cfg_init_q),
+    .en     (apb_psel),
     .test_en(1'b0),
     .gclk   (cfg_in_gclk)
   );
@@ -345,7 +353,7 @@ module avp_config (
     cfg_lost,
     cfg_tbl_written,
     cfg_active_bank,
-    rx_region_open,
+    1'b0,
     cfg_pending
   };
 
@@ -455,7 +463,11 @@ module avp_config (
     end
   end
 
-  assign cfg_reg_error = !cfg_reg_mapped || (cfg_pwrite_q && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
+  // The region-open bit comes from the receiver late in the cycle, so it is
+  // put into the response register with a select of its own.
+  assign cfg_status_read = cfg_apb_start && !cfg_pwrite_q && (cfg_word_q == AVP_REG_STATUS[ADDR_W-1:2]);
+
+  assign cfg_reg_error   = !cfg_reg_mapped || (cfg_pwrite_q && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
 
   // APB TRANSFER
   // The block sees each port cycle one cycle late through the input
@@ -464,12 +476,12 @@ module avp_config (
   // one-cycle pulse, and the effect of a write waits for the cycle after it,
   // where the registered PSEL and PENABLE show whether the master completed
   // the transfer or abandoned it.
-  assign cfg_apb_start = cfg_psel_q && ((cfg_apb_state == APB_IDLE) || (cfg_apb_state == APB_DONE && !cfg_penable_q));
-  assign cfg_effect    = (cfg_apb_state == APB_DONE) && cfg_psel_q && cfg_penable_q;
-  assign cfg_reg_write = cfg_effect && cfg_wr_ok_q;
-  assign cfg_cnt_clr   = cfg_effect && cfg_clr_q;
-  assign cfg_cdf_we    = cfg_effect && cfg_tbl_we_q;
-  assign cfg_tbl_value = (cfg_pwdata_q[CDF_W-1:0] > CDF_MAX) ? CDF_MAX : cfg_pwdata_q[CDF_W-1:0];
+  assign cfg_apb_start   = cfg_psel_q && ((cfg_apb_state == APB_IDLE) || (cfg_apb_state == APB_DONE && !cfg_penable_q));
+  assign cfg_effect      = (cfg_apb_state == APB_DONE) && cfg_psel_q && cfg_penable_q;
+  assign cfg_reg_write   = cfg_effect && cfg_wr_ok_q;
+  assign cfg_cnt_clr     = cfg_effect && cfg_clr_q;
+  assign cfg_cdf_we      = cfg_effect && cfg_tbl_we_q;
+  assign cfg_tbl_value   = (cfg_pwdata_q[CDF_W-1:0] > CDF_MAX) ? CDF_MAX : cfg_pwdata_q[CDF_W-1:0];
 
   // RESPONSE
   // A register transfer answers in its first access cycle and a table
@@ -591,6 +603,9 @@ module avp_config (
     end else begin
       if (cfg_respond) begin
         apb_prdata <= cfg_respond_data;
+      end
+      if (cfg_status_read) begin
+        apb_prdata[AVP_STAT_OPEN] <= rx_region_open;
       end
       if (cfg_tbl_take) begin
         cfg_cdf_bank  <= !cfg_active_bank;
@@ -721,10 +736,22 @@ module avp_config (
   end
 
   // REGION RECORDS
+  // A record is written in the cycle after its region opens, from a copy of
+  // the configuration in force one cycle behind, so that the record gates
+  // take their enables from registers and no receiver output reaches a latch.
+  // The copy follows a commit one cycle late, so it keeps the configuration
+  // of the opening cycle also when a commit takes effect at its end. Until
+  // the record is written, the copy is presented in its place.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_inflight <= {TAGS{1'b0}};
+      cfg_open_q     <= 1'b0;
+      cfg_open_tag_q <= {TAG_W{1'b0}};
+      cfg_fired_q    <= 1'b0;
+      cfg_inflight   <= {TAGS{1'b0}};
     end else begin
+      cfg_open_q     <= rx_open;
+      cfg_open_tag_q <= rx_open_tag;
+      cfg_fired_q    <= cfg_commit_fire;
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
         if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
           cfg_inflight[tag] <= 1'b1;
@@ -735,19 +762,36 @@ module avp_config (
     end
   end
 
-  // A record is written once per region, so each has its own clock gate,
-  // open only when its region opens. The gate is also open from reset to the
-  // first clock after it, because a simulation that starts with rst_n already
-  // low sees no falling edge and applies the reset value only at a clock
-  // edge. The unit has no scan input, so the test enable is tied low.
+  // The gates below are also open from reset to the first clock after it,
+  // because a simulation that starts with rst_n already low sees no falling
+  // edge and applies the reset value only at a clock edge. The unit has no
+  // scan input, so the test enable is tied low.
+  avp_clock_gate u_gate_prev (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (cfg_init_q || cfg_fired_q),
+    .test_en(1'b0),
+    .gclk   (cfg_prev_gclk)
+  );
+
+  always @(posedge cfg_prev_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_live_prev <= cfg_reset_rec;
+    end else begin
+      cfg_live_prev <= cfg_live_rec;
+    end
+  end
+
   genvar record;
   generate
     for (record = 0; record < TAGS; record = record + 1) begin : g_record
+      wire             rec_fresh;
       wire             rec_en;
       wire             rec_gclk;
       reg  [REC_W-1:0] rec_q;
 
-      assign rec_en = cfg_init_q || (rx_open && (rx_open_tag == record[TAG_W-1:0]));
+      assign rec_fresh = cfg_open_q && (cfg_open_tag_q == record[TAG_W-1:0]);
+      assign rec_en    = cfg_init_q || rec_fresh;
 
       avp_clock_gate u_gate (
         .clk    (clk),
@@ -761,11 +805,11 @@ module avp_config (
         if (!rst_n) begin
           rec_q <= cfg_reset_rec;
         end else begin
-          rec_q <= cfg_live_rec;
+          rec_q <= cfg_live_prev;
         end
       end
 
-      assign cfg_rec_flat[record*REC_W+:REC_W] = rec_q;
+      assign cfg_rec_flat[record*REC_W+:REC_W] = rec_fresh ? cfg_live_prev : rec_q;
     end
   endgenerate
 
