@@ -680,6 +680,48 @@ output follow the registered enable. The stage 1 gates take no test enable,
 because its OR would be the only logic between the port and the latch, and
 the design has no scan chain.
 
+Monitor and configuration timing
+--------------------------------
+
+The monitor adds each 32-bit counter in four bytes. Every byte is summed both
+with and without a carry in, and the carry passes from byte to byte through a
+select, so no add in the counter cycle is wider than eight bits. The carry out
+of the top byte saturates the counter. The counts still take effect in the
+same cycles as before, so a read at A returns the events counted up to A - 2.
+
+The gates of the monitor follow the rule above. The status and broadcast
+information stages and the occupancy register take ``rx_stat_valid`` and
+``bc_info_v`` straight from the ports, and every other gate takes its enable
+from registers. To make this possible we moved three pieces of the input
+stage:
+
+- The kept counts per tag are written from the status stage in the cycle
+  after H. A ``LAST_OCC`` capture of the same tag in that cycle takes the
+  status stage directly.
+- The truncation drops are delayed by two cycles instead of one. The pending
+  sum in the cycle after the status then ends with the drops of H - 2, and it
+  is added to the counters without a register of its own.
+- The engine increment is held on the free-running clock, like the discard
+  count. A gate on its nonzero test would need an OR of eight input bits in
+  front of the latch.
+
+No receiver output reaches a latch of the configuration unit. A record is
+written in the cycle after its region opens, from a copy of the configuration
+in force that trails it by one cycle. That copy is also presented in place of
+the record in the cycle after the opening, so every reader still sees the
+record from the cycle after the opening, also when a commit takes effect at
+the end of the opening cycle. The region-open bit of ``STATUS`` enters the
+response register through a select of its own, after the rest of the read
+word has settled. The gate of the APB input registers takes ``apb_psel``
+alone, so the address register takes its reset value only from the reset
+edge.
+
+The counter read in the monitor (``cfg_cnt_idx`` to ``mon_cnt_rdata``) and
+``avp_power`` are combinational from input to output. In a unit synthesized
+alone each of these paths has only the part of the cycle that the input and
+output delays leave. In the full design the same paths start and end at
+registers.
+
 Buffers
 -------
 
