@@ -683,6 +683,21 @@ A write acts by the register it reaches.
 
 The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
 
+A read of STATUS or LAST_OCC returns the value of its first access cycle A
+(see Transfer timing). The bits that follow the regions and commits change in
+these cycles:
+
+- STATUS bit 1 is set when A lies from the cycle after the region's opening
+  cycle to T0 + 1 inclusive, so it is still set in the cycle after T0.
+- STATUS bits 2 and 3 change together with bit 0 for a commit that swaps the
+  banks. A read with A no later than c + 1 (see Commit) returns the old bank
+  and bit 3 set, and a read with A at c + 2 or later returns the new bank and
+  bit 3 clear.
+- STATUS bits 7:6 are the sustained-backpressure flags of the lanes in cycle
+  A itself (see Latency and output flow).
+- LAST_OCC holds the counts of a region for reads with A at T0 + 47 or later.
+  A read with A at T0 + 46 returns the counts of the region before.
+
 Transfer timing
 ~~~~~~~~~~~~~~~
 
@@ -944,6 +959,6 @@ Requests that meet
        the clearing write
      - The bit stays set, as it does for a frame lost later.
    * - Read of ``PU_RMEAN`` or ``PU_RIVAR`` and the last cycle of a fold slot
-     - A read whose first access cycle is the last cycle of a fold slot
-       (H + 143) returns the values from before the fold. A read whose first
-       access cycle is H + 144 or later returns the new values.
+     - A read whose first access cycle is T0 + 148, the last cycle of the
+       region's fold slot, returns the values from before the fold. A read
+       whose first access cycle is T0 + 149 or later returns the new values.
