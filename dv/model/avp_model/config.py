@@ -37,6 +37,9 @@ COUNTER_MAX = 0xFFFFFFFF
 # in which its read data is taken.
 COUNTER_READ_LAG = 2
 
+# LAST_OCC is loaded at the end of T0 + 46, first read at T0 + 47
+LAST_OCC_LOAD = 46
+
 SHADOW_RESET = {
     CTRL: 0x00004001,
     LANE_MASK: 0x3F,
@@ -126,6 +129,8 @@ class Config:
         self.backpressure = [False, False]
         self.region_open = False
         self.last_occ = 0
+        self.last_occ_pending = []
+        self.status_bank = None
         self.estimate = ((0,) * 4, (0xFFFF,) * 4)
         # The tables are not cleared by reset, so their contents are unknown.
         self.cdf_banks = [[None] * CDF_ENTRIES, [None] * CDF_ENTRIES]
@@ -178,6 +183,8 @@ class Config:
         self.requested = False
         self.pending_until = self.cycle + 1
         if self.table_written:
+            # STATUS keeps the old bank and written bit until the pending bit falls
+            self.status_bank = (self.active_bank, self.table_written)
             self.active_bank ^= 1
             self.table_written = False
         return self.active[LANE_MASK] & ~old_mask
@@ -192,12 +199,18 @@ class Config:
         """Set STATUS.LOST of a lane at the end of the given cycle."""
         self.lost_pending.append((cycle, lane))
 
+    def load_last_occ(self, value, t0):
+        self.last_occ_pending.append((t0 + LAST_OCC_LOAD, value))
+
     def settle(self, cycle):
         """Apply the write effects and the events counted up to the end of this cycle."""
         self._deferred(cycle, "end")
         if self.pending_until is not None and self.pending_until <= cycle:
             self.pending = False
             self.pending_until = None
+            self.status_bank = None
+        while self.last_occ_pending and self.last_occ_pending[0][0] <= cycle:
+            self.last_occ = self.last_occ_pending.pop(0)[1]
         for item in list(self.lost_pending):
             if item[0] <= cycle:
                 self.lost[item[1]] = True
@@ -214,10 +227,11 @@ class Config:
 
     # APB
     def status_word(self):
+        bank, written = self.status_bank or (self.active_bank, self.table_written)
         value = int(self.pending)
         value |= int(self.region_open) << 1
-        value |= self.active_bank << 2
-        value |= int(self.table_written) << 3
+        value |= bank << 2
+        value |= int(written) << 3
         value |= int(self.lost[0]) << 4 | int(self.lost[1]) << 5
         value |= int(self.backpressure[0]) << 6 | int(self.backpressure[1]) << 7
         return value

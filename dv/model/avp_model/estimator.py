@@ -14,8 +14,10 @@ MEAN_MIN, MEAN_MAX = -32768, 32767
 M_WIDTH = 34
 Q_WIDTH = 48
 
-# Fold slot end, counted from T0 (H = T0 + 4, state change at H + 143)
-FOLD_END = 4 + 143
+# Fold slot end in port cycles after T0, H = T0 + 5 and state change at H + 143
+SLOT_START = 5
+SLOT_END = 143
+FOLD_END = SLOT_START + SLOT_END
 
 
 def count_reciprocal(n):

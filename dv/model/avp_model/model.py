@@ -56,7 +56,8 @@ class AvpModel:
 
         closed = self.receiver.step(cycle, accepted)
         result = self._complete(closed) if closed is not None else None
-        self.config.region_open = self.receiver.open
+        # STATUS shows the region open up to the cycle after its T0
+        self.config.region_open = self.receiver.open or closed is not None
 
         # COMMIT AT THE END OF AN IDLE CYCLE OR T0
         if not self.receiver.open and not self.receiver.opened_now:
@@ -107,8 +108,8 @@ class AvpModel:
             cycle = closed.t0 + COUNT_FIRST_BEAT + beat
             config.count(CNT_ENGINE, enabled, cycle=cycle)
             config.count(CNT_ARRAY, F.ROWS * F.COLS, cycle=cycle)
-        config.last_occ = (len(closed.charged) | len(closed.neutrals) << 8
-                           | len(result.pv) << 16 | len(result.neighbors) << 24)
+        config.load_last_occ(len(closed.charged) | len(closed.neutrals) << 8
+                             | len(result.pv) << 16 | len(result.neighbors) << 24, closed.t0)
 
         # OUTPUT FRAMES
         for lane in self.outputs:

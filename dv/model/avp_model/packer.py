@@ -65,7 +65,6 @@ class OutputLane:
         # SUSTAINED BACKPRESSURE, the flag of this cycle from the stall two cycles back
         previous = self.flag
         self.flag = len(self.stalls) == FLAG_DELAY and self.stalls[0]
-        self.config.backpressure[self.lane] = self.flag
         if self.flag and not previous:
             self.config.count(14 + self.lane)
 
@@ -90,6 +89,9 @@ class OutputLane:
         self.stalls.append(self.stall_run > self.config.bp_limit)
         while len(self.stalls) > FLAG_DELAY:
             self.stalls.popleft()
+
+        # STATUS shows the flag of the cycle a read samples, which is the next one
+        self.config.backpressure[self.lane] = len(self.stalls) == FLAG_DELAY and self.stalls[0]
 
         self._latency(cycle)
         return transfer

@@ -273,3 +273,73 @@ def test_last_occupancy_register():
     runner.run_until_idle()
     value, error = runner.model.config.read(C.LAST_OCC)
     assert not error and value == 10 | 4 << 8 | 10 << 16 | 14 << 24
+
+
+# REGISTER READ CYCLES
+def reads_by_cycle(runner, address, cycles):
+    """The value a read of one register returns for each first access cycle."""
+    values = {}
+    for _ in range(cycles):
+        values[runner.cycle] = runner.model.config.read(address)[0]
+        runner.step()
+    return values
+
+
+def test_status_shows_the_region_open_to_the_cycle_after_t0():
+    runner = fresh_runner()
+    runner.send_frames(spread(1, [charged_word(20 + k) for k in range(30)]))
+    status = reads_by_cycle(runner, C.STATUS, 80)
+    closed = runner.model.regions[0].closed
+    shown = [cycle for cycle, value in status.items() if value & 2]
+    assert shown == list(range(closed.open_cycle + 1, closed.t0 + 2))
+
+
+def test_status_bank_changes_with_the_pending_bit():
+    runner = fresh_runner()
+    runner.send_frames(spread(1, [charged_word(20 + k) for k in range(60)]))
+    runner.write(C.CDF0, 7)
+    runner.write(C.COMMIT, 1)
+    status = reads_by_cycle(runner, C.STATUS, 80)
+    t0 = runner.model.regions[0].closed.t0
+    pending = [cycle for cycle, value in status.items() if value & 1]
+    assert pending and pending[-1] == t0 + 1
+    assert status[t0 + 1] & 0xC == 0x8
+    assert status[t0 + 2] & 0xC == 0x4
+
+
+def test_status_backpressure_is_the_flag_of_the_read_cycle():
+    runner = fresh_runner()
+    runner.write(C.BP_LIMIT, 2)
+    runner.write(C.COMMIT, 1)
+    runner.run_until_idle(tail=4)
+    runner.out_ready = lambda cycle, lane: lane == 1 or cycle % 9 == 0
+    runner.send_frames(spread(1, [charged_word(20 + k) for k in range(40)]))
+    shown, flags = [], []
+    for _ in range(F.LATENCY + 120):
+        shown.append(bool(runner.model.config.read(C.STATUS)[0] & 0x40))
+        runner.step()
+        flags.append(runner.model.outputs[0].flag)
+    assert any(flags) and shown == flags
+
+
+def test_last_occupancy_loads_at_t0_plus_47():
+    runner = fresh_runner()
+    runner.send_frames(spread(1, [charged_word(20 + k) for k in range(5)]))
+    runner.run_until_idle(tail=60)
+    runner.send_frames(spread(2, [charged_word(20 + k) for k in range(9)]))
+    occupancy = reads_by_cycle(runner, C.LAST_OCC, 100)
+    t0 = runner.model.regions[1].closed.t0
+    assert occupancy[t0 + 46] == 5 and occupancy[t0 + 47] == 9
+
+
+def test_estimate_registers_change_at_t0_plus_149():
+    runner = fresh_runner()
+    runner.write(C.CTRL, (64 << 8) | 4)
+    for zone in range(4):
+        runner.write(C.PU_IVAR0 + 4 * zone, 5350)
+    runner.write(C.COMMIT, 1)
+    runner.run_until_idle(tail=4)
+    runner.send_frames(spread(1, [charged_word(20 + k, z0=300) for k in range(6)]))
+    ivars = reads_by_cycle(runner, C.PU_RIVAR0, 200)
+    t0 = runner.model.regions[0].closed.t0
+    assert ivars[t0 + 148] == 0xFFFF and ivars[t0 + 149] == 5350

@@ -210,7 +210,7 @@ class Bench:
                 self.at(h + SAMPLE_AT + offset, lambda lanes=by_offset.get(offset, []): self.pair(tag, lanes))
 
         taken = [(zone, alpha) for _, _, zone, alpha in region.samples]
-        region.report = self.model.region(region.record, bool(region.bad), taken, t0=h - 4)
+        region.report = self.model.region(region.record, bool(region.bad), taken, t0=h - E.SLOT_START)
         self.windows.append((h + SAMPLE_AT, region))
         if region.report.folded:
             self.checked["folds"] += 1
