@@ -28,12 +28,15 @@ class ApbPins:
         self.clk = test.dut.clk
 
     async def burst(self, accesses):
-        dut = self.dut
         master = self.test.bench.apb
         if not master.idle:
             await master.wait()
         # The master clears the bus one edge after its last transfer.
         await ClockCycles(self.clk, 2)
+        return await self.drive(accesses)
+
+    async def drive(self, accesses):
+        dut = self.dut
         results = []
         for write, address, data in accesses:
             dut.apb_psel.value = 1
@@ -157,6 +160,29 @@ async def status_bursts(test, commits):
         await check_burst(test, [(True, C.CDF0, value), (True, C.COMMIT, 1)] + [(False, C.STATUS, 0)] * BURST)
 
 
+async def read_at(test, address, first_access):
+    """One read whose first access cycle is the given cycle, checked against the model."""
+    board = test.scoreboard
+    dut = test.dut
+    master = test.bench.apb
+    if not master.idle:
+        await master.wait()
+    await RisingEdge(dut.clk)
+    if board.cycle > first_access - 2:
+        board.error(f"read of {address:#06x} asked for cycle {first_access} in cycle {board.cycle}")
+        return
+    while board.cycle < first_access - 2:
+        await RisingEdge(dut.clk)
+    results = await ApbPins(test).drive([(False, address, 0)])
+    started = board.first_access[-1][0]
+    model_result = board.apb_log[-1][3]
+    if started != first_access:
+        board.error(f"read of {address:#06x} started its access in cycle {started}, not {first_access}")
+    elif results[0][0] != model_result[0]:
+        board.error(f"read of {address:#06x} at {first_access} gave {results[0][0]:#x}, model {model_result[0]:#x}")
+    return model_result[0]
+
+
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class StatusWhileRegionsFlow(AvpTest):
     seed = 207
@@ -169,6 +195,18 @@ class StatusWhileRegionsFlow(AvpTest):
         cocotb.start_soon(self.traffic())
         await status_bursts(self, 8)
         await self.drain()
+
+        # LAST_OCC on each side of its load, with a different count in each region
+        for count, offset in ((5, None), (9, 46), (13, 47)):
+            done = len(self.scoreboard.results)
+            await self.send_region([charged(30 + k) for k in range(count)])
+            await self.wait_regions(done + 1)
+            if offset is None:
+                continue
+            t0 = self.scoreboard.results[-1].t0
+            value = await read_at(self, C.LAST_OCC, t0 + offset)
+            self.logger.info(f"LAST_OCC read at T0 + {offset}: {value}")
+            await self.drain()
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
