@@ -695,8 +695,8 @@ these cycles:
   bit 3 clear.
 - STATUS bits 7:6 are the sustained-backpressure flags of the lanes in cycle
   A itself (see Latency and output flow).
-- LAST_OCC holds the counts of a region for reads with A at T0 + 47 or later.
-  A read with A at T0 + 46 returns the counts of the region before.
+- LAST_OCC holds the counts of a region for reads with A at T0 + 48 or later.
+  A read with A at T0 + 47 returns the counts of the region before.
 
 Transfer timing
 ~~~~~~~~~~~~~~~

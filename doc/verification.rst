@@ -111,8 +111,8 @@ Test plan
      - Register map against the C header, commit with a first word and at T0
        (DR-10), writes refused while pending (DR-21), CDF bank swap and busy
        bank wait; STATUS read back to back while regions flow, with table
-       commits and LAST_OCC read at T0 + 46 and T0 + 47
-       (``StatusWhileRegionsFlow``, a listed known failure) and with output
+       commits and LAST_OCC read at T0 + 47 and T0 + 48
+       (``StatusWhileRegionsFlow``) and with output
        backpressure (``StatusBackpressureFlag``), and the running estimate
        read across fold slot ends (``EstimateReadAtFoldEnd``)
    * - Output

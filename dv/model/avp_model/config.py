@@ -37,8 +37,8 @@ COUNTER_MAX = 0xFFFFFFFF
 # in which its read data is taken.
 COUNTER_READ_LAG = 2
 
-# LAST_OCC is loaded at the end of T0 + 46, first read at T0 + 47
-LAST_OCC_LOAD = 46
+# LAST_OCC is loaded at the end of T0 + 47, first read at T0 + 48
+LAST_OCC_LOAD = 47
 
 SHADOW_RESET = {
     CTRL: 0x00004001,

@@ -322,14 +322,14 @@ def test_status_backpressure_is_the_flag_of_the_read_cycle():
     assert any(flags) and shown == flags
 
 
-def test_last_occupancy_loads_at_t0_plus_47():
+def test_last_occupancy_loads_at_t0_plus_48():
     runner = fresh_runner()
     runner.send_frames(spread(1, [charged_word(20 + k) for k in range(5)]))
     runner.run_until_idle(tail=60)
     runner.send_frames(spread(2, [charged_word(20 + k) for k in range(9)]))
     occupancy = reads_by_cycle(runner, C.LAST_OCC, 100)
     t0 = runner.model.regions[1].closed.t0
-    assert occupancy[t0 + 46] == 5 and occupancy[t0 + 47] == 9
+    assert occupancy[t0 + 47] == 5 and occupancy[t0 + 48] == 9
 
 
 def test_estimate_registers_change_at_t0_plus_149():

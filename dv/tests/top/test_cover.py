@@ -197,7 +197,7 @@ class StatusWhileRegionsFlow(AvpTest):
         await self.drain()
 
         # LAST_OCC on each side of its load, with a different count in each region
-        for count, offset in ((5, None), (9, 46), (13, 47)):
+        for count, offset in ((5, None), (9, 47), (13, 48)):
             done = len(self.scoreboard.results)
             await self.send_region([charged(30 + k) for k in range(count)])
             await self.wait_regions(done + 1)

@@ -187,10 +187,6 @@ Each line is an open item with its reason. None of them fails `make ci`.
   and ``LockstepResetAndMask`` fail on a wait of the test itself that does
   not end within its cycle limit. They are listed known failures, and
   whether the test or the design is at fault has not been analysed.
-- The top-level test ``StatusWhileRegionsFlow`` fails on its read of
-  LAST_OCC at T0 + 47. The design loads the register one cycle later than the
-  interface note gives, so that read returns the counts of the region before.
-  It is a listed known failure.
 - The holding FIFO proofs run at a reduced size that keeps the schedule. The
   full-size peak of 196 of 224 entries is worked out by hand from the same
   case.
