@@ -105,7 +105,8 @@ def read_results(results_xml, time_window=False):
 
 def _charge_errors(result, windows, errors):
     # Move a passed test to failed when the simulator reported an error inside
-    # its time window. Errors outside every window fail the run as a whole.
+    # its time window. Errors outside every window are returned, and the
+    # caller fails the run for them whatever the tests did.
     unplaced = []
     for time_ns, text in errors:
         owner = None
@@ -283,7 +284,10 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
     unplaced = _charge_errors(result, windows, errors)
     for text in unplaced:
         print(f"simrun: {label}: {text}")
-    if (status != 0 or unplaced) and result.ok:
+    if unplaced:
+        result.failed.append(f"{label}.errors_outside_tests")
+    if status != 0:
+        print(f"simrun: {label}: simulator status {status}")
         result.failed.append(f"{label}.exit_status_{status}")
     if not (result.passed or result.failed or result.skipped):
         result.failed.append(f"{label}.no_tests")
