@@ -18,6 +18,12 @@ TEST_ROOT = REPO_ROOT / "dv" / "tests"
 KNOWN_FAILURES = REPO_ROOT / "dv" / "known_failures.txt"
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed(?:, (\d+) skipped)?$")
 NAMED = re.compile(r"^(FAILED|PASSED|SKIPPED) (\S+)(.*)$")
+TEST_START = re.compile(r"\bcocotb\.regression\s+running (\S+) \(\d+/\d+\)")
+TEST_FAILED = re.compile(r"\bcocotb\.regression\s+(\S+) failed\b")
+LOGGED = re.compile(r"^\s*[-\d.]+\w*s (ERROR|CRITICAL)\s+(.*)$")
+TIMESTAMPED = re.compile(r"^\s*[-\d.]+\w*s [A-Z]+\s")
+RAISED = re.compile(r"^\s+((?:[A-Za-z_][\w]*\.)*[A-Za-z_]\w*(?:Error|Exception|Failure|Timeout)\w*)(?::\s.*)?$")
+SIMRUN = re.compile(r"^simrun: (\S+): (.*)$")
 
 
 @dataclass
@@ -34,6 +40,7 @@ class Job:
     passed: list = field(default_factory=list)
     failed: list = field(default_factory=list)
     skipped: list = field(default_factory=list)
+    reports: dict = field(default_factory=dict)
     seconds: float = 0.0
 
     @property
@@ -73,6 +80,14 @@ def find_suites():
     return suites
 
 
+@dataclass
+class KnownFailure:
+    pattern: str
+    reason: str
+    match: re.Pattern = None
+    line: int = 0
+
+
 def read_known_failures():
     entries = []
     if not KNOWN_FAILURES.is_file():
@@ -81,11 +96,52 @@ def read_known_failures():
         text = line.strip()
         if not text or text.startswith("#"):
             continue
+        if text.startswith("match:"):
+            if not entries or entries[-1].match is not None:
+                raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: a match line must follow the entry it belongs to")
+            try:
+                entries[-1].match = re.compile(text[len("match:"):].strip())
+            except re.error as problem:
+                raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: bad match pattern: {problem}")
+            continue
         parts = text.split(None, 1)
         if len(parts) < 2:
             raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: every entry needs a reason")
-        entries.append((parts[0], parts[1]))
+        entries.append(KnownFailure(parts[0], parts[1], line=number))
+    for entry in entries:
+        if entry.match is None:
+            raise SystemExit(f"{KNOWN_FAILURES.name}:{entry.line}: entry {entry.pattern} has no match line")
     return entries
+
+
+def error_reports(lines):
+    """Error lines of the log by test: logged errors, the exception that ended the test, simrun notes."""
+    reports = {}
+    current = None
+    ending = None
+    for line in lines:
+        match = TEST_START.search(line)
+        if match:
+            current, ending = match.group(1), None
+            continue
+        match = TEST_FAILED.search(line)
+        if match:
+            ending = match.group(1)
+            continue
+        match = SIMRUN.match(line)
+        if match:
+            reports.setdefault(match.group(1), []).append(match.group(2))
+            continue
+        if TIMESTAMPED.match(line):
+            ending = None
+        match = LOGGED.match(line)
+        if match and current:
+            reports.setdefault(current, []).append(match.group(2).strip())
+            continue
+        match = RAISED.match(line)
+        if match and ending:
+            reports.setdefault(ending, []).append(line.strip())
+    return reports
 
 
 def run_job(job, timeout):
@@ -134,6 +190,8 @@ def run_job(job, timeout):
             entry = job.name(test) + (f" ({reason.strip()})" if kind == "SKIPPED" and reason.strip() else "")
             if entry not in target:
                 target.append(entry)
+    for test, reports in error_reports(lines).items():
+        job.reports[job.name(test)] = reports
     tail = [line for line in lines if line.strip()]
     if tail:
         match = SUMMARY.match(tail[-1].strip())
@@ -167,7 +225,8 @@ def run_job(job, timeout):
 def main():
     parser = argparse.ArgumentParser(
         description="Run every unit and top-level test on each simulator.",
-        epilog="Each line of dv/known_failures.txt is a test name and a reason. Names have the form "
+        epilog="Each entry of dv/known_failures.txt is a line with a test name and a reason, then a line "
+        "'match: REGEX' that every error report of the failing test must match. Names have the form "
         "SUITE:TEST@SIM (unit/sort:test_sort.test_ties@verilator) and may hold shell wildcards.",
     )
     parser.add_argument("--sims", default=os.environ.get("SIMULATORS", ""), help="space-separated simulator names")
@@ -176,7 +235,7 @@ def main():
     parser.add_argument("--build", default=os.environ.get("BUILD", str(REPO_ROOT / "build")), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "0")), help="parallel jobs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")), help="seconds per script")
-    parser.add_argument("--only", default="", help="run suites whose name matches this glob")
+    parser.add_argument("--only", default="", help="run suites whose name matches one of these space-separated globs")
     parser.add_argument("--coverage", action="store_true", help="collect line and branch coverage on Verilator")
     args = parser.parse_args()
 
@@ -192,7 +251,7 @@ def main():
     # PLAN
     plan = []
     for suite in find_suites():
-        if args.only and not fnmatch.fnmatch(suite.name, args.only):
+        if args.only and not any(fnmatch.fnmatch(suite.name, glob) for glob in args.only.split()):
             continue
         for sim in (["python"] if suite.once else random_sims if suite.random else sims):
             folder = build / suite.name / sim
@@ -228,39 +287,60 @@ def main():
             sys.stdout.flush()
 
     # SORT AGAINST THE KNOWN FAILURES
-    def known_reason(name):
-        for pattern, reason in known:
-            if fnmatch.fnmatchcase(name, pattern):
-                return pattern, reason
+    def known_entry(name):
+        for entry in known:
+            if fnmatch.fnmatchcase(name, entry.pattern):
+                return entry
         return None
 
-    passed, failed, skipped, expected, fixed = [], [], [], [], []
+    # A listed test counts as known only when every error it reported fits the entry's match line,
+    # because a known test that fails for a new reason must fail the run.
+    passed, failed, skipped, expected, fixed, strays = [], [], [], [], [], []
+    used = set()
     for job in plan:
         skipped += job.skipped
         for name in job.failed:
-            match = known_reason(name)
-            (expected if match else failed).append((name, match))
+            entry = known_entry(name)
+            if entry is None:
+                failed.append(name)
+                continue
+            used.add(entry.pattern)
+            reports = job.reports.get(name) or [name]
+            unmatched = [report for report in reports if not entry.match.search(report)]
+            if unmatched:
+                failed.append(name)
+                strays.append((name, entry, unmatched[0]))
+            else:
+                expected.append((name, entry))
         for name in job.passed:
             passed.append(name)
-            if known_reason(name):
+            entry = known_entry(name)
+            if entry:
+                used.add(entry.pattern)
                 fixed.append(name)
+                failed.append(f"{name}.listed_but_passed")
+    unused = [entry for entry in known if entry.pattern not in used]
+    if not args.only:
+        failed += [f"known_failures:{entry.line}.unused" for entry in unused]
 
     if not any(job.suite.startswith("unit/") for job in plan) and not args.only:
-        failed.append(("unit:none_found", None))
+        failed.append("unit:none_found")
 
     print()
-    for name, (pattern, reason) in expected:
-        print(f"KNOWN ISSUE {name}: {reason}")
+    for name, entry in expected:
+        print(f"KNOWN ISSUE {name}: {entry.reason}")
+    for name, entry, report in strays:
+        print(f"NEW FAILURE {name}: listed in dv/known_failures.txt line {entry.line}, but this error does not "
+              f"match '{entry.match.pattern}': {report}")
     for name in fixed:
         print(f"NOW PASSES {name}: remove its entry from dv/known_failures.txt, it must keep passing")
+    for entry in unused:
+        note = "" if args.only else ", which fails a full run"
+        print(f"UNUSED ENTRY {entry.pattern} in dv/known_failures.txt matched no test in this run{note}")
     for name in skipped:
         print(f"SKIPPED {name}")
-    for name, _ in failed:
+    for name in failed:
         print(f"FAILED {name}")
-    used = {match[0] for _, match in expected} | {known_reason(name)[0] for name in fixed}
-    for pattern, reason in known:
-        if pattern not in used and not args.only:
-            print(f"UNUSED ENTRY {pattern} in dv/known_failures.txt matched no test in this run")
     if expected:
         print(f"{len(expected)} known failures are listed above and not counted as failed")
 
