@@ -70,6 +70,14 @@ def main():
         model_dir=os.environ.get("MODEL_DIR"),
         optimize=True,
     )
+
+    # A test that never reports, such as one lost when the simulator stops early, fails by name
+    reported = {entry.split()[0].rsplit(".", 1)[-1] for entry in result.passed + result.failed + result.skipped}
+    expected = tests or [name for module in modules for name in test_names(module)]
+    for name in expected:
+        if name not in reported:
+            print(f"simrun: top.missing_{name}: no result for {name} in results.xml")
+            result.failed.append(f"top.missing_{name}")
     simrun.finish(result)
 
 
