@@ -616,6 +616,8 @@ class AvpTest(uvm_test):
             if all(source.empty() and not source.active for source in self.bench.sources) and self.scoreboard.idle():
                 break
             await RisingEdge(self.dut.clk)
+        else:
+            self.scoreboard.error(f"sources and model not idle {limit} cycles into the drain")
         await ClockCycles(self.dut.clk, 20)
 
     async def wait_regions(self, total, limit=20000):
