@@ -420,9 +420,13 @@ class Scoreboard(uvm_component):
 
     def _latency(self, transfers):
         bench = self.bench
-        while self.latency_checks and self.latency_checks[0][0] <= self.cycle:
-            cycle, lane, t0, word = self.latency_checks.popleft()
+        # The queue is not kept in cycle order, so every due check is taken, not only the head.
+        due = [check for check in self.latency_checks if check[0] <= self.cycle]
+        if due:
+            self.latency_checks = deque(check for check in self.latency_checks if check[0] > self.cycle)
+        for cycle, lane, t0, word in due:
             if cycle < self.cycle:
+                self.error(f"m{lane}: latency check of T0 {t0} was due in cycle {cycle} and not made")
                 continue
             valid = as_int(bench.out_valid[lane])
             data = as_int(bench.out_data[lane])
