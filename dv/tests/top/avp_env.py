@@ -2,7 +2,7 @@ import logging
 import random
 import re
 import sys
-from collections import deque
+from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
@@ -215,6 +215,7 @@ class Scoreboard(uvm_component):
         self.t0_cycles = []
         self.results = []
         self.commit_writes = []
+        self.commit_relations = Counter()  # this test's own, the coverage bins span the shard
         self.check_commit_reads = False
         self.trailer_accepts = [[] for _ in range(F.LANES)]
         self.header_accepts = [[] for _ in range(F.LANES)]
@@ -409,14 +410,18 @@ class Scoreboard(uvm_component):
     def _commit_relation(self, pending_before):
         if not pending_before or self.model.config.pending:
             return
-        sample_commit("t0" if self.model.receiver.last_t0 == self.cycle else "idle")
+        self._commit_sample("t0" if self.model.receiver.last_t0 == self.cycle else "idle")
 
     def note_commit_write(self):
         receiver = self.model.receiver
         if receiver.opened_now:
-            sample_commit("first_word")
+            self._commit_sample("first_word")
         elif receiver.open:
-            sample_commit("open")
+            self._commit_sample("open")
+
+    def _commit_sample(self, relation):
+        self.commit_relations[relation] += 1
+        sample_commit(relation)
 
     def _latency(self, transfers):
         bench = self.bench

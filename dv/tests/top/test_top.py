@@ -1,6 +1,5 @@
 import cocotb
 import pyuvm
-from cocotb_coverage.coverage import coverage_db
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from avp_env import REPO_ROOT, AvpTest, header_registers
@@ -376,10 +375,10 @@ class CommitTiming(AvpTest):
         opens = [result.closed.open_cycle for result in self.scoreboard.results]
         offsets = [min((start - write for start in opens), key=abs) for write in self.scoreboard.commit_writes]
         self.logger.info(f"first word minus COMMIT write, nearest region: {offsets}")
-        hits = coverage_db["top.config.commit_when"].detailed_coverage
-        self.logger.info(f"commit relations hit: {hits}")
+        hits = self.scoreboard.commit_relations
+        self.logger.info(f"commit relations hit: {dict(hits)}")
         for relation in ["first_word", "t0"]:
-            if not hits.get(relation):
+            if not hits[relation]:
                 self.scoreboard.error(f"no commit write met a {relation}")
 
         # a commit right after a shadow write, with no region open, is done before the next access
