@@ -531,7 +531,7 @@ class EngineDuty(AvpTest):
         await self.registers.write(C.CNT0 + 4 * C.CNT_ARRAY, 0)
         await self.send_generated("power", count=20)
         await self.drain()
-        enabled = await self.registers.read(C.CNT0 + 4 * C.CNT_ENGINE)
+        enabled = await self.registers.read_checked(C.CNT0 + 4 * C.CNT_ENGINE)
         scheduled = await self.registers.read_checked(C.CNT0 + 4 * C.CNT_ARRAY)
         duty = enabled / scheduled if scheduled else float("nan")
         model = self.scoreboard.model.config.counters
