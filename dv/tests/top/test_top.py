@@ -227,7 +227,9 @@ class WatchdogShortLimit(AvpTest):
         await self.drain()
         t0 = self.scoreboard.t0_cycles
         self.logger.info(f"T0 of the normal and the watchdog region: {t0}")
-        if len(t0) >= 2 and t0[1] - t0[0] != F.INTERVAL:
+        if len(t0) != 2:
+            self.scoreboard.error(f"T0 of {len(t0)} regions seen, expected the normal and the watchdog region")
+        elif t0[1] - t0[0] != F.INTERVAL:
             self.scoreboard.error(f"watchdog close {t0[1] - t0[0]} cycles after T0, expected {F.INTERVAL}")
 
 
