@@ -16,6 +16,7 @@ FAULTY = 2
 FIRST = 240
 STEPS = 24
 WATCHDOG = 150
+HEADER_LIMIT = 2000
 
 
 def step_of(number):
@@ -336,8 +337,13 @@ class ResetAndMask(RecoveryTest):
         source.clear_pause_generator()
         source.pause = False
         source.send_nowait(AxiStreamFrame(list(words)))
-        while not self.scoreboard.in_frame[PAUSED]:
+        for _ in range(HEADER_LIMIT):
+            if self.scoreboard.in_frame[PAUSED]:
+                break
             await cycle_after(self, self.scoreboard.cycle + 1)
+        else:
+            self.scoreboard.error(f"lane {PAUSED} took no header within {HEADER_LIMIT} cycles")
+            raise AssertionError(f"lane {PAUSED} took no header within {HEADER_LIMIT} cycles")
         source.pause = True
         await self.released.wait()
         source.pause = False

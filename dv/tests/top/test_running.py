@@ -8,12 +8,15 @@ from avp_model import config as C
 from avp_model import fields as F
 from avp_model import floatpath
 from avp_model import standard_cdf_table
+from avp_sources import wait_until
 from workload import frame
 
 TIMEOUT_US = 3000
 CTRL_AMODE = 2
 CTRL_PUMODE = 4
 QUIET_CYCLES = 12
+QUIET_LIMIT = 1000
+REGION_LIMIT = 20000
 ZONE_ETA = (0, 450, 620, 900)
 
 
@@ -83,8 +86,9 @@ class RunningTest(AvpTest):
     async def quiet(self):
         """Wait until no fold slot ends in the next few cycles, so a read cannot straddle one."""
         estimator = self.scoreboard.model.estimator
-        while any(0 <= due - self.scoreboard.cycle <= QUIET_CYCLES for due, _ in estimator.pending):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: not any(0 <= due - self.scoreboard.cycle <= QUIET_CYCLES
+                                               for due, _ in estimator.pending),
+                         f"{QUIET_CYCLES} cycles free of fold slot ends", limit=QUIET_LIMIT)
 
     async def read_estimate(self):
         await self.quiet()
@@ -95,8 +99,11 @@ class RunningTest(AvpTest):
     async def commit_in_region(self, closed):
         """Write COMMIT while the region after the first closed regions is open, so it acts at its T0."""
         receiver = self.scoreboard.model.receiver
-        while not (len(self.scoreboard.results) == closed and receiver.open):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: len(self.scoreboard.results) >= closed and receiver.open,
+                         f"a region opening after {closed} closed", limit=REGION_LIMIT)
+        if len(self.scoreboard.results) != closed:
+            self.scoreboard.error(f"COMMIT meant for the region after {closed} closed ones written after "
+                                  f"{len(self.scoreboard.results)} had closed")
         await self.registers.write(C.COMMIT, 1)
 
     def check_used(self, results, expected, label):

@@ -7,6 +7,7 @@ from avp_model import config as C
 from avp_model import fields as F
 from avp_model import floatpath
 from avp_model.region import histogram_bin
+from avp_sources import wait_until
 from workload import frame, load_cases
 
 TIMEOUT_US = 2000
@@ -266,9 +267,9 @@ class ResetMidTraffic(AvpTest):
 
         # reset while some lanes are held after their trailer and others are mid-frame
         receiver = self.scoreboard.model.receiver
-        while not (receiver.open and any(lane.delivered for lane in receiver.lanes)
-                   and not all(lane.delivered for lane in receiver.lanes)):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: (receiver.open and any(lane.delivered for lane in receiver.lanes)
+                                        and not all(lane.delivered for lane in receiver.lanes)),
+                         "a region with some lanes delivered", limit=4000)
         before = len(self.scoreboard.results)
         await self.reset(sync=False)
         await stream
