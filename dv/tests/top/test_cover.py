@@ -166,8 +166,9 @@ class StatusWhileRegionsFlow(AvpTest):
             await self.send_generated("typical")
 
     async def body(self):
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
         await status_bursts(self, 8)
+        await traffic
         await self.drain()
 
 
@@ -184,8 +185,9 @@ class StatusBackpressureFlag(AvpTest):
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
         self.bench.sink_backpressure(0.4, self.seed)
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
         await status_bursts(self, 4)
+        await traffic
         await self.drain()
 
 
@@ -202,7 +204,7 @@ class EstimateReadAtFoldEnd(AvpTest):
         await self.registers.write(C.CTRL, (64 << 8) | 4)
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
 
         # reads every third cycle fall on each side of the fold slot ends
         start = self.scoreboard.cycle
@@ -213,6 +215,7 @@ class EstimateReadAtFoldEnd(AvpTest):
         self.logger.info(f"{len(changes)} estimate changes during the reads")
         if not changes:
             self.scoreboard.error("no fold slot changed the estimate during the reads")
+        await traffic
         await self.drain()
 
 
