@@ -157,6 +157,10 @@ class Bench:
                 for name in events:
                     events[name][lane] += (int(getattr(dut, f"pk_ev_{name}").value) >> lane) & 1
         if stop is not None:
+            # the lanes are still busy here, so only the flags checked so far count
+            for line in errors[:20]:
+                dut._log.error(line)
+            assert not errors, f"{len(errors)} mismatches before cycle {stop}"
             return seen
         for lane in range(LANES):
             model = self.lanes[lane]

@@ -167,12 +167,13 @@ class Bench:
                 errors.append(f"cycle {cycle}: {popped} charged popped, expected {self.pops.get(cycle, 0)}")
             errors += self.check(cycle)
             checked += cycle in self.expect
-        if stop is not None:
-            return
-        assert checked == len(self.expect)
+        if stop is None:
+            assert checked == len(self.expect)
         for line in errors[:20]:
             dut._log.error(line)
         assert not errors, f"{len(errors)} mismatches"
+        if stop is not None:
+            return
         dut._log.info("drain pairs checked %d, FIFO peak %d", checked, self.fifo_peak)
 
     def check(self, cycle):
