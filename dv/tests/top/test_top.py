@@ -7,7 +7,7 @@ from avp_model import config as C
 from avp_model import fields as F
 from avp_model import floatpath
 from avp_model.region import histogram_bin
-from avp_sources import wait_until
+from avp_sources import BAD_FLAGS, wait_until
 from workload import frame, load_cases
 
 TIMEOUT_US = 2000
@@ -167,6 +167,7 @@ class CrcAndNumberErrors(AvpTest):
 
     async def body(self):
         words = [charged(20 + k) for k in range(6)]
+        start = len(self.scoreboard.results)
 
         await self.send_region(words, shuffle=False)
         number = self.number()
@@ -191,6 +192,17 @@ class CrcAndNumberErrors(AvpTest):
                                        C.CNT_DISCARD])
         bad = [result.number for result in self.scoreboard.results if result.bad]
         self.logger.info(f"bad regions {bad}")
+
+        # flags and lanes of each region in the model, against the faults sent
+        # A header one ahead of the expected number is held once. Lanes 0 to 4 are held in the region of lane 5,
+        # then lane 5 is held in theirs, so the number fault gives two regions.
+        clean = (set(), [], [])
+        expected = [clean, ({F.FLG_CRC}, [3], []), ({F.FLG_REGNUM}, [], [0, 1, 2, 3, 4]), ({F.FLG_REGNUM}, [], [5]),
+                    ({F.FLG_CRC}, [1], [])] + [clean] * 3
+        results = self.scoreboard.results[start:]
+        seen = [(result.flags & BAD_FLAGS, result.closed.crc_lanes, result.closed.regnum_lanes) for result in results]
+        if seen != expected:
+            self.scoreboard.error(f"bad flags, CRC lanes and number lanes per region {seen}, expected {expected}")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
