@@ -149,6 +149,14 @@ module avp_seq_fv #(
     end
   end
 
+  // REACH
+  // A watched region must live to the last asserted offset, or the strobe checks above hold vacuously.
+  always @(*) begin
+    if (rst_n) begin
+      cover (watching && age == O_OUTRD);
+    end
+  end
+
   // INDUCTION STRENGTHENING
   // Regions in flight hold the slots before the next one in round-robin
   // order, each at least INTERVAL cycles older than the one after it.
