@@ -18,6 +18,7 @@ ID_VALUE = 0x41565055
 ZONES = 4
 RESET_MEAN = [0] * ZONES
 RESET_IVAR = [0xFFFF] * ZONES
+ACCESS_LIMIT = 200
 
 
 def flat(values):
@@ -344,6 +345,15 @@ async def test_shadow_registers(dut):
     bench.check_records()
 
 
+async def completing_cycle(dut, limit=ACCESS_LIMIT):
+    """Return at the falling edge that ends the completing cycle of an APB access."""
+    for _ in range(limit):
+        if dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1:
+            return
+        await FallingEdge(dut.clk)
+    raise AssertionError(f"no APB access completed within {limit} cycles")
+
+
 def bench_address(name):
     return SHADOW[name][0]
 
@@ -391,8 +401,7 @@ async def test_commit_meets_first_word(dut):
     # The receiver opens a region in the effect cycle of the COMMIT write, which
     # is the completing access cycle in the receiver's names.
     task = cocotb.start_soon(bench.apb.write(COMMIT, 1))
-    while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
-        await FallingEdge(dut.clk)
+    await completing_cycle(dut)
     bench.model.write(COMMIT, 1)
     await FallingEdge(dut.clk)
     await bench.open_region(4)
@@ -525,8 +534,7 @@ async def test_status_bits(dut):
 
     # clear and a new loss on lane 1 in the effect cycle of the clearing write
     task = cocotb.start_soon(bench.apb.write(STATUS, 0b11 << 4))
-    while not (dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1):
-        await FallingEdge(dut.clk)
+    await completing_cycle(dut)
     await FallingEdge(dut.clk)
     dut.pk_ev_lost.value = 0b10
     await task

@@ -14,6 +14,7 @@ BIN_IDX_W = 8
 BIN_W = 12
 ALL_LANES = (1 << LANES) - 1
 CLOCK_NS = 10
+OPEN_LIMIT = 2000
 
 
 # FRAMES
@@ -882,8 +883,12 @@ async def hold_at_close(bench, base, lanes_sent):
     await bench.run(INTERVAL)
     opened = len(bench.open_cycles)
     push_numbers(bench, {lane: [base + 1] for lane in lanes_sent})
-    while len(bench.open_cycles) == opened:
+    for _ in range(OPEN_LIMIT):
+        if len(bench.open_cycles) > opened:
+            break
         await bench.step()
+    else:
+        raise AssertionError(f"region {base + 1} did not open within {OPEN_LIMIT} cycles")
     closing = bench.open_cycles[-1] + bench.wd_limit - 1
     for lane in range(3):
         words = frame(bench.rng, base + 2, candidates(bench.rng, 3, 1))
