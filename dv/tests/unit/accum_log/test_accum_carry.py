@@ -5,6 +5,7 @@ import ref_accum_log as ref
 
 TOP = 1 << 40
 HALF = 1 << 20
+TIMEOUT_US = 100
 
 
 def carry_group(seed):
@@ -29,7 +30,7 @@ def carry_group(seed):
     return beats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_carry_cases(dut):
     regions = [[carry_group(10 * r + g) for g in range(ref.GROUPS)] for r in range(3)]
     await base.run_regions(dut, regions, [0, 0, 0])

@@ -10,6 +10,7 @@ import ref_accum_log as ref
 
 SUM_W = 40
 REGION_SPACING = 36
+TIMEOUT_US = 100
 
 
 def to_signed(value, width):
@@ -160,7 +161,7 @@ async def run_regions(dut, regions, gaps):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_regions(dut):
     """Random sums and gating, back-to-back and spaced regions."""
     rng = random.Random(501)
@@ -169,7 +170,7 @@ async def test_random_regions(dut):
     await run_regions(dut, regions, gaps)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_saturation(dut):
     """Sums of large terms saturate at 2^40 - 1."""
     rng = random.Random(502)
@@ -181,7 +182,7 @@ async def test_saturation(dut):
     await run_regions(dut, regions, [0] * len(regions))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_load_at_first_beat(dut):
     """A fully gated region after a full one gives zero sums, alpha -32768 and no in-cone slot."""
     rng = random.Random(503)
@@ -194,7 +195,7 @@ async def test_load_at_first_beat(dut):
     assert all(p[1] == ref.ALPHA_ZERO and p[2] == ref.ALPHA_ZERO and p[3] == 0 and p[4] == 0 for p in pairs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_single_terms(dut):
     """One nonzero term per slot over every leading-one position and the first and last beat."""
     rng = random.Random(504)

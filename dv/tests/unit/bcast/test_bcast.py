@@ -37,6 +37,7 @@ REC_CONE2 = 11
 REC_FLOOR2 = 26
 RST_NCH = 8
 RST_NNE = 15
+TIMEOUT_US = 200
 
 
 def make_word(rng, charged):
@@ -388,7 +389,7 @@ def schedule(rng, count, gaps):
     return regions
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_regions(dut):
     rng = random.Random(SEED)
     regions = [Region(rng, tag, h) for tag, h in schedule(rng, 24, [36, 36, 37, 40, 55])]
@@ -398,7 +399,7 @@ async def random_regions(dut):
     assert bench.counts["slots"] == 24 * len(regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def capped_list(dut):
     rng = random.Random(SEED + 1)
     regions = []
@@ -409,7 +410,7 @@ async def capped_list(dut):
     assert all(r.capped for r in regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def full_and_empty(dut):
     rng = random.Random(SEED + 2)
     shapes = [
@@ -425,7 +426,7 @@ async def full_and_empty(dut):
     await bench.run(regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def reset_in_traffic(dut):
     rng = random.Random(SEED + 3)
     regions = [Region(rng, tag, h, bypass=False) for tag, h in schedule(rng, 8, [36])]
@@ -436,7 +437,7 @@ async def reset_in_traffic(dut):
     assert bench.counts["beats"] > 36 * 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def running_and_fixed(dut):
     """The same occupancies alternate between running and fixed records, so the PU fill follows the record."""
     rng = random.Random(SEED + 4)

@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge
 
 CYCLES = 400
 OUTPUTS = ("launch_q", "gated_q", "count_q", "capture_q")
+TIMEOUT_US = 100
 
 
 class GateModel:
@@ -30,7 +31,7 @@ class GateModel:
         self.state = state
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def gated_registers(dut):
     """Random enables, scan enable and resets against the cycle model."""
     rng = random.Random(5)

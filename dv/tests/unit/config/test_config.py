@@ -19,6 +19,7 @@ ZONES = 4
 RESET_MEAN = [0] * ZONES
 RESET_IVAR = [0xFFFF] * ZONES
 ACCESS_LIMIT = 200
+TIMEOUT_US = 100
 
 
 def flat(values):
@@ -249,7 +250,7 @@ def random_shadow_value(name, rng):
 # REGISTERS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_values(dut):
     """Every register of the C header reads its header reset value."""
     bench = Bench(dut)
@@ -263,7 +264,7 @@ async def test_reset_values(dut):
     bench.check_records()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_first_access_after_reset(dut):
     """A read held through reset completes normally after it."""
     dut.apb_psel.value = 1
@@ -298,7 +299,7 @@ async def test_first_access_after_reset(dut):
     assert dut.apb_pready.value == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_errors(dut):
     """Unmapped addresses and writes to read-only registers end with PSLVERR and change nothing."""
     bench = Bench(dut)
@@ -315,7 +316,7 @@ async def test_errors(dut):
         assert await bench.read(address) == reset, name
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_shadow_registers(dut):
     """Shadow writes read back masked and clamped, and act only after the commit."""
     bench = Bench(dut)
@@ -361,7 +362,7 @@ def bench_address(name):
 # COMMIT RULE
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_commit_waits_for_t0(dut):
     """A commit stays pending while a region is open, refuses shadow writes and lands at T0."""
     bench = Bench(dut)
@@ -390,7 +391,7 @@ async def test_commit_waits_for_t0(dut):
     assert await bench.read(bench_address("CTRL")) == bench.model.read_shadow("CTRL")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_commit_meets_first_word(dut):
     """A first word in the cycle the commit would land keeps the old configuration for its region."""
     bench = Bench(dut)
@@ -418,7 +419,7 @@ async def test_commit_meets_first_word(dut):
     bench.check_records()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_records_per_tag(dut):
     """Each region keeps the configuration in force when it opened."""
     bench = Bench(dut)
@@ -440,7 +441,7 @@ async def test_records_per_tag(dut):
 # CDF TABLE
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_write_read(dut):
     """Table writes reach the shadow bank clamped, read back, and swap only when written."""
     bench = Bench(dut)
@@ -480,7 +481,7 @@ async def timed_write(bench, address, value):
     return (get_sim_time(unit="ns") - start) // CLOCK_NS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_waits_for_regions(dut):
     """After a swap, table accesses wait until the last region on the old bank has drained."""
     bench = Bench(dut)
@@ -517,7 +518,7 @@ async def test_table_waits_for_regions(dut):
 # STATUS AND COUNTERS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_status_bits(dut):
     """Lost bits are sticky and write-one-to-clear with set winning, backpressure is live."""
     bench = Bench(dut)
@@ -545,7 +546,7 @@ async def test_status_bits(dut):
     assert await bench.read(STATUS) == bench.model.status()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_counters(dut):
     """Counter reads come from the monitor and a write sends one clear pulse."""
     bench = Bench(dut)
@@ -566,7 +567,7 @@ async def test_counters(dut):
 # TRANSFER TIMING
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_wait_states(dut):
     """Register reads and writes take one wait state, table accesses one or four."""
     bench = Bench(dut)
@@ -602,7 +603,7 @@ async def test_wait_states(dut):
     await bench.wait_commit()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_back_to_back(dut):
     """Transfers with no idle cycle between them keep their own timing and results."""
     bench = Bench(dut)
@@ -637,7 +638,7 @@ async def test_back_to_back(dut):
     bench.check_records()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_psel_dropped(dut):
     """A transfer whose PSEL falls before PREADY is abandoned and changes nothing."""
     bench = Bench(dut)
@@ -679,7 +680,7 @@ async def test_psel_dropped(dut):
     bench.check_records()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_effect_cycle(dut):
     """A counter clear and a table write act in the cycle after the completing access cycle."""
     bench = Bench(dut)
@@ -709,7 +710,7 @@ async def test_effect_cycle(dut):
 # ESTIMATE REGISTERS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_estimate_registers(dut):
     """PU_RMEAN and PU_RIVAR read the estimator outputs of their zone and refuse writes."""
     bench = Bench(dut)
@@ -731,7 +732,7 @@ async def test_estimate_registers(dut):
     bench.check_live()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_estimate_sample_cycle(dut):
     """A read returns the estimate held in its first access cycle."""
     bench = Bench(dut)
@@ -758,7 +759,7 @@ async def test_estimate_sample_cycle(dut):
                 await bench.cycles(2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_wait_count(dut):
     """A table access waits one extra cycle for every access cycle in which its bank is still busy."""
     bench = Bench(dut)

@@ -15,6 +15,7 @@ BIN_W = 12
 ALL_LANES = (1 << LANES) - 1
 CLOCK_NS = 10
 OPEN_LIMIT = 2000
+TIMEOUT_US = 200
 
 
 # FRAMES
@@ -378,7 +379,7 @@ def good_numbers(statuses):
 # TESTS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_back_to_back_full(dut):
     """Full regions at one per 36 cycles keep tready high and T0 exactly 36 apart."""
     bench = Bench(dut, seed=11)
@@ -405,7 +406,7 @@ async def test_back_to_back_full(dut):
     assert good_numbers(statuses) == list(range(40, 40 + regions))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_aligned_trailers(dut):
     """Short frames with trailers on all lanes together still keep 36 cycles between T0."""
     bench = Bench(dut, seed=12)
@@ -420,7 +421,7 @@ async def test_aligned_trailers(dut):
     assert good_numbers(bench.region_results()) == list(range(7, 13))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_skewed_lanes(dut):
     """Lanes start apart and stall at random, regions still come out whole."""
     bench = Bench(dut, seed=13, idle=0.3)
@@ -434,7 +435,7 @@ async def test_skewed_lanes(dut):
     assert good_numbers(bench.region_results()) == [(200 + index) % 256 for index in range(10)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_truncation(dut):
     """Charged past 96 and neutral past 48 are dropped in cycle then lane order."""
     bench = Bench(dut, seed=14, idle=0.2)
@@ -451,7 +452,7 @@ async def test_truncation(dut):
     assert not any(status.bad for status in statuses)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_crc_error(dut):
     """A CRC error on one lane marks its region and leaves the next ones good."""
     bench = Bench(dut, seed=15, idle=0.1)
@@ -469,7 +470,7 @@ async def test_crc_error(dut):
     assert bench.dut_events["crc"] == [0, 0, 0, 1, 0, 0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_region_number_error(dut):
     """A clean header one ahead is held, so its region is bad and the next one takes it."""
     bench = Bench(dut, seed=16)
@@ -497,7 +498,7 @@ async def test_region_number_error(dut):
     assert bench.dut_events["discard"] == [0, 0, 0, 0, 1, 0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_corrupt_header(dut):
     """A corrupted header number with a bad CRC costs only its own region."""
     bench = Bench(dut, seed=17, idle=0.1)
@@ -516,7 +517,7 @@ async def test_corrupt_header(dut):
     assert [status.regnum for status in statuses] == list(range(60, 66))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_watchdog_silent_lane(dut):
     """A silent lane is closed by the watchdog, and regions flow once it is masked off."""
     bench = Bench(dut, seed=18, wd_limit=100)
@@ -551,7 +552,7 @@ async def test_watchdog_silent_lane(dut):
     assert bench.dut_events["discard"][4] == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_watchdog_waits_for_interval(dut):
     """A short watchdog limit right after a region closes at T0 + 36, not before."""
     bench = Bench(dut, seed=19, wd_limit=20)
@@ -567,7 +568,7 @@ async def test_watchdog_waits_for_interval(dut):
     assert bench.open_cycles[1] == bench.t0_cycles[0] + 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_watchdog_tiny_limits(dut):
     """Limits of 2, 1 and 0 close a region after exactly that many open cycles, 0 acting as 1."""
     bench = Bench(dut, seed=25)
@@ -587,7 +588,7 @@ async def test_watchdog_tiny_limits(dut):
     assert all(status.timeout for status in bench.region_results())
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_last_words_land(dut):
     """A charged in bin 0 and a neutral just before the trailer land in the store by T0 + 3."""
     bench = Bench(dut, seed=26)
@@ -607,7 +608,7 @@ async def test_last_words_land(dut):
         assert all(updates[-1][0] == 0 for updates in region.hist.values())
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_lost_frame(dut):
     """A frame lost on one lane costs at most two regions."""
     bench = Bench(dut, seed=20, idle=0.15)
@@ -627,7 +628,7 @@ async def test_lost_frame(dut):
     assert good_numbers(statuses)[-3:] == [105, 106, 107]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_mid_frame(dut):
     """Reset while lanes sit at different points of a frame, then realign."""
     bench = Bench(dut, seed=21, idle=0.2)
@@ -649,7 +650,7 @@ async def test_reset_mid_frame(dut):
     assert numbers[-1] == 159
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_open_signals(dut):
     """rx_open and rx_region_open around first words, stale headers and one-word frames."""
     bench = Bench(dut, seed=22, mask=0b000011)
@@ -679,7 +680,7 @@ async def test_open_signals(dut):
     assert bench.dut_events["discard"][0] == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_word_after_reset(dut):
     """A word held over the end of reset waits one cycle, then is discarded through its tlast."""
     bench = Bench(dut, seed=23)
@@ -699,7 +700,7 @@ async def test_word_after_reset(dut):
     assert good_numbers(bench.region_results()) == [71, 72]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_lane_mask(dut):
     """Lanes outside the mask keep tready high and their words count for nothing."""
     bench = Bench(dut, seed=24, mask=ALL_LANES & ~(1 << 2), idle=0.1)
@@ -729,7 +730,7 @@ def regions_of(bench):
     return [(status.regnum, status.bad) for status in bench.region_results()]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_behind_repeat(dut):
     """With m = 0 only a repeat of the last number is behind, and no region is bad."""
     bench = Bench(dut, seed=31)
@@ -744,7 +745,7 @@ async def test_behind_repeat(dut):
     assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_behind_late(dut):
     """A lane late through two watchdog closes has m = 2, and its late frames are behind across the wrap."""
     bench = Bench(dut, seed=32, wd_limit=100)
@@ -764,7 +765,7 @@ async def test_behind_late(dut):
     assert bench.dut_events["discard"] == [0, 0, 2, 0, 0, 0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_hold_then_take(dut):
     """A lost frame makes the next header one ahead: it is held once, then taken by the next region."""
     bench = Bench(dut, seed=33, idle=0.1)
@@ -782,7 +783,7 @@ async def test_hold_then_take(dut):
     assert bench.dut_events["discard"] == [0] * LANES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_two_ahead_taken(dut):
     """A header two ahead is taken at once and costs only its own region."""
     bench = Bench(dut, seed=34)
@@ -798,7 +799,7 @@ async def test_two_ahead_taken(dut):
     assert bench.dut_events["discard"] == [0] * LANES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_plurality(dut):
     """Without R the most common clean number wins, ties go to the highest, and a wrapped tie to the lowest lane."""
     bench = Bench(dut, seed=35)
@@ -822,7 +823,7 @@ async def test_plurality(dut):
     assert regions_of(bench)[2:] == [(41, True), (42, False), (0, True), (1, False)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_expected_preferred(dut):
     """A clean frame carrying E gives the region number, even against five other clean frames."""
     bench = Bench(dut, seed=36)
@@ -837,7 +838,7 @@ async def test_expected_preferred(dut):
     assert bench.dut_events["regnum"] == [0, 1, 1, 1, 1, 1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_number_not_expected(dut):
     """With one lane a far number becomes the region number, and bit 36 marks that it is not E."""
     bench = Bench(dut, seed=37, mask=0b000001)
@@ -851,7 +852,7 @@ async def test_number_not_expected(dut):
     assert bench.dut_events["regnum"] == [0] * LANES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_watchdog_lane_outside_frame(dut):
     """At a watchdog close only a lane inside a frame discards it, and a lane between frames is late."""
     bench = Bench(dut, seed=38, wd_limit=80)
@@ -897,7 +898,7 @@ async def hold_at_close(bench, base, lanes_sent):
     return closing
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_hold_at_watchdog_close(dut):
     """A hold in the closing cycle is a delivery: the header stays held, and as the last one it completes the region."""
     bench = Bench(dut, seed=39, mask=0b000111, wd_limit=60)
@@ -923,7 +924,7 @@ async def test_hold_at_watchdog_close(dut):
     assert bench.dut_events["discard"][1] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_wrap(dut):
     """A lost frame and a repeat across the wrap at 255."""
     bench = Bench(dut, seed=40, idle=0.1)
@@ -962,14 +963,14 @@ async def random_traffic(dut, seed, regions):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_a(dut):
     """Random traffic with stalls, errors and lost frames against the model."""
     bench = await random_traffic(dut, 101, 40)
     assert len(bench.statuses) >= 30
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_b(dut):
     """Random traffic on a second seed."""
     bench = await random_traffic(dut, 202, 40)

@@ -13,6 +13,7 @@ INPUTS = ("rx_stat_valid", "rx_stat_tag", "rx_stat", "rx_ev_ch_drop", "rx_ev_ne_
           "rx_ev_discard", "rx_ev_crc", "rx_ev_regnum", "bc_info_v", "bc_info_tag", "bc_nbr_n", "bc_pv_n",
           "bc_capped", "pk_ev_drop", "pk_ev_lost", "pk_ev_bp", "pw_eng_inc", "pw_arr_inc", "cfg_cnt_idx",
           "cfg_cnt_clr", "cfg_cnt_clr_idx")
+TIMEOUT_US = 100
 
 # RECEIVER STATUS FIELDS
 NCH_LSB, NNE_LSB, CRC_BIT, REGNUM_BIT, TIMEOUT_BIT = 8, 15, 23, 24, 25
@@ -143,7 +144,7 @@ def quiet_event():
     return {name: 0 for name in INPUTS if not name.startswith("cfg_")}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_events(dut):
     """Random events on every input, counted exactly."""
     bench = Bench(dut)
@@ -155,7 +156,7 @@ async def test_random_events(dut):
     await bench.check_all()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_clear_with_event(dut):
     """A clear in the same cycle as an event leaves that cycle's increment."""
     bench = Bench(dut)
@@ -175,7 +176,7 @@ async def test_clear_with_event(dut):
     await bench.check_all()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_saturation(dut):
     """Counters stop at all ones."""
     bench = Bench(dut)

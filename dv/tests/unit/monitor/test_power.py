@@ -7,6 +7,7 @@ from cocotb.triggers import Timer
 
 ROWS = 16
 COLS = 8
+TIMEOUT_US = 100
 
 
 def expected(beat, rows, cols):
@@ -26,7 +27,7 @@ async def check(dut, beat, rows, cols):
     assert int(dut.pw_arr_inc.value) == arr_inc
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_row_enables(dut):
     """Rows are on only for a valid beat with at least one valid column."""
     for beat, rows, cols in [(0, 0xFFFF, 0xFF), (1, 0xFFFF, 0), (1, 0, 0xFF), (1, 0xFFFF, 0x01), (1, 0x8001, 0x80)]:

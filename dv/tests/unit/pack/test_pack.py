@@ -26,6 +26,7 @@ REC_BYPASS = 0
 REC_K = 4
 STAT_W = 26
 STAT_FIELDS = dict(ch_trunc=21, ne_trunc=22, crc=23, regnum=24, timeout=25)
+TIMEOUT_US = 200
 
 
 def random_frame(rng, h, bad_rate=0.1, full=False):
@@ -202,7 +203,7 @@ async def run_frames(
     return bench, frames, seen
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_frames_free_flow(dut):
     bench, frames, seen = await run_frames(dut, 21, 20)
     # Every frame starts at exactly H + 175 on both lanes when nothing is queued.
@@ -213,19 +214,19 @@ async def test_frames_free_flow(dut):
     assert all(lane.drops == 0 and lane.lost == 0 for lane in bench.lanes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_ready(dut):
     rng = random.Random(22)
     await run_frames(dut, 23, 24, limit=3, ready=lambda cycle, lane: int(rng.random() < 0.45))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_slow_sink_drops(dut):
     # One word in three is taken, so long frames drop words.
     await run_frames(dut, 24, 16, limit=8, ready=lambda cycle, lane: int(cycle % 3 == lane))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_stalled_sink_loses_frames(dut):
     # The sink stops for several regions, then resumes.
     def ready(cycle, lane):
@@ -236,7 +237,7 @@ async def test_stalled_sink_loses_frames(dut):
     assert all(lane.bp_events > 0 for lane in bench.lanes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_spaced_regions(dut):
     rng = random.Random(26)
     await run_frames(
@@ -246,7 +247,7 @@ async def test_spaced_regions(dut):
     )
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_mid_frame(dut):
     # Reset cuts the frames in flight, then the lanes start clean.
     first = Bench(dut, 29, limit=4, ready=lambda cycle, lane: int(cycle % 2 == 0))
@@ -261,7 +262,7 @@ async def test_reset_mid_frame(dut):
     await second.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_with_flag_set(dut):
     # The sink stalls until both backpressure flags are up, then reset comes
     first = Bench(dut, 31, limit=4, ready=lambda cycle, lane: 0)
@@ -278,7 +279,7 @@ async def test_reset_with_flag_set(dut):
     await second.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_bad_regions(dut):
     bench, frames, _ = await run_frames(dut, 28, 12, bad_rate=1.0)
     assert all(frame.sent == 0 for frame in frames)

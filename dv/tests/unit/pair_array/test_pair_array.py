@@ -15,6 +15,7 @@ COLS = 8
 LATENCY = 14
 SUM_W = 40
 SEED = 0x5EED02
+TIMEOUT_US = 100
 
 
 def pack(values, width):
@@ -175,7 +176,7 @@ def random_beat(rng, tag, group, beat_no):
     return Beat(rows, cols, cone2, floor2, row_en, array_en, tag, group, beat_no)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_beats(dut):
     rng = random.Random(SEED)
     schedule = []
@@ -192,7 +193,7 @@ async def random_beats(dut):
     assert sum(1 for s in sums if 0 < s < SUM_MAX) > len(sums) // 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def row_sum_saturation(dut):
     rng = random.Random(SEED + 1)
     schedule = []
@@ -216,7 +217,7 @@ async def row_sum_saturation(dut):
     assert term < SUM_MAX
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def gated_rows_give_zero(dut):
     rng = random.Random(SEED + 2)
     schedule = []
@@ -230,7 +231,7 @@ async def gated_rows_give_zero(dut):
     await run_beats(dut, schedule)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def latency_is_fourteen(dut):
     rng = random.Random(SEED + 3)
     beat = random_beat(rng, 5, 2, 11)
@@ -241,7 +242,7 @@ async def latency_is_fourteen(dut):
     assert seen == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def reset_in_traffic(dut):
     rng = random.Random(SEED + 4)
     first = [random_beat(rng, 1, n // 12, n % 12) for n in range(20)]

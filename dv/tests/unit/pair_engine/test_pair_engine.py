@@ -9,6 +9,7 @@ from pair_ref import COARSE, Operand, pair, pt2_code
 FRONT = 5
 LATENCY = 10
 SEED = 0x5EED01
+TIMEOUT_US = 500
 
 
 def signed12(value):
@@ -96,7 +97,7 @@ def near_col(rng, row, spread, idx):
     return Operand(True, eta, phi, idx, rng.randint(0, 65535))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_pairs(dut):
     rng = random.Random(SEED)
     pairs = []
@@ -111,7 +112,7 @@ async def random_pairs(dut):
     assert sum(1 for _, incone in expected if incone) > 500
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def phi_seam(dut):
     pairs = []
     for phi_row, phi_col in [(715, -715), (-720, 719), (719, -720), (700, -600), (-700, 600), (600, -700)]:
@@ -122,7 +123,7 @@ async def phi_seam(dut):
     assert expected[0][1] and expected[1][1] and expected[2][1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def floor_and_cone_edge(dut):
     pairs = []
     # Inside the floor, dr2 of 2 raised to 50
@@ -138,7 +139,7 @@ async def floor_and_cone_edge(dut):
     assert [e[1] for e in expected] == [True, False, True, False, True, True]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def self_and_invalid(dut):
     pairs = [
         (Operand(True, 0, 0, 7), Operand(True, 0, 0, 7, 500), 8281, 4),
@@ -150,7 +151,7 @@ async def self_and_invalid(dut):
     assert [e[1] for e in expected] == [False, False, False, True]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def bin_edges_at_largest_cone(dut):
     rng = random.Random(SEED + 1)
     pairs = []
@@ -178,7 +179,7 @@ async def bin_edges_at_largest_cone(dut):
             assert incone, "bin test rejected a pair inside the largest cone"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def pt_extremes(dut):
     pairs = [
         (Operand(True, 0, 0, 100), Operand(True, 2, 2, 5, 0), 8281, 4),
@@ -193,7 +194,7 @@ async def pt_extremes(dut):
     assert expected[1] == ((1 << 40) - 1, True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def reciprocal_table_sweep(dut):
     # A floor of 1024 + f puts every table entry under a pair that sits at distance zero
     pairs = []

@@ -26,6 +26,7 @@ SAMPLE_AT = 75
 DRAIN_AT = 120
 FOLD_AT = 143
 OPEN_BEFORE = 40
+TIMEOUT_US = 1000
 
 
 def include_params(name):
@@ -310,7 +311,7 @@ class Bench:
 
 
 # TESTS
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_values(dut):
     bench = Bench(dut)
     await bench.start()
@@ -322,7 +323,7 @@ async def test_reset_values(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_fold_limits(dut):
     bench = Bench(dut)
     await bench.start()
@@ -354,7 +355,7 @@ async def test_fold_limits(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_variance_floor(dut):
     bench = Bench(dut)
     await bench.start()
@@ -372,7 +373,7 @@ async def test_variance_floor(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_restart_and_use_rule_with_gaps(dut):
     bench = Bench(dut)
     await bench.start()
@@ -390,7 +391,7 @@ async def test_restart_and_use_rule_with_gaps(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_bad_regions(dut):
     bench = Bench(dut)
     await bench.start()
@@ -405,7 +406,7 @@ async def test_bad_regions(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_samples_outside_running_regions(dut):
     bench = Bench(dut)
     await bench.start()
@@ -417,7 +418,7 @@ async def test_samples_outside_running_regions(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_regions(dut):
     bench = Bench(dut)
     await bench.start()
@@ -438,7 +439,7 @@ async def test_random_regions(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_in_a_run(dut):
     bench = Bench(dut)
     await bench.start()

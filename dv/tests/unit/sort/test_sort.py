@@ -19,6 +19,7 @@ PUSH_WIDTH = 8
 TAGS = 8
 DATA_W = 58
 KEY_MASK = 0xFFFF
+TIMEOUT_US = 200
 
 
 class Region:
@@ -230,12 +231,12 @@ async def run_regions(dut, seed, specs, first_h=10):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_one_region(dut):
     await run_regions(dut, 11, [dict(n_chg=30, n_ne=15, key_of=wide_keys, keep_rate=0.7)])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_empty_and_tiny(dut):
     specs = [
         dict(n_chg=0, n_ne=0, key_of=wide_keys),
@@ -247,7 +248,7 @@ async def test_empty_and_tiny(dut):
     await run_regions(dut, 12, specs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_full_back_to_back_ties(dut):
     specs = [dict(n_chg=NCH, n_ne=NNE, key_of=small_keys, eager=True) for _ in range(10)]
     bench = await run_regions(dut, 13, specs)
@@ -255,19 +256,19 @@ async def test_full_back_to_back_ties(dut):
     assert bench.fifo_peak > 2 * NCH, f"FIFO peak {bench.fifo_peak}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_full_back_to_back_wide(dut):
     specs = [dict(n_chg=NCH, n_ne=NNE, key_of=wide_keys) for _ in range(9)]
     await run_regions(dut, 14, specs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_neutral_burst(dut):
     specs = [dict(n_chg=NCH, n_ne=NNE, key_of=mixed_keys, burst=True) for _ in range(6)]
     await run_regions(dut, 15, specs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_regions(dut):
     rng = random.Random(16)
     specs = []
@@ -286,7 +287,7 @@ async def test_random_regions(dut):
     await run_regions(dut, 17, specs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_mid_window(dut):
     # Reset with the FIFO and the array both holding entries, then start clean.
     first = Bench(dut, 20)
@@ -302,13 +303,13 @@ async def test_reset_mid_window(dut):
     await second.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_equal_keys(dut):
     specs = [dict(n_chg=NCH, n_ne=NNE, key_of=lambda rng: 7) for _ in range(4)]
     await run_regions(dut, 18, specs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_few_above_many(dut):
     # Large keys late in the window must still reach rank 0.
     rng = random.Random(19)

@@ -11,6 +11,7 @@ IDX_W = 8
 CH_BEATS = NCH // WORDS
 NE_BEATS = NNE // WORDS
 PERIOD = 40
+TIMEOUT_US = 100
 
 
 class StoreBench:
@@ -93,7 +94,7 @@ class StoreBench:
             self.drive(cycle)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def ping_pong_banks(dut):
     """Each bank is read back while the other one fills."""
     rng = random.Random(11)
@@ -118,7 +119,7 @@ async def ping_pong_banks(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def both_ports_one_beat(dut):
     """Both ports read the same bank in the same cycles, beats back to back."""
     rng = random.Random(12)

@@ -16,6 +16,7 @@ VERTEX_AT = 17      # after the handover H
 CLASSIFY_AT = 18
 OUTPUT_AT = 21
 DEFAULT_BOUNDS = (344, 573, 688)
+TIMEOUT_US = 200
 
 
 class Region:
@@ -161,7 +162,7 @@ def random_region(rng, tag):
     return Region(tag, words, nch, record, vertex_bin)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def window_and_zone_edges(dut):
     """Distances and |eta| exactly on the window and zone boundaries."""
     rng = random.Random(21)
@@ -186,7 +187,7 @@ async def window_and_zone_edges(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def bypass_and_kept_count(dut):
     """Bypass passes every kept word, and nothing beyond the kept count."""
     rng = random.Random(22)
@@ -204,7 +205,7 @@ async def bypass_and_kept_count(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_regions(dut):
     """Random vertices, windows and zone maps, back to back through both banks."""
     rng = random.Random(23)

@@ -9,6 +9,7 @@ from vertex_ref import BIN_MAX, BINS, LANES, Histogram, vertex_z0, z0_bin
 VTX_LAT = 16        # vertex valid after the readout strobe
 REGION_GAP = 36     # smallest spacing of two regions
 STROBE_AFTER_H = 1
+TIMEOUT_US = 100
 
 
 class Region:
@@ -120,7 +121,7 @@ async def run_regions(dut, regions, first_handover=10, gap=REGION_GAP):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def tie_across_banks(dut):
     """Equal windows in two banks resolve to the lower bin."""
     regions = [
@@ -132,7 +133,7 @@ async def tie_across_banks(dut):
     await run_regions(dut, regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def bin_edge(dut):
     """A z0 on a bin edge counts in the upper bin."""
     k = 131
@@ -148,7 +149,7 @@ async def bin_edge(dut):
     await run_regions(dut, [region])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def tie_on_bin_edge(dut):
     """Tied peaks built from tracks on bin edges, and a tie across a readout beat."""
     low = 4 * 100 - 512
@@ -172,7 +173,7 @@ async def tie_on_bin_edge(dut):
     await run_regions(dut, [on_edges, across_beats, next_beats, one_more])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def stale_bins_after_clear(dut):
     """A sparse region reads nothing left in its set by an earlier region."""
     dense = Region(0, [
@@ -192,7 +193,7 @@ async def stale_bins_after_clear(dut):
     await run_regions(dut, [dense, other_set, sparse, Region(3, [[]]), empty_again])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def saturation(dut):
     """A bin stops at 4095 and ties with a full bin elsewhere."""
     regions = [
@@ -206,7 +207,7 @@ async def saturation(dut):
     await run_regions(dut, regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def back_to_back_one_bin(dut):
     """Consecutive updates to one bin, and one bin on all six banks at once."""
     cycles = [[(lane, 77, 1000 + lane) for lane in range(LANES)]]
@@ -217,7 +218,7 @@ async def back_to_back_one_bin(dut):
     await run_regions(dut, [region])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def edge_bins(dut):
     """The window treats the bins below 0 and above 255 as empty."""
     regions = [
@@ -230,13 +231,13 @@ async def edge_bins(dut):
     await run_regions(dut, regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def empty_region(dut):
     """An empty histogram gives bin 0."""
     await run_regions(dut, [Region(5, [[]])])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sets_alternate(dut):
     """Full regions at the smallest spacing, each set cleared after its readout."""
     rng = random.Random(2)
@@ -244,7 +245,7 @@ async def sets_alternate(dut):
     await run_regions(dut, regions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_regions(dut):
     """Random lengths, spacings and peaks, including saturating bins."""
     rng = random.Random(7)

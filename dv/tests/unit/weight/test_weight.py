@@ -12,6 +12,7 @@ import ref_weight as ref
 LANES = 2
 ALPHA_W = 16
 IDX_W = 8
+TIMEOUT_US = 1000
 
 
 def random_word(rng, eta=None, pt=None):
@@ -287,7 +288,7 @@ async def run_traffic(bench, rng, count, tags, density=0.8, table_ops=None):
         await bench.step(table_op=op)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_readback(dut):
     """Both banks written through the table port and read back two cycles later."""
     rng = random.Random(601)
@@ -304,7 +305,7 @@ async def test_table_readback(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_weights(dut):
     """Random alphas, constants and thresholds on both banks, with writes to the idle bank."""
     rng = random.Random(602)
@@ -329,7 +330,7 @@ async def test_random_weights(dut):
     assert len(bench.exponents) == 32, "not every sign and exponent code was reached"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_bypass(dut):
     """Bypass regions keep every neutral with its word unchanged, mixed with weighted regions."""
     rng = random.Random(603)
@@ -345,7 +346,7 @@ async def test_bypass(dut):
     assert bench.check() > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_zero_incone(dut):
     """Slots without a pair in the cone get weight 0 and weighted pT 0."""
     rng = random.Random(604)
@@ -366,7 +367,7 @@ async def test_zero_incone(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_threshold_edge(dut):
     """A neutral whose weighted pT equals the threshold is kept, one below it is dropped."""
     rng = random.Random(605)
@@ -404,7 +405,7 @@ async def test_threshold_edge(dut):
     assert kept >= expected_kept, f"{kept} kept, at least {expected_kept} expected at the edge"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_running_constants(dut):
     """With pe_run high the estimator constants replace the record's, and PU slots reach the sample tap."""
     rng = random.Random(606)
