@@ -9,18 +9,20 @@ module avp_power_chk #(
   input logic [ COLS-1:0] bc_col_v,
   input logic [ ROWS-1:0] pw_row_en,
   input logic             pw_array_en,
-  input logic [INC_W-1:0] pw_eng_inc,
-  input logic             pw_arr_inc
+  input logic [INC_W-1:0] pw_eng_inc
 );
+
+  logic scheduled_beat;
+
+  assign scheduled_beat = bc_beat_v && bc_col_v != '0;
 
   // The unit has no clock, so these are deferred checks that see settled values.
   always_comb begin
     a_row_needs_slot : assert final ((pw_row_en & ~bc_row_v) == '0);
-    a_idle_beat_off : assert final (bc_beat_v && bc_col_v != '0 || pw_row_en == '0);
-    a_valid_rows_on : assert final (!(bc_beat_v && bc_col_v != '0) || pw_row_en == bc_row_v);
-    a_array_enable : assert final (pw_array_en == (pw_row_en != '0));
-    a_engine_count : assert final (pw_eng_inc == INC_W'(COLS * $countones(pw_row_en)));
-    a_array_count : assert final (pw_arr_inc == bc_beat_v);
+    a_idle_beat_off : assert final (scheduled_beat || pw_row_en == '0);
+    a_valid_rows_on : assert final (!scheduled_beat || pw_row_en == bc_row_v);
+    a_array_enable : assert final (pw_array_en == (scheduled_beat && bc_row_v != '0));
+    a_engine_count : assert final (pw_eng_inc == (scheduled_beat ? INC_W'(COLS * $countones(bc_row_v)) : '0));
   end
 
 endmodule
@@ -35,6 +37,5 @@ bind avp_power avp_power_chk #(
   .bc_col_v   (bc_col_v),
   .pw_row_en  (pw_row_en),
   .pw_array_en(pw_array_en),
-  .pw_eng_inc (pw_eng_inc),
-  .pw_arr_inc (pw_arr_inc)
+  .pw_eng_inc (pw_eng_inc)
 );
