@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
+from avp_sources import BAD_FLAGS
 from workload import frame
 
 TIMEOUT_US = 2000
@@ -278,6 +279,7 @@ class ErrorsTogether(AvpTest):
 
     async def body(self):
         words = [charged(25 + k) for k in range(6)]
+        start = len(self.scoreboard.results)
         await self.send_region(words, shuffle=False)
 
         # a CRC error and a number mismatch in one region
@@ -316,6 +318,16 @@ class ErrorsTogether(AvpTest):
                                        C.CNT_REGNUM0, C.CNT_REGNUM0 + 4])
         flags = [sorted(result.flags) for result in self.scoreboard.results]
         self.logger.info(f"region flags: {flags}")
+
+        # flags and lanes of each region in the model, against the faults sent
+        # Lane 4 is held once with the number one ahead, so the other lanes are held in the region after.
+        clean = (set(), [], [])
+        expected = [clean, ({F.FLG_CRC, F.FLG_REGNUM}, [1], [4]), ({F.FLG_REGNUM}, [], [0, 1, 2, 3, 5]), clean,
+                    ({F.FLG_CRC, F.FLG_TIMEOUT}, [0], [])] + [clean] * 5
+        results = self.scoreboard.results[start:]
+        seen = [(result.flags & BAD_FLAGS, result.closed.crc_lanes, result.closed.regnum_lanes) for result in results]
+        if seen != expected:
+            self.scoreboard.error(f"bad flags, CRC lanes and number lanes per region {seen}, expected {expected}")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
