@@ -2,7 +2,7 @@ import logging
 import random
 import re
 import sys
-from collections import deque
+from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
@@ -215,6 +215,7 @@ class Scoreboard(uvm_component):
         self.t0_cycles = []
         self.results = []
         self.commit_writes = []
+        self.commit_relations = Counter()  # this test's own, the coverage bins span the shard
         self.check_commit_reads = False
         self.trailer_accepts = [[] for _ in range(F.LANES)]
         self.header_accepts = [[] for _ in range(F.LANES)]
@@ -409,20 +410,28 @@ class Scoreboard(uvm_component):
     def _commit_relation(self, pending_before):
         if not pending_before or self.model.config.pending:
             return
-        sample_commit("t0" if self.model.receiver.last_t0 == self.cycle else "idle")
+        self._commit_sample("t0" if self.model.receiver.last_t0 == self.cycle else "idle")
 
     def note_commit_write(self):
         receiver = self.model.receiver
         if receiver.opened_now:
-            sample_commit("first_word")
+            self._commit_sample("first_word")
         elif receiver.open:
-            sample_commit("open")
+            self._commit_sample("open")
+
+    def _commit_sample(self, relation):
+        self.commit_relations[relation] += 1
+        sample_commit(relation)
 
     def _latency(self, transfers):
         bench = self.bench
-        while self.latency_checks and self.latency_checks[0][0] <= self.cycle:
-            cycle, lane, t0, word = self.latency_checks.popleft()
+        # The queue is not kept in cycle order, so every due check is taken, not only the head.
+        due = [check for check in self.latency_checks if check[0] <= self.cycle]
+        if due:
+            self.latency_checks = deque(check for check in self.latency_checks if check[0] > self.cycle)
+        for cycle, lane, t0, word in due:
             if cycle < self.cycle:
+                self.error(f"m{lane}: latency check of T0 {t0} was due in cycle {cycle} and not made")
                 continue
             valid = as_int(bench.out_valid[lane])
             data = as_int(bench.out_data[lane])
@@ -616,6 +625,8 @@ class AvpTest(uvm_test):
             if all(source.empty() and not source.active for source in self.bench.sources) and self.scoreboard.idle():
                 break
             await RisingEdge(self.dut.clk)
+        else:
+            self.scoreboard.error(f"sources and model not idle {limit} cycles into the drain")
         await ClockCycles(self.dut.clk, 20)
 
     async def wait_regions(self, total, limit=20000):

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
+from avp_sources import BAD_FLAGS
 from workload import frame
 
 TIMEOUT_US = 2000
@@ -192,8 +193,9 @@ class StatusWhileRegionsFlow(AvpTest):
             await self.send_generated("typical")
 
     async def body(self):
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
         await status_bursts(self, 8)
+        await traffic
         await self.drain()
 
         # LAST_OCC on each side of its load, with a different count in each region
@@ -222,8 +224,9 @@ class StatusBackpressureFlag(AvpTest):
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
         self.bench.sink_backpressure(0.4, self.seed)
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
         await status_bursts(self, 4)
+        await traffic
         await self.drain()
 
 
@@ -240,7 +243,7 @@ class EstimateReadAtFoldEnd(AvpTest):
         await self.registers.write(C.CTRL, (64 << 8) | 4)
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
-        cocotb.start_soon(self.traffic())
+        traffic = cocotb.start_soon(self.traffic())
 
         # reads every third cycle fall on each side of the fold slot ends
         start = self.scoreboard.cycle
@@ -251,6 +254,7 @@ class EstimateReadAtFoldEnd(AvpTest):
         self.logger.info(f"{len(changes)} estimate changes during the reads")
         if not changes:
             self.scoreboard.error("no fold slot changed the estimate during the reads")
+        await traffic
         await self.drain()
 
 
@@ -313,6 +317,7 @@ class ErrorsTogether(AvpTest):
 
     async def body(self):
         words = [charged(25 + k) for k in range(6)]
+        start = len(self.scoreboard.results)
         await self.send_region(words, shuffle=False)
 
         # a CRC error and a number mismatch in one region
@@ -351,6 +356,16 @@ class ErrorsTogether(AvpTest):
                                        C.CNT_REGNUM0, C.CNT_REGNUM0 + 4])
         flags = [sorted(result.flags) for result in self.scoreboard.results]
         self.logger.info(f"region flags: {flags}")
+
+        # flags and lanes of each region in the model, against the faults sent
+        # Lane 4 is held once with the number one ahead, so the other lanes are held in the region after.
+        clean = (set(), [], [])
+        expected = [clean, ({F.FLG_CRC, F.FLG_REGNUM}, [1], [4]), ({F.FLG_REGNUM}, [], [0, 1, 2, 3, 5]), clean,
+                    ({F.FLG_CRC, F.FLG_TIMEOUT}, [0], [])] + [clean] * 5
+        results = self.scoreboard.results[start:]
+        seen = [(result.flags & BAD_FLAGS, result.closed.crc_lanes, result.closed.regnum_lanes) for result in results]
+        if seen != expected:
+            self.scoreboard.error(f"bad flags, CRC lanes and number lanes per region {seen}, expected {expected}")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -1,6 +1,5 @@
 import cocotb
 import pyuvm
-from cocotb_coverage.coverage import coverage_db
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from avp_env import REPO_ROOT, AvpTest, header_registers
@@ -8,6 +7,7 @@ from avp_model import config as C
 from avp_model import fields as F
 from avp_model import floatpath
 from avp_model.region import histogram_bin
+from avp_sources import BAD_FLAGS, wait_until
 from workload import frame, load_cases
 
 TIMEOUT_US = 2000
@@ -167,6 +167,7 @@ class CrcAndNumberErrors(AvpTest):
 
     async def body(self):
         words = [charged(20 + k) for k in range(6)]
+        start = len(self.scoreboard.results)
 
         await self.send_region(words, shuffle=False)
         number = self.number()
@@ -191,6 +192,17 @@ class CrcAndNumberErrors(AvpTest):
                                        C.CNT_DISCARD])
         bad = [result.number for result in self.scoreboard.results if result.bad]
         self.logger.info(f"bad regions {bad}")
+
+        # flags and lanes of each region in the model, against the faults sent
+        # A header one ahead of the expected number is held once. Lanes 0 to 4 are held in the region of lane 5,
+        # then lane 5 is held in theirs, so the number fault gives two regions.
+        clean = (set(), [], [])
+        expected = [clean, ({F.FLG_CRC}, [3], []), ({F.FLG_REGNUM}, [], [0, 1, 2, 3, 4]), ({F.FLG_REGNUM}, [], [5]),
+                    ({F.FLG_CRC}, [1], [])] + [clean] * 3
+        results = self.scoreboard.results[start:]
+        seen = [(result.flags & BAD_FLAGS, result.closed.crc_lanes, result.closed.regnum_lanes) for result in results]
+        if seen != expected:
+            self.scoreboard.error(f"bad flags, CRC lanes and number lanes per region {seen}, expected {expected}")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -228,7 +240,9 @@ class WatchdogShortLimit(AvpTest):
         await self.drain()
         t0 = self.scoreboard.t0_cycles
         self.logger.info(f"T0 of the normal and the watchdog region: {t0}")
-        if len(t0) >= 2 and t0[1] - t0[0] != F.INTERVAL:
+        if len(t0) != 2:
+            self.scoreboard.error(f"T0 of {len(t0)} regions seen, expected the normal and the watchdog region")
+        elif t0[1] - t0[0] != F.INTERVAL:
             self.scoreboard.error(f"watchdog close {t0[1] - t0[0]} cycles after T0, expected {F.INTERVAL}")
 
 
@@ -265,9 +279,9 @@ class ResetMidTraffic(AvpTest):
 
         # reset while some lanes are held after their trailer and others are mid-frame
         receiver = self.scoreboard.model.receiver
-        while not (receiver.open and any(lane.delivered for lane in receiver.lanes)
-                   and not all(lane.delivered for lane in receiver.lanes)):
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: (receiver.open and any(lane.delivered for lane in receiver.lanes)
+                                        and not all(lane.delivered for lane in receiver.lanes)),
+                         "a region with some lanes delivered", limit=4000)
         before = len(self.scoreboard.results)
         await self.reset(sync=False)
         await stream
@@ -376,10 +390,10 @@ class CommitTiming(AvpTest):
         opens = [result.closed.open_cycle for result in self.scoreboard.results]
         offsets = [min((start - write for start in opens), key=abs) for write in self.scoreboard.commit_writes]
         self.logger.info(f"first word minus COMMIT write, nearest region: {offsets}")
-        hits = coverage_db["top.config.commit_when"].detailed_coverage
-        self.logger.info(f"commit relations hit: {hits}")
+        hits = self.scoreboard.commit_relations
+        self.logger.info(f"commit relations hit: {dict(hits)}")
         for relation in ["first_word", "t0"]:
-            if not hits.get(relation):
+            if not hits[relation]:
                 self.scoreboard.error(f"no commit write met a {relation}")
 
         # a commit right after a shadow write, with no region open, is done before the next access
@@ -532,7 +546,7 @@ class EngineDuty(AvpTest):
         await self.registers.write(C.CNT0 + 4 * C.CNT_ARRAY, 0)
         await self.send_generated("power", count=20)
         await self.drain()
-        enabled = await self.registers.read(C.CNT0 + 4 * C.CNT_ENGINE)
+        enabled = await self.registers.read_checked(C.CNT0 + 4 * C.CNT_ENGINE)
         scheduled = await self.registers.read_checked(C.CNT0 + 4 * C.CNT_ARRAY)
         duty = enabled / scheduled if scheduled else float("nan")
         model = self.scoreboard.model.config.counters
