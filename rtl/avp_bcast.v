@@ -322,19 +322,6 @@ module avp_bcast (
   assign ns_rd_bank = sq_cls_v ? sq_cls_tag[0] : build_tag[0];
   assign ns_rd_beat = sq_cls_v ? {NE_BEAT_W{1'b0}} : build_step[NE_BEAT_W-1:0];
 
-  reg                 ne_wr_v;
-  reg [NE_BEAT_W-1:0] ne_wr_row;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ne_wr_v   <= 1'b0;
-      ne_wr_row <= {NE_BEAT_W{1'b0}};
-    end else begin
-      ne_wr_v   <= ns_rd_en;
-      ne_wr_row <= ns_rd_beat;
-    end
-  end
-
   // Lane i of neutral row j is kept when 8j + i is below the kept neutral count
   function [COLS-1:0] ne_row_mask;
     input [NE_BEAT_W-1:0] row;
@@ -348,6 +335,26 @@ module avp_bcast (
       end
     end
   endfunction
+
+  // A neutral row write is registered with its mask, and only for a row that holds a kept
+  // neutral, so the slot row gates see registers alone and stay shut past the neutral count.
+  wire [    NNE_W-1:0] ne_rd_nne = sq_cls_v ? stat_nne : build_nne;
+  wire [     COLS-1:0] ne_rd_mask = ne_row_mask(ns_rd_beat, ne_rd_nne);
+  reg                  ne_wr_v;
+  reg  [NE_BEAT_W-1:0] ne_wr_row;
+  reg  [     COLS-1:0] ne_wr_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ne_wr_v    <= 1'b0;
+      ne_wr_row  <= {NE_BEAT_W{1'b0}};
+      ne_wr_mask <= {COLS{1'b0}};
+    end else begin
+      ne_wr_v    <= ns_rd_en && ne_rd_mask[0];
+      ne_wr_row  <= ns_rd_beat;
+      ne_wr_mask <= ne_rd_mask;
+    end
+  end
 
   // PILEUP CHARGED SLOT PLACEMENT
   wire [             COLS-1:0] pu_mask = cl_pu_q & {COLS{build_pu_fill}};
@@ -440,22 +447,28 @@ module avp_bcast (
   wire [ROWS*OPER_W-1:0] grp_entry;
   wire [2*SLOT_ENTRY_W-1:0] pair_entry;
   wire [COLS*SLOT_ENTRY_W-1:0] append_entry;
-  wire append_v = build_busy && build_amode && (build_step >= APPEND_FIRST_STEP) && (build_step <= APPEND_LAST_STEP);
   wire [NE_BEAT_W-1:0] append_row = build_step[NE_BEAT_W-1:0] - APPEND_FIRST_STEP[NE_BEAT_W-1:0];
 
-  // An append that carries a neutral is known one step ahead and registered, so the list
-  // stream gate sees a register. The kept neutrals fill a row from lane 0.
+  // An append, its neutral mask and whether it carries a neutral are known one step ahead and
+  // registered, so the list stream gate and the list placement start from registers. The kept
+  // neutrals fill a row from lane 0.
   wire [BUILD_W-1:0] append_next_step = build_step + 1'b1;
   wire [NE_BEAT_W-1:0] append_next_row = append_next_step[NE_BEAT_W-1:0] - APPEND_FIRST_STEP[NE_BEAT_W-1:0];
-  wire append_next = build_busy && build_amode && (append_next_step >= APPEND_FIRST_STEP)
-                     && (append_next_step <= APPEND_LAST_STEP)
-                     && ({append_next_row, {COL_W{1'b0}}} < build_nne);
+  wire append_next_v = build_busy && build_amode && (append_next_step >= APPEND_FIRST_STEP)
+                       && (append_next_step <= APPEND_LAST_STEP);
+  wire append_next = append_next_v && ({append_next_row, {COL_W{1'b0}}} < build_nne);
+  reg append_v;
+  reg [COLS-1:0] append_mask_q;
   reg append_load_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      append_v      <= 1'b0;
+      append_mask_q <= {COLS{1'b0}};
       append_load_q <= 1'b0;
     end else begin
+      append_v      <= append_next_v;
+      append_mask_q <= append_next_v ? ne_row_mask(append_next_row, build_nne) : {COLS{1'b0}};
       append_load_q <= append_next;
     end
   end
@@ -474,7 +487,7 @@ module avp_bcast (
     .sl_ne_we     (ne_wr_v),
     .sl_ne_buf    (build_sbuf),
     .sl_ne_row    (ne_wr_row[SLOT_ROW_W-1:0]),
-    .sl_ne_mask   (ne_row_mask(ne_wr_row, build_nne)),
+    .sl_ne_mask   (ne_wr_mask),
     .sl_ne_word   (ns_rd_data),
     .sl_pu_we     (pu_we_s1),
     .sl_pu_buf    (build_sbuf),
@@ -494,7 +507,7 @@ module avp_bcast (
   // NEIGHBOR LIST
   // PV charged stream in from the classifier, then in amode 1 the kept neutrals follow them.
   wire                  nbr_in_v = cl_valid_q || append_v;
-  wire [      COLS-1:0] nbr_in_mask = cl_valid_q ? cl_pv_q : ne_row_mask(append_row, build_nne);
+  wire [      COLS-1:0] nbr_in_mask = cl_valid_q ? cl_pv_q : append_mask_q;
   wire                  nbr_in_load = cl_pv_any_q || append_load_q;
   wire [ COLS*PT_W-1:0] nbr_in_pt;
   wire [COLS*ETA_W-1:0] nbr_in_eta;

@@ -68,10 +68,14 @@ module avp_bcast_slot (
   input wire [ROW_W-1:0] sl_row;
   output reg [COLS*ENTRY_W-1:0] sl_row_entry;
 
-  // The bank gates have no reset of their own, their enables are low in reset
+  // The row gates have no reset of their own, their enables are low in reset
   wire                          unused_rst_n = rst_n;
 
   // STORAGE
+  // Each row of a bank has its own gate, which opens only when that row takes a neutral or a
+  // pileup charged, so a region clocks only the rows it fills. Both writes name the bank of the
+  // region being built, so an entry behind an open gate tests only its row and column, and the
+  // bank selects stay on the gate enables alone.
   wire [BUFS*SLOTS*ENTRY_W-1:0] slot_q;
 
   genvar bank;
@@ -80,32 +84,37 @@ module avp_bcast_slot (
   generate
     for (bank = 0; bank < BUFS; bank = bank + 1) begin : g_bank
       wire ne_here = sl_ne_we && (sl_ne_buf == bank[BUF_W-1:0]);
-      wire pu_here = (sl_pu_we != {COLS{1'b0}}) && (sl_pu_buf == bank[BUF_W-1:0]);
-      wire clk_bank;
-
-      avp_clock_gate u_gate_bank (
-        .clk    (clk),
-        .rst_n  (1'b1),
-        .en     (ne_here || pu_here),
-        .test_en(test_en),
-        .gclk   (clk_bank)
-      );
+      wire pu_here = sl_pu_buf == bank[BUF_W-1:0];
 
       for (row = 0; row < SLOT_ROWS; row = row + 1) begin : g_row
+        wire            ne_row = sl_ne_we && (sl_ne_row == row[ROW_W-1:0]);
+        wire [COLS-1:0] pu_row_hit;
+        wire            clk_row;
+
+        for (col = 0; col < COLS; col = col + 1) begin : g_hit
+          assign pu_row_hit[col] = sl_pu_we[col] && (sl_pu_row[col*ROW_W+:ROW_W] == row[ROW_W-1:0]);
+        end
+
+        avp_clock_gate u_gate_row (
+          .clk    (clk),
+          .rst_n  (1'b1),
+          .en     ((ne_here && ne_row) || (pu_here && (pu_row_hit != {COLS{1'b0}}))),
+          .test_en(test_en),
+          .gclk   (clk_row)
+        );
+
         for (col = 0; col < COLS; col = col + 1) begin : g_entry
           localparam integer NE_IDX = NCH + row * COLS + col;
           localparam [IDX_W-1:0] NE_IDX_V = NE_IDX[IDX_W-1:0];
 
-          wire               ne_write = ne_here && (sl_ne_row == row[ROW_W-1:0]) && sl_ne_mask[col];
-          wire               pu_write = pu_here && sl_pu_we[col] && (sl_pu_row[col*ROW_W+:ROW_W] == row[ROW_W-1:0]);
-          reg  [ENTRY_W-1:0] entry_q;
+          reg [ENTRY_W-1:0] entry_q;
 
           // Neutrals fill slots below the neutral count and pileup charged the ones above,
           // so the two writes never meet on one entry.
-          always @(posedge clk_bank) begin
-            if (ne_write) begin
+          always @(posedge clk_row) begin
+            if (ne_row && sl_ne_mask[col]) begin
               entry_q <= {NE_IDX_V, sl_ne_word[col*DATA_W+:DATA_W]};
-            end else if (pu_write) begin
+            end else if (pu_row_hit[col]) begin
               entry_q <= sl_pu_data[col*ENTRY_W+:ENTRY_W];
             end
           end
