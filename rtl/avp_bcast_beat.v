@@ -269,18 +269,20 @@ module avp_bcast_beat (
     end
   end
 
-  // Row operands change once per group, so their registers clock only then. The gates of the
+  // Row operands change once per group, so their registers clock only then, and only for a
+  // group with a valid slot. Valid rows are packed from row 0, so row 0 tells. The gates of the
   // unit have no reset of their own, because their enables are low in reset and a reset on the
   // latch would put the reset net on every enable path. A register behind a gate does not test
   // the enable again, which would load the enable with every flip-flop of the bank.
-  wire p1_group_start = p1_v && (p1_beat == {BEAT_W{1'b0}});
+  wire rows_load = group_start && beat_row_v[0];
+  wire p1_rows_load = p1_v && (p1_beat == {BEAT_W{1'b0}}) && p1_row_v[0];
   wire clk_rows_p1;
   wire clk_rows_out;
 
   avp_clock_gate u_gate_rows_p1 (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (group_start),
+    .en     (rows_load),
     .test_en(test_en),
     .gclk   (clk_rows_p1)
   );
@@ -288,7 +290,7 @@ module avp_bcast_beat (
   avp_clock_gate u_gate_rows_out (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (p1_group_start),
+    .en     (p1_rows_load),
     .test_en(test_en),
     .gclk   (clk_rows_out)
   );
