@@ -113,15 +113,19 @@ module avp_classify (
   end
 
   // READ SEQUENCE
+  // Every beat goes through the stages, but the store is read only for beat 0 and for beats
+  // that hold a kept word, so the read word and the word stages stay idle past the kept count.
   reg               cl_rd_busy;
   reg  [BEAT_W-1:0] cl_rd_count;
   reg  [ IDX_W-1:0] cl_rd_base_q;
   reg  [ TAG_W-1:0] cl_rd_tag_q;
 
+  wire              cl_rd_seq = sq_cls_v | cl_rd_busy;
+  wire              cl_rd_kept = cl_rd_base_q < {{(IDX_W - AVP_RST_NCH_W) {1'b0}}, cl_nch_q};
   wire [ IDX_W-1:0] cl_rd_base = sq_cls_v ? {IDX_W{1'b0}} : cl_rd_base_q;
   wire [ TAG_W-1:0] cl_rd_tag = sq_cls_v ? sq_cls_tag : cl_rd_tag_q;
 
-  assign cs_rd_en   = sq_cls_v | cl_rd_busy;
+  assign cs_rd_en   = sq_cls_v | (cl_rd_busy & cl_rd_kept);
   assign cs_rd_beat = sq_cls_v ? {BEAT_W{1'b0}} : cl_rd_count;
   assign cs_rd_bank = cl_rd_tag[0];
 
@@ -131,7 +135,7 @@ module avp_classify (
       cl_rd_count  <= {BEAT_W{1'b0}};
       cl_rd_base_q <= {IDX_W{1'b0}};
       cl_rd_tag_q  <= {TAG_W{1'b0}};
-    end else if (cs_rd_en) begin
+    end else if (cl_rd_seq) begin
       cl_rd_busy   <= cs_rd_beat != LAST_BEAT;
       cl_rd_count  <= cs_rd_beat + 1'b1;
       cl_rd_base_q <= cl_rd_base + BEAT_STEP;
@@ -141,6 +145,7 @@ module avp_classify (
 
   // STAGE 1, STORE DATA ARRIVES
   reg              cl_v_s1;
+  reg              cl_rd_s1;  // store word read for this beat
   reg [BEAT_W-1:0] cl_beat_s1;
   reg [ IDX_W-1:0] cl_base_s1;
   reg [ TAG_W-1:0] cl_tag_s1;
@@ -148,12 +153,14 @@ module avp_classify (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_v_s1    <= 1'b0;
+      cl_rd_s1   <= 1'b0;
       cl_beat_s1 <= {BEAT_W{1'b0}};
       cl_base_s1 <= {IDX_W{1'b0}};
       cl_tag_s1  <= {TAG_W{1'b0}};
     end else begin
-      cl_v_s1 <= cs_rd_en;
-      if (cs_rd_en) begin
+      cl_v_s1  <= cl_rd_seq;
+      cl_rd_s1 <= cs_rd_en;
+      if (cl_rd_seq) begin
         cl_beat_s1 <= cs_rd_beat;
         cl_base_s1 <= cl_rd_base;
         cl_tag_s1  <= cl_rd_tag;
@@ -163,16 +170,19 @@ module avp_classify (
 
   // STAGE 2 CONTROL
   reg              cl_v_s2;
+  reg              cl_rd_s2;
   reg [BEAT_W-1:0] cl_beat_s2;
   reg [ TAG_W-1:0] cl_tag_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_v_s2    <= 1'b0;
+      cl_rd_s2   <= 1'b0;
       cl_beat_s2 <= {BEAT_W{1'b0}};
       cl_tag_s2  <= {TAG_W{1'b0}};
     end else begin
-      cl_v_s2 <= cl_v_s1;
+      cl_v_s2  <= cl_v_s1;
+      cl_rd_s2 <= cl_rd_s1;
       if (cl_v_s1) begin
         cl_beat_s2 <= cl_beat_s1;
         cl_tag_s2  <= cl_tag_s1;
@@ -181,14 +191,15 @@ module avp_classify (
   end
 
   // WORD CLOCK GATES
-  // Every word of a beat is carried, kept or not, so the words load with the stage valid
+  // The words of a beat load only when the store was read for it. A beat past the kept count
+  // keeps the words of an earlier beat, which no kept flag marks.
   wire word_s2_gclk;
   wire word_out_gclk;
 
   avp_clock_gate u_gate_s2 (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (cl_v_s1),
+    .en     (cl_rd_s1),
     .test_en(1'b0),
     .gclk   (word_s2_gclk)
   );
@@ -196,7 +207,7 @@ module avp_classify (
   avp_clock_gate u_gate_out (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (cl_v_s2),
+    .en     (cl_rd_s2),
     .test_en(1'b0),
     .gclk   (word_out_gclk)
   );

@@ -114,8 +114,10 @@ class ClassifyBench:
             got = {name: (mask >> slot) & 1 for name, mask in masks.items()}
             want = {"kept": int(kept), "pv": int(pv), "pu": int(pu), "pass": int(passed)}
             assert got == want, f"tag {region.tag} index {index}: {got}, expected {want}"
-            word = (words >> (DATA_W * slot)) & ((1 << DATA_W) - 1)
-            assert word == region.words[index], f"tag {region.tag} index {index} word"
+            # A word past the kept count is no candidate, and the classifier does not read its beat
+            if kept:
+                word = (words >> (DATA_W * slot)) & ((1 << DATA_W) - 1)
+                assert word == region.words[index], f"tag {region.tag} index {index} word"
 
     async def run(self):
         dut = self.dut
