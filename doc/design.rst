@@ -268,7 +268,8 @@ Vertex and classifier
      - Classified beat c at H + 21 + c
    * - ``cl_word``
      - 8 x 58
-     - Candidate words of indices 8c .. 8c + 7
+     - Candidate words of indices 8c .. 8c + 7, defined only where
+       ``cl_kept`` is set
    * - ``cl_kept``, ``cl_pv``, ``cl_pu``, ``cl_pass``
      - 8 each
      - Kept (index below the kept count), primary vertex, pileup, passes to
@@ -770,13 +771,15 @@ while its valid bit is low. The banks and their enables:
      - Each bank on its write, the address and data of each input lane on
        its write enable, the read words on their read enables
    * - ``avp_classify``
-     - Word stages on their stage valid, region fields on the classifier
-       strobe
+     - Word stages only for beat 0 and for beats that hold a kept word,
+       which are the only beats it reads from the store, region fields on
+       the classifier strobe
    * - ``avp_bcast``
      - Input words on their lane's kept bit, placed pileup words, list
        stream stages, column operands on a beat with a valid neighbor, row
-       operands at each group start, slot words on a non-empty slot, and the
-       slot and list buffers on their writes
+       operands at the start of a group with a valid slot, slot words on a
+       non-empty slot, each row of the slot buffers on a write to that row,
+       and the list buffers on their writes
    * - ``avp_pair_array``
      - Engine stages per row on that row's enable (stage 1 on the row enable
        of the beat, later stages on the registered enables), row sums on the
