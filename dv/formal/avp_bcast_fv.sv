@@ -329,7 +329,7 @@ module avp_bcast_fv #(
       if (dut.build_busy) assert (dut.build_step == age_new);
       if (seen && !dut.build_busy) assert (dut.build_step == BUSY_LAST + 1);
       if (seen) assert (dut.build_tag == tag);
-      assert (dut.ne_wr_v == in_window(age_new, 1, NE_BEATS));
+      assert (dut.ne_wr_v == (in_window(age_new, 1, NE_BEATS) && int'(age_new - 1) * COLS < int'(dut.build_nne)));
       if (dut.ne_wr_v) assert (dut.ne_wr_row == age_new - 1);
       for (int stage = 0; stage < 3; stage++) begin
         assert (dut.u_nbr.stage_v[stage] == (dut.u_nbr.we_s1 != '0 && stage == 0
