@@ -1,6 +1,7 @@
 // Single-port RAM, registered read data
 module avp_ram_1rw (
   clk,
+  rst_n,
   en,
   we,
   addr,
@@ -13,6 +14,7 @@ module avp_ram_1rw (
   parameter integer ADDR_W = 10;
 
   input wire clk;
+  input wire rst_n;
   input wire en;
   input wire we;
   input wire [ADDR_W-1:0] addr;
@@ -45,9 +47,9 @@ module avp_ram_1rw (
         assign bank_en = en && (addr[9:8] == k);
 
         // The macro library charges every clock edge, enabled or not, so
-        // each macro is clocked only in cycles that access it. The gate has
-        // no reset because the wrapper has none, and its latch follows the
-        // enable in every low phase of the clock.
+        // each macro is clocked only in cycles that access it. The gate
+        // reset is tied off so that an access in reset still reaches the
+        // macro, as it reaches the behavioral array.
         avp_clock_gate u_gate (
           .clk    (clk),
           .rst_n  (1'b1),
@@ -69,10 +71,15 @@ module avp_ram_1rw (
       // HOLD THE LAST READ
       // The macro output is not defined after a write or an idle cycle, so
       // the word is kept here to give the same data as the behavioral array.
-      always @(posedge clk) begin
-        read_done <= en && !we;
-        if (en && !we) begin
-          read_bank <= addr[9:8];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_done <= 1'b0;
+          read_bank <= 2'd0;
+        end else begin
+          read_done <= en && !we;
+          if (en && !we) begin
+            read_bank <= addr[9:8];
+          end
         end
       end
 
@@ -94,8 +101,11 @@ module avp_ram_1rw (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [WIDTH-1:0] mem          [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_q;
+      wire             unused_rst_n;
+
+      assign unused_rst_n = &{1'b0, rst_n};
 
       always @(posedge clk) begin
         if (en && we) begin
