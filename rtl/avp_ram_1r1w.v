@@ -1,6 +1,7 @@
 // One read and one write port RAM, registered read data
 module avp_ram_1r1w (
   clk,
+  rst_n,
   we,
   waddr,
   wdata,
@@ -14,6 +15,7 @@ module avp_ram_1r1w (
   parameter integer ADDR_W = 7;
 
   input wire clk;
+  input wire rst_n;
   input wire we;
   input wire [ADDR_W-1:0] waddr;
   input wire [WIDTH-1:0] wdata;
@@ -40,9 +42,9 @@ module avp_ram_1r1w (
 
       // PORT CLOCK GATES
       // The macro library charges every clock edge, enabled or not, so each
-      // port is clocked only in cycles that use it. The gates have no reset
-      // because the wrapper has none, and their latches follow the enables
-      // in every low phase of the clock.
+      // port is clocked only in cycles that use it. The gate resets are tied
+      // off so that an access in reset still reaches the macro, as it
+      // reaches the behavioral array.
       avp_clock_gate u_gate_read (
         .clk    (clk),
         .rst_n  (1'b1),
@@ -74,8 +76,12 @@ module avp_ram_1r1w (
       // HOLD THE LAST READ
       // The macro output is not defined after a cycle without a read, so the
       // word is kept here to give the same data as the behavioral array.
-      always @(posedge clk) begin
-        read_done <= re;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_done <= 1'b0;
+        end else begin
+          read_done <= re;
+        end
       end
 
       // Held word clock gate
@@ -96,8 +102,11 @@ module avp_ram_1r1w (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [WIDTH-1:0] mem          [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_q;
+      wire             unused_rst_n;
+
+      assign unused_rst_n = &{1'b0, rst_n};
 
       always @(posedge clk) begin
         if (we) begin
