@@ -210,8 +210,12 @@ module avp_weight (
     for (k = 1; k < STAGES; k = k + 1) begin : g_ctl
       reg [CTL_W-1:0] ctl_q;
 
-      always @(posedge wt_stage_gclk[k]) begin
-        ctl_q <= wt_ctl_chain[(k-1)*CTL_W+:CTL_W];
+      always @(posedge wt_stage_gclk[k] or negedge rst_n) begin
+        if (!rst_n) begin
+          ctl_q <= {CTL_W{1'b0}};
+        end else begin
+          ctl_q <= wt_ctl_chain[(k-1)*CTL_W+:CTL_W];
+        end
       end
 
       assign wt_ctl_chain[k*CTL_W+:CTL_W] = ctl_q;
@@ -228,8 +232,12 @@ module avp_weight (
 
   wire wt_unused_bank = &{1'b0, wt_ctl_chain[9*CTL_W+CTL_BANK]};
 
-  always @(posedge wt_stage_gclk[STAGES]) begin
-    wt_tag <= wt_tag_s9;
+  always @(posedge wt_stage_gclk[STAGES] or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_tag <= {TAG_W{1'b0}};
+    end else begin
+      wt_tag <= wt_tag_s9;
+    end
   end
 
   assign wt_pe_v   = wt_v_pipe[1];
@@ -286,6 +294,7 @@ module avp_weight (
           .ADDR_W(CDF_W)
         ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en),
           .we   (ram_we),
           .addr (ram_addr),
