@@ -126,8 +126,6 @@ module avp_pack (
   reg  [         STEP_W-1:0] pk_wr_step;
   wire [         ADDR_W-1:0] pk_raddr;
 
-  wire                       pk_unused = &{1'b0, cfg_rec_flat, sq_stat_flat};
-
   // The unit has no scan input, so the clock gates never bypass their enable
   wire                       test_en = 1'b0;
 
@@ -187,6 +185,12 @@ module avp_pack (
   assign pk_held   = pk_tab_count[pk_tag_q*COUNT_W+:COUNT_W];
   assign pk_bad    = pk_stat[AVP_RST_CRC] | pk_stat[AVP_RST_REGNUM_ERR] | pk_stat[AVP_RST_TIMEOUT];
   assign pk_n      = pk_bad ? {COUNT_W{1'b0}} : ((pk_k < pk_held) ? pk_k[COUNT_W-1:0] : pk_held);
+
+  // Record and status fields that the packer does not read
+  wire pk_unused = &{1'b0,
+                     pk_stat[AVP_RST_NNE+AVP_RST_NNE_W-1:AVP_RST_NCH],
+                     cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_AMODE+:AVP_REC_K-AVP_REC_AMODE],
+                     cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_CONE2+:REC_W-AVP_REC_CONE2]};
 
   avp_clock_gate u_gate_frame (
     .clk    (clk),
@@ -292,6 +296,7 @@ module avp_pack (
         .ADDR_W(ADDR_W)
       ) u_obuf (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (pk_dr_lane_v_q[lane]),
         .waddr({pk_dr_slot_q, pk_dr_pair_q}),
         .wdata({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word_q}),
