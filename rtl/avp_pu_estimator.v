@@ -256,19 +256,28 @@ module avp_pu_estimator (
           end
         end
 
+        always @(posedge set_gclk or negedge rst_n) begin
+          if (!rst_n) begin
+            cnt_q    <= {N_W{1'b0}};
+            tcarry_q <= {T_CARRY_W{1'b0}};
+          end else if (clear) begin
+            cnt_q    <= {N_W{1'b0}};
+            tcarry_q <= {T_CARRY_W{1'b0}};
+          end else begin
+            cnt_q    <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
+            tcarry_q <= tsum_lo_next[T_LO+:T_CARRY_W];
+          end
+        end
+
         always @(posedge set_gclk) begin
           if (clear) begin
-            cnt_q     <= {N_W{1'b0}};
             ssum_q    <= {S_W{1'b0}};
             tsum_lo_q <= {T_LO{1'b0}};
             tsum_hi_q <= {T_HI{1'b0}};
-            tcarry_q  <= {T_CARRY_W{1'b0}};
           end else begin
-            cnt_q     <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
             ssum_q    <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
             tsum_lo_q <= tsum_lo_next[T_LO-1:0];
             tsum_hi_q <= tsum_hi_next;
-            tcarry_q  <= tsum_lo_next[T_LO+:T_CARRY_W];
           end
         end
 
