@@ -112,11 +112,10 @@ module avp_pu_fold (
   // CONTROL PIPELINE
 
   // Bit k of each pipe belongs to stage k
-  reg     [    LAST:1] pf_v_pipe;
-  reg     [    LAST:1] pf_apply_pipe;
-  reg     [    LAST:1] pf_first_pipe;
-  reg     [ZONE_W-1:0] pf_zone_pipe  [1:LAST];
-  integer              stage;
+  reg [         LAST:1] pf_v_pipe;
+  reg [         LAST:1] pf_apply_pipe;
+  reg [         LAST:1] pf_first_pipe;
+  reg [LAST*ZONE_W-1:0] pf_zone_pipe;  // stage k in chunk k-1
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +128,7 @@ module avp_pu_fold (
   assign pf_v     = pf_v_pipe[LAST];
   assign pf_apply = pf_apply_pipe[LAST];
   assign pf_first = pf_first_pipe[LAST];
-  assign pf_zone  = pf_zone_pipe[LAST];
+  assign pf_zone  = pf_zone_pipe[(LAST-1)*ZONE_W+:ZONE_W];
 
   // DATAPATH CLOCK GATE
   wire pf_busy = pe_fold_v || (|pf_v_pipe[LAST-1:1]);
@@ -144,12 +143,15 @@ module avp_pu_fold (
   );
 
   // The zone and its flags travel with the datapath
-  always @(posedge pf_gclk) begin
-    pf_apply_pipe   <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
-    pf_first_pipe   <= {pf_first_pipe[LAST-1:1], pe_fold_first};
-    pf_zone_pipe[1] <= pe_fold_zone;
-    for (stage = 2; stage <= LAST; stage = stage + 1) begin
-      pf_zone_pipe[stage] <= pf_zone_pipe[stage-1];
+  always @(posedge pf_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_apply_pipe <= {LAST{1'b0}};
+      pf_first_pipe <= {LAST{1'b0}};
+      pf_zone_pipe  <= {(LAST * ZONE_W) {1'b0}};
+    end else begin
+      pf_apply_pipe <= {pf_apply_pipe[LAST-1:1], pe_fold_apply};
+      pf_first_pipe <= {pf_first_pipe[LAST-1:1], pe_fold_first};
+      pf_zone_pipe  <= {pf_zone_pipe[(LAST-1)*ZONE_W-1:0], pe_fold_zone};
     end
   end
 
@@ -594,7 +596,7 @@ module avp_pu_fold (
     pf_mean_s14  <= pf_mean_s13;
   end
 
-  // Top bits that the value ranges leave unused, and the bits below f
+  // Bits above the fields that are read, which the value ranges leave unused
   wire pf_unused = &{1'b0, pf_seed_align[IVAR_W+FRAC_W-1:FRAC_W], pf_sp_sum[SPS_W-1:M_W], pf_tq_hi[TQH_W-1:TQH_KEEP]};
 
   assign pf_m    = pf_m_new_s14;
