@@ -60,14 +60,12 @@ module avp_event_store (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_we_s1 <= {LANES{1'b0}};
+      st_we_s1   <= {LANES{1'b0}};
+      st_bank_s1 <= 1'b0;
     end else begin
-      st_we_s1 <= rx_st_we;
+      st_we_s1   <= rx_st_we;
+      st_bank_s1 <= rx_st_bank;
     end
-  end
-
-  always @(posedge clk) begin
-    st_bank_s1 <= rx_st_bank;
   end
 
   // Each lane loads its address and data only with its own write enable, through a gate whose
