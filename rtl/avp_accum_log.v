@@ -182,14 +182,24 @@ module avp_accum_log (
         // mux out of this loop. Terms are never negative, so the result is the same.
         always @(posedge slot_gclk) begin
           if (in_first_q) begin
-            low_q    <= row_low & {LOW_W{in_incone_q[r]}};
-            high_q   <= row_high & {HIGH_W{in_incone_q[r]}};
+            low_q  <= row_low & {LOW_W{in_incone_q[r]}};
+            high_q <= row_high & {HIGH_W{in_incone_q[r]}};
+          end else begin
+            low_q  <= low_add[LOW_W-1:0];
+            high_q <= high_add[HIGH_W-1:0];
+          end
+        end
+
+        always @(posedge slot_gclk or negedge rst_n) begin
+          if (!rst_n) begin
+            carry_q  <= 1'b0;
+            over_q   <= 1'b0;
+            incone_q <= 1'b0;
+          end else if (in_first_q) begin
             carry_q  <= 1'b0;
             over_q   <= 1'b0;
             incone_q <= in_incone_q[r];
           end else begin
-            low_q    <= low_add[LOW_W-1:0];
-            high_q   <= high_add[HIGH_W-1:0];
             carry_q  <= low_add[LOW_W];
             over_q   <= over_q | high_add[HIGH_W];
             incone_q <= incone_q | in_incone_q[r];
@@ -430,7 +440,14 @@ module avp_accum_log (
       // Alpha, table sum in the same stage as the lookup
       always @(posedge out_gclk) begin
         al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s2 ? AVP_ALPHA_MIN : plog + mlog;
-        al_incone[l]                 <= incone_s2;
+      end
+
+      always @(posedge out_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          al_incone[l] <= 1'b0;
+        end else begin
+          al_incone[l] <= incone_s2;
+        end
       end
     end
   endgenerate
