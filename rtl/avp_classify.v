@@ -76,11 +76,11 @@ module avp_classify (
   output reg [WORDS-1:0] cl_pass;
 
   // VERTEX LATCH PER TAG
-  reg [VZ_W-1:0] cl_vz_table[0:TAGS-1];
+  reg [TAGS*VZ_W-1:0] cl_vz_flat;
 
   always @(posedge clk) begin
     if (vx_valid) begin
-      cl_vz_table[vx_tag] <= {1'b0, vx_bin, {BIN_SHIFT{1'b0}}} - VZ_OFFSET;
+      cl_vz_flat[vx_tag*VZ_W+:VZ_W] <= {1'b0, vx_bin, {BIN_SHIFT{1'b0}}} - VZ_OFFSET;
     end
   end
 
@@ -104,12 +104,19 @@ module avp_classify (
     .gclk   (region_gclk)
   );
 
+  always @(posedge region_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_bypass_q <= 1'b0;
+    end else begin
+      cl_bypass_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
+    end
+  end
+
   always @(posedge region_gclk) begin
-    cl_bypass_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_BYPASS];
     cl_bound_q  <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZB+:BOUNDS*AVP_REC_ZB_W];
     cl_window_q <= cfg_rec_flat[sq_cls_tag*REC_W+AVP_REC_ZWIN+:ZONES*AVP_REC_ZWIN_W];
     cl_nch_q    <= sq_stat_flat[sq_cls_tag*RST_W+AVP_RST_NCH+:AVP_RST_NCH_W];
-    cl_vz_q     <= cl_vz_table[sq_cls_tag];
+    cl_vz_q     <= cl_vz_flat[sq_cls_tag*VZ_W+:VZ_W];
   end
 
   // READ SEQUENCE
