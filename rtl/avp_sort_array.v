@@ -232,7 +232,14 @@ module avp_sort_array (
       sa_arr_key  <= sa_next_key;
       sa_arr_idx  <= sa_next_idx;
       sa_arr_word <= sa_next_word;
-      sa_move     <= sa_take;
+    end
+  end
+
+  always @(posedge sa_arr_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_move <= {(KMAX * SRC) {1'b0}};
+    end else if (sa_busy) begin
+      sa_move <= sa_take;
     end
   end
 
