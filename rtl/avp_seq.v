@@ -257,13 +257,27 @@ module avp_seq (
       sq_drain_tag <= {TAG_W{1'b0}};
       sq_outrd_tag <= {TAG_W{1'b0}};
     end else begin
-      if (cls_hit) sq_cls_tag <= cls_tag;
-      if (bc_hit) sq_bc_tag <= bc_tag;
-      if (acc_hit) sq_acc_tag <= acc_tag;
-      if (alpha_hit) sq_alpha_tag <= alpha_tag;
-      if (sort_hit) sq_sort_tag <= sort_tag;
-      if (drain_hit) sq_drain_tag <= drain_tag;
-      if (outrd_hit) sq_outrd_tag <= outrd_tag;
+      if (cls_hit) begin
+        sq_cls_tag <= cls_tag;
+      end
+      if (bc_hit) begin
+        sq_bc_tag <= bc_tag;
+      end
+      if (acc_hit) begin
+        sq_acc_tag <= acc_tag;
+      end
+      if (alpha_hit) begin
+        sq_alpha_tag <= alpha_tag;
+      end
+      if (sort_hit) begin
+        sq_sort_tag <= sort_tag;
+      end
+      if (drain_hit) begin
+        sq_drain_tag <= drain_tag;
+      end
+      if (outrd_hit) begin
+        sq_outrd_tag <= outrd_tag;
+      end
     end
   end
 
