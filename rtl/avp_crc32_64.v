@@ -53,7 +53,9 @@ module avp_crc32_64 (
       data_masks = {WORD_W * CRC_W{1'b0}};
       for (i = 0; i < WORD_W; i = i + 1) begin
         column = crc_advance({CRC_W{1'b0}}, {{(WORD_W - 1) {1'b0}}, 1'b1} << i);
-        for (b = 0; b < CRC_W; b = b + 1) data_masks[b*WORD_W+i] = column[b];
+        for (b = 0; b < CRC_W; b = b + 1) begin
+          data_masks[b*WORD_W+i] = column[b];
+        end
       end
     end
   endfunction
@@ -67,7 +69,9 @@ module avp_crc32_64 (
       state_masks = {CRC_W * CRC_W{1'b0}};
       for (i = 0; i < CRC_W; i = i + 1) begin
         column = crc_advance({{(CRC_W - 1) {1'b0}}, 1'b1} << i, {WORD_W{1'b0}});
-        for (b = 0; b < CRC_W; b = b + 1) state_masks[b*CRC_W+i] = column[b];
+        for (b = 0; b < CRC_W; b = b + 1) begin
+          state_masks[b*CRC_W+i] = column[b];
+        end
       end
     end
   endfunction
