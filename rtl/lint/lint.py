@@ -80,8 +80,9 @@ def run(name, command, log_dir):
 
 
 def format_check(log_dir):
-    """Every RTL file and checker must be left unchanged by the formatter with the committed flags."""
-    files = sorted((REPO_ROOT / "rtl").glob("*.v")) + sorted(CHECKER_DIR.glob("*.sv"))
+    """Every RTL file, include file and checker must be left unchanged by the formatter with the committed flags."""
+    files = (sorted((REPO_ROOT / "rtl").glob("*.v")) + sorted((REPO_ROOT / INCLUDE).glob("*.vh"))
+             + sorted(CHECKER_DIR.glob("*.sv")))
     unformatted = []
     with open(log_dir / "format.log", "w") as handle:
         for path in files:
