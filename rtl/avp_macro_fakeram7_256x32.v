@@ -1,6 +1,4 @@
 // Simulation model of the PDK one-port RAM macro fakeram7_256x32
-// The module takes the name of the library cell, not of its file.
-/* verilator lint_off DECLFILENAME */
 module fakeram7_256x32 (
   clk,
   ce_in,

@@ -1,6 +1,4 @@
 // Simulation model of the PDK register file macro fakeregfile_128x64
-// The module takes the name of the library cell, not of its file.
-/* verilator lint_off DECLFILENAME */
 module fakeregfile_128x64 (
   rclk,
   ren_in,

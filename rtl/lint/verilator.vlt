@@ -14,6 +14,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*: 'AVP_*'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/avp_config.v" -match "*'apb_pstrb'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/avp_config.v" -match "*'apb_pprot'*"
 
+// PDK MACRO MODELS
+// Each model takes the name of its library cell, which is not the name of its file
+lint_off -rule DECLFILENAME -file "*rtl/avp_macro_fakeram7_256x32.v"
+lint_off -rule DECLFILENAME -file "*rtl/avp_macro_fakeregfile_128x64.v"
+
 // RESET SYNCHRONIZER
 // The synchronizer output is the asynchronous reset of the rest of the block
 lint_off -rule SYNCASYNCNET -file "*rtl/avp_reset_sync.v"
