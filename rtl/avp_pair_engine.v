@@ -213,8 +213,8 @@ module avp_pair_engine (
     end
   end
 
-  // The ten bits below the leading one, zero-filled when q is under 10. A shift instead of an
-  // indexed select keeps the result known for every position.
+  // The FRAC_W bits below the leading one, zero-filled when dr2f_msb is under FRAC_W. A shift
+  // instead of an indexed select keeps the result known for every position.
   localparam integer EXT_W = DR2_W + FRAC_W;
   wire [  EXT_W-1:0] dr2f_ext = {dr2f_s5, {FRAC_W{1'b0}}};
   wire [  EXT_W-1:0] dr2f_shift = dr2f_ext >> dr2f_msb;
