@@ -336,8 +336,9 @@ module avp_vertex (
   end
 
   // OUTPUT ALIGNMENT
-  // The result and the tag hold until the next region reaches stage 7, long
-  // after its valid, so only the valid is delayed.
+  // The result holds until the next region reaches stage 7 and the tag until
+  // the next strobe. Strobes are at least AVP_INTERVAL cycles apart, more
+  // than the strobe to valid latency, so only the valid is delayed.
   reg [OUT_STAGES-1:0] vx_out_v;
 
   always @(posedge clk or negedge rst_n) begin
