@@ -156,6 +156,8 @@ module avp_pair_array (
   wire clk_operand_capture;
   wire clk_operand;
 
+  // The clock gates of the array have no reset of their own. Their enables are low in reset,
+  // and a reset on the latch would put the reset net on every enable path.
   avp_clock_gate u_gate_operand_capture (
     .clk    (clk),
     .rst_n  (1'b1),
@@ -237,8 +239,6 @@ module avp_pair_array (
   endgenerate
 
   // OUTPUT HIGH HALF AND SATURATE
-  // The clock gates of the array have no reset of their own. Their enables are low in reset,
-  // and a reset on the latch would put the reset net on every enable path.
   wire [ROWS*SUM_W-1:0] row_sum_sat;
 
   genvar lane;
