@@ -143,8 +143,9 @@ module avp_bcast_nbr (
     end
   end
 
-  // One clock gate per stage, open only while the stage takes a beat with a placed entry
-  wire stream_load = nb_in_load;
+  // One clock gate per stage. Stage 1 takes its enable from registers, so it opens for every
+  // beat with a marked lane, also one whose lanes all fall past the cap. Stages 2 and 3 open
+  // only for a beat that places an entry.
   wire clk_s1;
   wire clk_s2;
   wire clk_s3;
@@ -152,7 +153,7 @@ module avp_bcast_nbr (
   avp_clock_gate u_gate_s1 (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (stream_load),
+    .en     (nb_in_load),
     .test_en(test_en),
     .gclk   (clk_s1)
   );
