@@ -27,3 +27,19 @@ localparam integer AVP_LATENCY = 180;  // T0 to first output word
 localparam integer AVP_CHG_FIFO = 224;  // charged holding FIFO entries
 localparam integer AVP_OBUF_DEPTH = 128;  // output delay buffer words per lane
 localparam integer AVP_OFIFO_DEPTH = 8;  // elastic output FIFO words per lane
+
+// Widths derived from the sizes
+localparam integer AVP_BIN_IDX_W = $clog2(AVP_BINS);
+localparam integer AVP_GROUP_W = $clog2(AVP_GROUPS);
+localparam integer AVP_BEAT_W = $clog2(AVP_BEATS);  // beat of a group
+localparam integer AVP_CH_BEAT_W = $clog2(AVP_NCH / AVP_COLS);  // charged store read beat
+localparam integer AVP_NE_BEAT_W = $clog2(AVP_NNE / AVP_COLS);  // neutral store read beat
+localparam integer AVP_PAIR_W = $clog2(AVP_ROWS / 2);  // slot pair of a group
+localparam integer AVP_DRAIN_PAIR_W = $clog2(AVP_KMAX / AVP_OUT_LANES);
+localparam integer AVP_LANE_CNT_W = $clog2(AVP_LANES + 1);  // 0..AVP_LANES
+localparam integer AVP_CHG_N_W = $clog2(AVP_COLS + 1);  // charged candidates of one beat
+localparam integer AVP_NBR_N_W = $clog2(AVP_NBR_MAX + 1);
+localparam integer AVP_SLOT_N_W = $clog2(AVP_SLOTS + 1);
+localparam integer AVP_SORT_CNT_W = $clog2(AVP_KMAX + 1);
+localparam integer AVP_PASS_W = $clog2(AVP_NCAND + 1);  // candidates that passed the weight stage
+localparam integer AVP_ENG_INC_W = $clog2(AVP_ROWS * AVP_COLS + 1);  // engine beats of one cycle
