@@ -2,6 +2,9 @@
 
 localparam integer AVP_APB_ADDR_W = 13;
 localparam integer AVP_APB_DATA_W = 32;
+localparam integer AVP_APB_STRB_W = AVP_APB_DATA_W / 8;
+localparam integer AVP_APB_PROT_W = 3;
+localparam integer AVP_LIMIT_W = 16;  // WATCHDOG and BP_LIMIT fields
 
 localparam [12:0] AVP_REG_ID = 13'h000;  // RO
 localparam [12:0] AVP_REG_VERSION = 13'h004;  // RO
@@ -79,3 +82,4 @@ localparam integer AVP_CNT_ARRAY = 17;
 localparam integer AVP_CNT_CRC0 = 18;  // lanes 0 to 5
 localparam integer AVP_CNT_REGNUM0 = 24;  // lanes 0 to 5
 localparam integer AVP_CNT_NUM = 30;
+localparam integer AVP_CNT_IDX_W = $clog2(AVP_CNT_NUM);
