@@ -202,19 +202,17 @@ module avp_pack (
 
   always @(posedge pk_frame_gclk) begin
     if (pk_go_s1) begin
-      pk_frame_slot <= pk_tag_q[SLOT_W-1:0];
-      pk_frame_n <= pk_n;
-      pk_frame_regnum <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
-      pk_frame_pass <= pk_tab_pass[pk_tag_q*PASS_W+:PASS_W];
-      pk_frame_flags <= {
-        pk_bypass,
-        pk_stat[AVP_RST_TIMEOUT],
-        pk_stat[AVP_RST_REGNUM_ERR],
-        pk_stat[AVP_RST_CRC],
-        pk_tab_capped[pk_tag_q],
-        pk_stat[AVP_RST_NE_TRUNC],
-        pk_stat[AVP_RST_CH_TRUNC]
-      };
+      pk_frame_slot                    <= pk_tag_q[SLOT_W-1:0];
+      pk_frame_n                       <= pk_n;
+      pk_frame_regnum                  <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
+      pk_frame_pass                    <= pk_tab_pass[pk_tag_q*PASS_W+:PASS_W];
+      pk_frame_flags[AVP_FLG_CH_TRUNC] <= pk_stat[AVP_RST_CH_TRUNC];
+      pk_frame_flags[AVP_FLG_NE_TRUNC] <= pk_stat[AVP_RST_NE_TRUNC];
+      pk_frame_flags[AVP_FLG_CAPPED]   <= pk_tab_capped[pk_tag_q];
+      pk_frame_flags[AVP_FLG_CRC]      <= pk_stat[AVP_RST_CRC];
+      pk_frame_flags[AVP_FLG_REGNUM]   <= pk_stat[AVP_RST_REGNUM_ERR];
+      pk_frame_flags[AVP_FLG_TIMEOUT]  <= pk_stat[AVP_RST_TIMEOUT];
+      pk_frame_flags[AVP_FLG_BYPASS]   <= pk_bypass;
     end
   end
 
