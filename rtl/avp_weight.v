@@ -41,6 +41,7 @@ module avp_weight (
   `include "avp_word.vh"
   `include "avp_num.vh"
   `include "avp_rec.vh"
+  `include "avp_sched.vh"
 
   parameter integer LANES = AVP_OUT_LANES;
   parameter integer TAGS = AVP_TAGS;
@@ -62,7 +63,7 @@ module avp_weight (
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
   localparam integer BANKS = 2;
-  localparam integer STAGES = 10;  // al_v to wt_v
+  localparam integer STAGES = AVP_SCH_WGT - AVP_SCH_ALPHA;  // al_v to wt_v
   localparam integer MAG_W = DIFF_W - 1;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer MAG_HALF = MAG_W / 2;
