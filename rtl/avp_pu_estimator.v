@@ -24,6 +24,7 @@ module avp_pu_estimator (
   `include "avp_num.vh"
   `include "avp_rec.vh"
   `include "avp_sched.vh"
+  `include "avp_regs.vh"
 
   parameter integer LANES = AVP_OUT_LANES;
   parameter integer ZONES = AVP_ZONES;
@@ -421,23 +422,23 @@ module avp_pu_estimator (
   // Written only at the commit, the last cycle of a fold slot. The gated
   // registers get no clock in reset, so a valid bit on the free-running clock
   // stands for their reset values until the first commit writes every zone.
-  reg     [    ZONES*M_W-1:0] pe_m_q;
-  reg     [    ZONES*Q_W-1:0] pe_q_q;
-  reg     [ZONES*ALPHA_W-1:0] pe_mean_q;
-  reg     [ ZONES*IVAR_W-1:0] pe_ivar_q;
-  reg     [ZONES*ALPHA_W-1:0] pe_prev_mean_q;  // after the fold slot before the last
-  reg     [ ZONES*IVAR_W-1:0] pe_prev_ivar_q;
-  reg                         pe_state_valid;
-  reg     [        TAG_W-1:0] pe_last_tag;  // region of the last fold slot
-  wire                        pe_state_gclk;
-  integer                     zone;
+  reg [ZONES*M_W-1:0] pe_m_q;
+  reg [ZONES*Q_W-1:0] pe_q_q;
+  reg [ZONES*ALPHA_W-1:0] pe_mean_q;
+  reg [ZONES*IVAR_W-1:0] pe_ivar_q;
+  reg [ZONES*ALPHA_W-1:0] pe_prev_mean_q;  // after the fold slot before the last
+  reg [ZONES*IVAR_W-1:0] pe_prev_ivar_q;
+  reg pe_state_valid;
+  reg [TAG_W-1:0] pe_last_tag;  // region of the last fold slot
+  wire pe_state_gclk;
+  integer zone;
 
-  wire    [    ZONES*M_W-1:0] pe_m_eff = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
-  wire    [    ZONES*Q_W-1:0] pe_q_eff = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
-  wire    [ZONES*ALPHA_W-1:0] pe_mean_eff = pe_state_valid ? pe_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire    [ ZONES*IVAR_W-1:0] pe_ivar_eff = pe_state_valid ? pe_ivar_q : {ZONES * IVAR_W{1'b1}};
-  wire    [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire    [ ZONES*IVAR_W-1:0] pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES * IVAR_W{1'b1}};
+  wire [ZONES*M_W-1:0] pe_m_eff = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
+  wire [ZONES*Q_W-1:0] pe_q_eff = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
+  wire [ZONES*ALPHA_W-1:0] pe_mean_eff = pe_state_valid ? pe_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  wire [ZONES*IVAR_W-1:0] pe_ivar_eff = pe_state_valid ? pe_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
+  wire [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  wire [ZONES*IVAR_W-1:0] pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
 
   avp_clock_gate u_gate_state (
     .clk    (clk),
@@ -521,7 +522,7 @@ module avp_pu_estimator (
     end
   end
 
-  assign pe_mean = pe_pub_valid ? pe_pub_mean_q : {ZONES * ALPHA_W{1'b0}};
-  assign pe_ivar = pe_pub_valid ? pe_pub_ivar_q : {ZONES * IVAR_W{1'b1}};
+  assign pe_mean = pe_pub_valid ? pe_pub_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  assign pe_ivar = pe_pub_valid ? pe_pub_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
 
 endmodule
