@@ -10,21 +10,18 @@ localparam integer AVP_PT2_MANT_W = 16;
 localparam integer AVP_PT2_SHIFT_W = 5;
 localparam integer AVP_PT2_W = 21;  // {shift, mant}
 
-// Reciprocal table, 1/dR2f ~= RECIP[frac] * 2^-(msb + 16)
+// Reciprocal table, 1/dR2f ~= RECIP[frac] * 2^-(msb + 16), RECIP[i] = min(round(2^26 / (1024 + i)), 65535)
 localparam integer AVP_RECIP_IDX_W = 10;
 localparam integer AVP_RECIP_W = 16;
-localparam integer AVP_RECIP_ONE_SHIFT = 26;  // RECIP[i] = min(round(2^26 / (1024 + i)), 65535)
 localparam integer AVP_TERM_SHIFT_OFS = 4;  // term = P << (shift - msb + 4), LSB 2^-20
 
 // Sums, LSB 2^-20 of pT^2/dR^2 in hardware units
 localparam integer AVP_SUM_W = 40;
-localparam integer AVP_SUM_FRAC = 20;
 localparam integer AVP_PROD_W = 32;
 
 // Log table and alpha, LSB 2^-10
 localparam integer AVP_LOG_IDX_W = 10;
 localparam integer AVP_ALPHA_W = 16;
-localparam integer AVP_ALPHA_FRAC = 10;
 localparam integer AVP_LOG_MSB_W = 6;  // leading-one position 0..39
 localparam [15:0] AVP_ALPHA_MIN = 16'h8000;  // alpha of a zero sum
 

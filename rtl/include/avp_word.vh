@@ -32,7 +32,6 @@ localparam integer AVP_PHI_HALF = 720;
 localparam integer AVP_PHI_FULL = 1440;
 localparam integer AVP_COARSE = 120;  // coarse bin width in eta and phi
 localparam integer AVP_PHI_BINS = 12;
-localparam integer AVP_ETA_BINS = 35;
 localparam integer AVP_ETA_BIN_W = 6;
 localparam integer AVP_PHI_BIN_W = 4;
 localparam integer AVP_CONE2_MAX = 14400;  // largest cone radius squared
