@@ -29,8 +29,8 @@ module avp_accum_log (
   parameter integer ALPHA_W = AVP_ALPHA_W;
   parameter integer FRAC_W = AVP_LOG_IDX_W;
   parameter integer MSB_W = AVP_LOG_MSB_W;
-  parameter integer GROUP_W = 2;
-  parameter integer PAIR_W = 3;
+  parameter integer GROUP_W = AVP_GROUP_W;
+  parameter integer PAIR_W = AVP_PAIR_W;
 
   localparam integer SLOTS = ROWS * GROUPS;
   localparam integer LOW_W = SUM_W / 2;
