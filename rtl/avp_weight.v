@@ -57,8 +57,8 @@ module avp_weight (
   parameter integer WGT_W = AVP_WGT_W;
   parameter integer ZONES = AVP_ZONES;
   parameter integer ZONE_W = AVP_ZONE_W;
-  parameter integer GROUP_W = 2;
-  parameter integer PAIR_W = 3;
+  parameter integer GROUP_W = AVP_GROUP_W;
+  parameter integer PAIR_W = AVP_PAIR_W;
   parameter integer KIND_W = 2;
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
