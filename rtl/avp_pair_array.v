@@ -43,8 +43,8 @@ module avp_pair_array (
   parameter integer ROWS = AVP_ROWS;
   parameter integer COLS = AVP_COLS;
   parameter integer TAG_W = AVP_TAG_W;
-  parameter integer GROUP_W = 2;
-  parameter integer BEAT_W = 4;
+  parameter integer GROUP_W = AVP_GROUP_W;
+  parameter integer BEAT_W = AVP_BEAT_W;
   parameter integer ETA_W = AVP_ETA_W;
   parameter integer PHI_W = AVP_PHI_W;
   parameter integer EBIN_W = AVP_ETA_BIN_W;
