@@ -73,10 +73,10 @@ module avp_bcast_beat (
   localparam integer PT2_W = AVP_PT2_W;
   localparam integer CONE2_W = AVP_CONE2_W;
   localparam integer NNE_W = AVP_RST_NNE_W;
-  localparam integer GROUP_W = 2;
-  localparam integer BEAT_W = 4;
-  localparam integer NBR_N_W = 7;
-  localparam integer SLOT_N_W = 6;
+  localparam integer GROUP_W = AVP_GROUP_W;
+  localparam integer BEAT_W = AVP_BEAT_W;
+  localparam integer NBR_N_W = AVP_NBR_N_W;
+  localparam integer SLOT_N_W = AVP_SLOT_N_W;
   localparam integer KIND_W = 2;
   localparam integer COL_W = $clog2(COLS);
   localparam integer ROW_SEL_W = $clog2(ROWS);
