@@ -44,7 +44,7 @@ module avp_pack (
   parameter integer OFIFO = AVP_OFIFO_DEPTH;
   parameter integer STAT_W = AVP_RST_W;
   parameter integer REC_W = AVP_REC_W;
-  parameter integer PASS_W = 8;
+  parameter integer PASS_W = AVP_PASS_W;
   parameter integer BP_W = 16;
 
   localparam integer PAIRS = KMAX / 2;
