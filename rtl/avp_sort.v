@@ -41,7 +41,7 @@ module avp_sort (
   parameter integer KEY_W = AVP_PT_W;
   parameter integer IDX_W = AVP_IDX_W;
   parameter integer DATA_W = AVP_DATA_W;
-  parameter integer PASS_W = 8;
+  parameter integer PASS_W = AVP_PASS_W;
   parameter integer WIN_LEN = AVP_SCH_DRAIN - AVP_SCH_SORT_OPEN;
 
   localparam integer INS = CHG_POP + NE_IN;
