@@ -746,9 +746,11 @@ write it.
 
 ASAP7 has no enable flop, so every data register bank sits behind a clock gate
 (``avp_clock_gate``) that opens only when its stage holds a valid item. Valid
-and control bits stay on the free-running clock with their reset. A data
-register therefore keeps an old value in idle cycles, and no logic reads it
-while its valid bit is low. The banks and their enables:
+and control bits stay on the free-running clock with their reset. A control
+bit that travels with gated data (the weight control chain, the fold pipes,
+the slot carry and flags of the accumulator) sits behind the same gate and
+still takes the asynchronous reset. A data register therefore keeps an old
+value in idle cycles, and no logic reads it while its valid bit is low. The banks and their enables:
 
 .. list-table::
    :header-rows: 1
