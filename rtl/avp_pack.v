@@ -44,7 +44,7 @@ module avp_pack (
   parameter integer OFIFO = AVP_OFIFO_DEPTH;
   parameter integer STAT_W = AVP_RST_W;
   parameter integer REC_W = AVP_REC_W;
-  parameter integer PASS_W = 8;
+  parameter integer PASS_W = AVP_PASS_W;
   parameter integer BP_W = 16;
 
   localparam integer PAIRS = KMAX / 2;
@@ -126,8 +126,6 @@ module avp_pack (
   reg  [         STEP_W-1:0] pk_wr_step;
   wire [         ADDR_W-1:0] pk_raddr;
 
-  wire                       pk_unused = &{1'b0, cfg_rec_flat, sq_stat_flat};
-
   // The unit has no scan input, so the clock gates never bypass their enable
   wire                       test_en = 1'b0;
 
@@ -188,6 +186,12 @@ module avp_pack (
   assign pk_bad    = pk_stat[AVP_RST_CRC] | pk_stat[AVP_RST_REGNUM_ERR] | pk_stat[AVP_RST_TIMEOUT];
   assign pk_n      = pk_bad ? {COUNT_W{1'b0}} : ((pk_k < pk_held) ? pk_k[COUNT_W-1:0] : pk_held);
 
+  // Record and status fields that the packer does not read
+  wire pk_unused = &{1'b0,
+                     pk_stat[AVP_RST_NNE+AVP_RST_NNE_W-1:AVP_RST_NCH],
+                     cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_AMODE+:AVP_REC_K-AVP_REC_AMODE],
+                     cfg_rec_flat[pk_tag_q*REC_W+AVP_REC_CONE2+:REC_W-AVP_REC_CONE2]};
+
   avp_clock_gate u_gate_frame (
     .clk    (clk),
     .rst_n  (1'b1),
@@ -198,19 +202,17 @@ module avp_pack (
 
   always @(posedge pk_frame_gclk) begin
     if (pk_go_s1) begin
-      pk_frame_slot <= pk_tag_q[SLOT_W-1:0];
-      pk_frame_n <= pk_n;
-      pk_frame_regnum <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
-      pk_frame_pass <= pk_tab_pass[pk_tag_q*PASS_W+:PASS_W];
-      pk_frame_flags <= {
-        pk_bypass,
-        pk_stat[AVP_RST_TIMEOUT],
-        pk_stat[AVP_RST_REGNUM_ERR],
-        pk_stat[AVP_RST_CRC],
-        pk_tab_capped[pk_tag_q],
-        pk_stat[AVP_RST_NE_TRUNC],
-        pk_stat[AVP_RST_CH_TRUNC]
-      };
+      pk_frame_slot                    <= pk_tag_q[SLOT_W-1:0];
+      pk_frame_n                       <= pk_n;
+      pk_frame_regnum                  <= pk_stat[AVP_RST_REGNUM+:AVP_REGNUM_W];
+      pk_frame_pass                    <= pk_tab_pass[pk_tag_q*PASS_W+:PASS_W];
+      pk_frame_flags[AVP_FLG_CH_TRUNC] <= pk_stat[AVP_RST_CH_TRUNC];
+      pk_frame_flags[AVP_FLG_NE_TRUNC] <= pk_stat[AVP_RST_NE_TRUNC];
+      pk_frame_flags[AVP_FLG_CAPPED]   <= pk_tab_capped[pk_tag_q];
+      pk_frame_flags[AVP_FLG_CRC]      <= pk_stat[AVP_RST_CRC];
+      pk_frame_flags[AVP_FLG_REGNUM]   <= pk_stat[AVP_RST_REGNUM_ERR];
+      pk_frame_flags[AVP_FLG_TIMEOUT]  <= pk_stat[AVP_RST_TIMEOUT];
+      pk_frame_flags[AVP_FLG_BYPASS]   <= pk_bypass;
     end
   end
 
@@ -292,6 +294,7 @@ module avp_pack (
         .ADDR_W(ADDR_W)
       ) u_obuf (
         .clk  (clk),
+        .rst_n(rst_n),
         .we   (pk_dr_lane_v_q[lane]),
         .waddr({pk_dr_slot_q, pk_dr_pair_q}),
         .wdata({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word_q}),

@@ -43,8 +43,8 @@ module avp_pair_array (
   parameter integer ROWS = AVP_ROWS;
   parameter integer COLS = AVP_COLS;
   parameter integer TAG_W = AVP_TAG_W;
-  parameter integer GROUP_W = 2;
-  parameter integer BEAT_W = 4;
+  parameter integer GROUP_W = AVP_GROUP_W;
+  parameter integer BEAT_W = AVP_BEAT_W;
   parameter integer ETA_W = AVP_ETA_W;
   parameter integer PHI_W = AVP_PHI_W;
   parameter integer EBIN_W = AVP_ETA_BIN_W;
@@ -156,6 +156,8 @@ module avp_pair_array (
   wire clk_operand_capture;
   wire clk_operand;
 
+  // The clock gates of the array have no reset of their own. Their enables are low in reset,
+  // and a reset on the latch would put the reset net on every enable path.
   avp_clock_gate u_gate_operand_capture (
     .clk    (clk),
     .rst_n  (1'b1),
@@ -237,8 +239,6 @@ module avp_pair_array (
   endgenerate
 
   // OUTPUT HIGH HALF AND SATURATE
-  // The clock gates of the array have no reset of their own. Their enables are low in reset,
-  // and a reset on the latch would put the reset net on every enable path.
   wire [ROWS*SUM_W-1:0] row_sum_sat;
 
   genvar lane;

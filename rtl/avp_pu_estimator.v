@@ -24,6 +24,7 @@ module avp_pu_estimator (
   `include "avp_num.vh"
   `include "avp_rec.vh"
   `include "avp_sched.vh"
+  `include "avp_regs.vh"
 
   parameter integer LANES = AVP_OUT_LANES;
   parameter integer ZONES = AVP_ZONES;
@@ -256,19 +257,28 @@ module avp_pu_estimator (
           end
         end
 
+        always @(posedge set_gclk or negedge rst_n) begin
+          if (!rst_n) begin
+            cnt_q    <= {N_W{1'b0}};
+            tcarry_q <= {T_CARRY_W{1'b0}};
+          end else if (clear) begin
+            cnt_q    <= {N_W{1'b0}};
+            tcarry_q <= {T_CARRY_W{1'b0}};
+          end else begin
+            cnt_q    <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
+            tcarry_q <= tsum_lo_next[T_LO+:T_CARRY_W];
+          end
+        end
+
         always @(posedge set_gclk) begin
           if (clear) begin
-            cnt_q     <= {N_W{1'b0}};
             ssum_q    <= {S_W{1'b0}};
             tsum_lo_q <= {T_LO{1'b0}};
             tsum_hi_q <= {T_HI{1'b0}};
-            tcarry_q  <= {T_CARRY_W{1'b0}};
           end else begin
-            cnt_q     <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
             ssum_q    <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
             tsum_lo_q <= tsum_lo_next[T_LO-1:0];
             tsum_hi_q <= tsum_hi_next;
-            tcarry_q  <= tsum_lo_next[T_LO+:T_CARRY_W];
           end
         end
 
@@ -412,23 +422,23 @@ module avp_pu_estimator (
   // Written only at the commit, the last cycle of a fold slot. The gated
   // registers get no clock in reset, so a valid bit on the free-running clock
   // stands for their reset values until the first commit writes every zone.
-  reg     [    ZONES*M_W-1:0] pe_m_q;
-  reg     [    ZONES*Q_W-1:0] pe_q_q;
-  reg     [ZONES*ALPHA_W-1:0] pe_mean_q;
-  reg     [ ZONES*IVAR_W-1:0] pe_ivar_q;
-  reg     [ZONES*ALPHA_W-1:0] pe_prev_mean_q;  // after the fold slot before the last
-  reg     [ ZONES*IVAR_W-1:0] pe_prev_ivar_q;
-  reg                         pe_state_valid;
-  reg     [        TAG_W-1:0] pe_last_tag;  // region of the last fold slot
-  wire                        pe_state_gclk;
-  integer                     zone;
+  reg [ZONES*M_W-1:0] pe_m_q;
+  reg [ZONES*Q_W-1:0] pe_q_q;
+  reg [ZONES*ALPHA_W-1:0] pe_mean_q;
+  reg [ZONES*IVAR_W-1:0] pe_ivar_q;
+  reg [ZONES*ALPHA_W-1:0] pe_prev_mean_q;  // after the fold slot before the last
+  reg [ZONES*IVAR_W-1:0] pe_prev_ivar_q;
+  reg pe_state_valid;
+  reg [TAG_W-1:0] pe_last_tag;  // region of the last fold slot
+  wire pe_state_gclk;
+  integer zone;
 
-  wire    [    ZONES*M_W-1:0] pe_m_eff = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
-  wire    [    ZONES*Q_W-1:0] pe_q_eff = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
-  wire    [ZONES*ALPHA_W-1:0] pe_mean_eff = pe_state_valid ? pe_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire    [ ZONES*IVAR_W-1:0] pe_ivar_eff = pe_state_valid ? pe_ivar_q : {ZONES * IVAR_W{1'b1}};
-  wire    [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES * ALPHA_W{1'b0}};
-  wire    [ ZONES*IVAR_W-1:0] pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES * IVAR_W{1'b1}};
+  wire [ZONES*M_W-1:0] pe_m_eff = pe_state_valid ? pe_m_q : {ZONES * M_W{1'b0}};
+  wire [ZONES*Q_W-1:0] pe_q_eff = pe_state_valid ? pe_q_q : {ZONES * Q_W{1'b0}};
+  wire [ZONES*ALPHA_W-1:0] pe_mean_eff = pe_state_valid ? pe_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  wire [ZONES*IVAR_W-1:0] pe_ivar_eff = pe_state_valid ? pe_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
+  wire [ZONES*ALPHA_W-1:0] pe_prev_mean_eff = pe_state_valid ? pe_prev_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  wire [ZONES*IVAR_W-1:0] pe_prev_ivar_eff = pe_state_valid ? pe_prev_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
 
   avp_clock_gate u_gate_state (
     .clk    (clk),
@@ -512,7 +522,7 @@ module avp_pu_estimator (
     end
   end
 
-  assign pe_mean = pe_pub_valid ? pe_pub_mean_q : {ZONES * ALPHA_W{1'b0}};
-  assign pe_ivar = pe_pub_valid ? pe_pub_ivar_q : {ZONES * IVAR_W{1'b1}};
+  assign pe_mean = pe_pub_valid ? pe_pub_mean_q : {ZONES{AVP_RST_PU_RMEAN[ALPHA_W-1:0]}};
+  assign pe_ivar = pe_pub_valid ? pe_pub_ivar_q : {ZONES{AVP_RST_PU_RIVAR[IVAR_W-1:0]}};
 
 endmodule

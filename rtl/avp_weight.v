@@ -41,6 +41,7 @@ module avp_weight (
   `include "avp_word.vh"
   `include "avp_num.vh"
   `include "avp_rec.vh"
+  `include "avp_sched.vh"
 
   parameter integer LANES = AVP_OUT_LANES;
   parameter integer TAGS = AVP_TAGS;
@@ -56,13 +57,13 @@ module avp_weight (
   parameter integer WGT_W = AVP_WGT_W;
   parameter integer ZONES = AVP_ZONES;
   parameter integer ZONE_W = AVP_ZONE_W;
-  parameter integer GROUP_W = 2;
-  parameter integer PAIR_W = 3;
+  parameter integer GROUP_W = AVP_GROUP_W;
+  parameter integer PAIR_W = AVP_PAIR_W;
   parameter integer KIND_W = 2;
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
   localparam integer BANKS = 2;
-  localparam integer STAGES = 10;  // al_v to wt_v
+  localparam integer STAGES = AVP_SCH_WGT - AVP_SCH_ALPHA;  // al_v to wt_v
   localparam integer MAG_W = DIFF_W - 1;
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer MAG_HALF = MAG_W / 2;
@@ -210,8 +211,12 @@ module avp_weight (
     for (k = 1; k < STAGES; k = k + 1) begin : g_ctl
       reg [CTL_W-1:0] ctl_q;
 
-      always @(posedge wt_stage_gclk[k]) begin
-        ctl_q <= wt_ctl_chain[(k-1)*CTL_W+:CTL_W];
+      always @(posedge wt_stage_gclk[k] or negedge rst_n) begin
+        if (!rst_n) begin
+          ctl_q <= {CTL_W{1'b0}};
+        end else begin
+          ctl_q <= wt_ctl_chain[(k-1)*CTL_W+:CTL_W];
+        end
       end
 
       assign wt_ctl_chain[k*CTL_W+:CTL_W] = ctl_q;
@@ -228,8 +233,12 @@ module avp_weight (
 
   wire wt_unused_bank = &{1'b0, wt_ctl_chain[9*CTL_W+CTL_BANK]};
 
-  always @(posedge wt_stage_gclk[STAGES]) begin
-    wt_tag <= wt_tag_s9;
+  always @(posedge wt_stage_gclk[STAGES] or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_tag <= {TAG_W{1'b0}};
+    end else begin
+      wt_tag <= wt_tag_s9;
+    end
   end
 
   assign wt_pe_v   = wt_v_pipe[1];
@@ -286,6 +295,7 @@ module avp_weight (
           .ADDR_W(CDF_W)
         ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en),
           .we   (ram_we),
           .addr (ram_addr),
