@@ -245,10 +245,15 @@ module avp_lane_rx (
     case (state)
       ST_DISCARD: if (discard_last) state_next = ST_IDLE;
       ST_IDLE: begin
-        if (deliver) state_next = ST_DONE;
-        else if (hold) state_next = ST_HOLD;
-        else if (header) state_next = ST_BODY;
-        else if (stale_header) state_next = ST_DISCARD;
+        if (deliver) begin
+          state_next = ST_DONE;
+        end else if (hold) begin
+          state_next = ST_HOLD;
+        end else if (header) begin
+          state_next = ST_BODY;
+        end else if (stale_header) begin
+          state_next = ST_DISCARD;
+        end
       end
       ST_BODY:    if (trailer) state_next = ST_DONE;
       default:    state_next = state;
@@ -258,8 +263,11 @@ module avp_lane_rx (
     // loses that frame when the watchdog closes the region. Such a lane is
     // enabled and not done, so the region cannot complete and the watchdog
     // term alone decides.
-    if (ln_region_end && (state_next == ST_DONE || state_next == ST_HOLD)) state_next = ST_IDLE;
-    else if (ln_watchdog_close && state_next == ST_BODY) state_next = ST_DISCARD;
+    if (ln_region_end && (state_next == ST_DONE || state_next == ST_HOLD)) begin
+      state_next = ST_IDLE;
+    end else if (ln_watchdog_close && state_next == ST_BODY) begin
+      state_next = ST_DISCARD;
+    end
   end
 
   // LATENESS
@@ -276,10 +284,15 @@ module avp_lane_rx (
 
   always @(*) begin
     late_step = (late_q == LATE_MAX) ? LATE_MAX : late_q + 1'b1;
-    if (state == ST_DISABLED) late_next = {LATE_W{1'b0}};
-    else if (ln_first) late_next = {{(LATE_W - 1) {1'b0}}, late_close};
-    else if (late_close) late_next = late_step;
-    else late_next = late_q;
+    if (state == ST_DISABLED) begin
+      late_next = {LATE_W{1'b0}};
+    end else if (ln_first) begin
+      late_next = {{(LATE_W - 1) {1'b0}}, late_close};
+    end else if (late_close) begin
+      late_next = late_step;
+    end else begin
+      late_next = late_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin

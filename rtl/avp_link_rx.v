@@ -255,7 +255,9 @@ module avp_link_rx (
         wd_hit_q     <= ({1'b0, wd_limit_in} <= WD_AHEAD);
       end else begin
         // The region will have been open wd_count_q + 2 cycles next cycle
-        if (wd_count_q != {WD_W{1'b1}}) wd_count_q <= wd_count_q + 1'b1;
+        if (wd_count_q != {WD_W{1'b1}}) begin
+          wd_count_q <= wd_count_q + 1'b1;
+        end
         wd_hit_q <= wd_hit_q || ({1'b0, wd_count_q} + WD_AHEAD >= {1'b0, wd_limit_q});
       end
     end
@@ -359,7 +361,9 @@ module avp_link_rx (
     for (p = 0; p < LANES; p = p + 1) begin
       tied[p] = clean[p];
       for (q = 0; q < LANES; q = q + 1) begin
-        if (clean[q] && |(votes[q*LANES+:LANES] & ~votes[p*LANES+:LANES])) tied[p] = 1'b0;
+        if (clean[q] && |(votes[q*LANES+:LANES] & ~votes[p*LANES+:LANES])) begin
+          tied[p] = 1'b0;
+        end
       end
     end
   end
@@ -376,12 +380,16 @@ module avp_link_rx (
     for (p = 0; p < LANES; p = p + 1) begin
       top[p] = tied_q[p];
       for (q = 0; q < LANES; q = q + 1) begin
-        if (tied_q[q] && ahead_q[p*LANES+q]) top[p] = 1'b0;
+        if (tied_q[q] && ahead_q[p*LANES+q]) begin
+          top[p] = 1'b0;
+        end
       end
     end
 
     pick = top & ~(top - ONE_LANE);
-    if (top == {LANES{1'b0}}) pick = tied_q & ~(tied_q - ONE_LANE);
+    if (top == {LANES{1'b0}}) begin
+      pick = tied_q & ~(tied_q - ONE_LANE);
+    end
   end
 
   // REGION NUMBER
@@ -425,9 +433,13 @@ module avp_link_rx (
 
     option_pick                                 = {OPTIONS{1'b0}};
     if (end_s1) begin
-      if (keep_exp) option_pick[OPTION_EXP] = 1'b1;
-      else if (pick == {LANES{1'b0}}) option_pick[OPTION_ZERO] = 1'b1;
-      else option_pick[LANES-1:0] = pick;
+      if (keep_exp) begin
+        option_pick[OPTION_EXP] = 1'b1;
+      end else if (pick == {LANES{1'b0}}) begin
+        option_pick[OPTION_ZERO] = 1'b1;
+      end else begin
+        option_pick[LANES-1:0] = pick;
+      end
     end
 
     next_num  = {REGNUM_W{1'b0}};
@@ -446,10 +458,14 @@ module avp_link_rx (
     known       = frame_clean | frame_crc_err | frame_held;
     known_first = known & ~(known - ONE_LANE);
     seen_first  = hdr_seen & ~(hdr_seen - ONE_LANE);
-    if (known == {LANES{1'b0}}) known_first = seen_first;
+    if (known == {LANES{1'b0}}) begin
+      known_first = seen_first;
+    end
     known_num = {REGNUM_W{1'b0}};
     for (r = 0; r < LANES; r = r + 1) begin
-      if (known_first[r]) known_num = known_num | hdr_num[r*REGNUM_W+:REGNUM_W];
+      if (known_first[r]) begin
+        known_num = known_num | hdr_num[r*REGNUM_W+:REGNUM_W];
+      end
     end
 
     for (r = 0; r < LANES; r = r + 1) begin
