@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 86
+cover: mode cover
+cover: depth 84
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+bmc: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=80
+cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=77
+cutpoint w:*crc_match
+prep -top avp_rx_progress_fv
+
+[files]
+include ../../rtl/include
+avp_clock_gate_fv.v avp_clock_gate_fv.v
+avp_axis_buf.v ../../rtl/avp_axis_buf.v
+avp_crc32_64.v ../../rtl/avp_crc32_64.v
+avp_lane_rx.v ../../rtl/avp_lane_rx.v
+avp_link_rx.v ../../rtl/avp_link_rx.v
+avp_rx_progress_fv.sv avp_rx_progress_fv.sv
