@@ -1,9 +1,8 @@
-// Running CRC-32 of one lane, 64 bits per word in two stages
+// Running CRC-32 of one lane, 64 bits per word
 module avp_crc32_64 (
   clk,
   rst_n,
   crc_in_valid,
-  crc_in_load,
   crc_in_first,
   crc_in_data,
   crc_value
@@ -18,7 +17,6 @@ module avp_crc32_64 (
   input wire clk;
   input wire rst_n;
   input wire crc_in_valid;  // word enters the CRC this cycle
-  input wire crc_in_load;  // word present, a superset of crc_in_valid
   input wire crc_in_first;  // word starts a new frame
   input wire [WORD_W-1:0] crc_in_data;
   output wire [CRC_W-1:0] crc_value;  // over every word before this cycle, final XOR applied
@@ -80,67 +78,32 @@ module avp_crc32_64 (
   localparam [CRC_W*CRC_W-1:0] STATE_MASK = state_masks(0);
   localparam [CRC_W-1:0] INIT_TERM = crc_advance(AVP_CRC_INIT, {WORD_W{1'b0}});
 
-  // INPUT WORD STAGE
-  // The word is registered before the data term to keep the XOR tree off the
-  // input ports. The tree then feeds the trailer compare of the next cycle,
-  // which starts from registers.
-  reg               data_valid_s1;
-  reg               data_first_s1;
-  reg  [WORD_W-1:0] data_word_s1;
-  wire              word_gclk;
-  wire              state_gclk;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_valid_s1 <= 1'b0;
-      data_first_s1 <= 1'b0;
-    end else begin
-      data_valid_s1 <= crc_in_valid;
-      data_first_s1 <= crc_in_first;
-    end
-  end
-
-  // The word is gated on every word present, from a register in front of the
-  // receiver, so that the enable settles early and stays off the accept
-  // strobe. The register does not test the enable again, to keep 64 loads off
-  // the enable. It is only used when data_valid_s1 is set. The lane holds the
-  // enable low in reset, so the gate has no reset of its own.
-  avp_clock_gate u_gate_word (
-    .clk    (clk),
-    .rst_n  (1'b1),
-    .en     (crc_in_load),
-    .test_en(1'b0),
-    .gclk   (word_gclk)
-  );
-
-  always @(posedge word_gclk) begin
-    data_word_s1 <= crc_in_data;
-  end
-
   // DATA AND STATE TERMS
+  // The word comes from the lane's input buffer register, so the data term is
+  // formed in the cycle the word is taken, and the trailer compare of a later
+  // cycle starts from the state register alone.
   reg  [CRC_W-1:0] crc_state_q;
   wire [CRC_W-1:0] data_term;
   wire [CRC_W-1:0] state_advance;
   wire [CRC_W-1:0] state_term;
-  wire [CRC_W-1:0] crc_current;
+  wire             state_gclk;
 
   genvar b;
   generate
     for (b = 0; b < CRC_W; b = b + 1) begin : g_term
-      assign data_term[b]     = ^(data_word_s1 & DATA_MASK[b*WORD_W+:WORD_W]);
+      assign data_term[b]     = ^(crc_in_data & DATA_MASK[b*WORD_W+:WORD_W]);
       assign state_advance[b] = ^(crc_state_q & STATE_MASK[b*CRC_W+:CRC_W]);
     end
   endgenerate
 
   // STATE LOOP
-  assign state_term  = data_first_s1 ? INIT_TERM : state_advance;
-  assign crc_current = data_valid_s1 ? (state_term ^ data_term) : crc_state_q;
+  assign state_term = crc_in_first ? INIT_TERM : state_advance;
 
-  // State clock gate, without a reset because data_valid_s1 is low in reset
+  // State clock gate, without a reset because crc_in_valid is low in reset
   avp_clock_gate u_gate_state (
     .clk    (clk),
     .rst_n  (1'b1),
-    .en     (data_valid_s1),
+    .en     (crc_in_valid),
     .test_en(1'b0),
     .gclk   (state_gclk)
   );
@@ -148,11 +111,11 @@ module avp_crc32_64 (
   always @(posedge state_gclk or negedge rst_n) begin
     if (!rst_n) begin
       crc_state_q <= AVP_CRC_INIT;
-    end else if (data_valid_s1) begin
-      crc_state_q <= crc_current;
+    end else if (crc_in_valid) begin
+      crc_state_q <= state_term ^ data_term;
     end
   end
 
-  assign crc_value = crc_current ^ AVP_CRC_XOROUT;
+  assign crc_value = crc_state_q ^ AVP_CRC_XOROUT;
 
 endmodule

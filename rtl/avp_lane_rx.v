@@ -207,7 +207,6 @@ module avp_lane_rx (
     .clk         (clk),
     .rst_n       (rst_n),
     .crc_in_valid(header || candidate),
-    .crc_in_load (ln_tvalid && running_q),
     .crc_in_first(header),
     .crc_in_data (ln_tdata),
     .crc_value   (crc_value)

@@ -128,9 +128,10 @@ module avp_link_rx (
   reg  [        REGNUM_W-1:0] exp_q;  // R + 1
   reg  [        REGNUM_W-1:0] hold_q;  // R + 2
   wire                        ref_valid;
-  wire [        REGNUM_W-1:0] ref_num;
-  wire [        REGNUM_W-1:0] exp_num;
-  wire [        REGNUM_W-1:0] hold_num;
+  reg  [  LANES*REGNUM_W-1:0] lane_ref_num;
+  reg  [  LANES*REGNUM_W-1:0] lane_exp_num;
+  reg  [  LANES*REGNUM_W-1:0] lane_hold_num;
+  reg  [   LANES*OPTIONS-1:0] lane_options;
   reg  [OPTIONS*REGNUM_W-1:0] option_num;
   reg  [         OPTIONS-1:0] option_pick;
 
@@ -166,15 +167,15 @@ module avp_link_rx (
         .ln_enable        (cfg_lane_mask[lane]),
         .ln_trailer_ok    (interval_ok_q),
         .ln_ref_valid     (ref_valid),
-        .ln_ref_num       (ref_num),
-        .ln_exp_num       (exp_num),
-        .ln_hold_num      (hold_num),
+        .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hold_num      (lane_hold_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_settled_valid (ref_valid_q),
         .ln_settled_num   (ref_q),
         .ln_settled_exp   (exp_q),
         .ln_settled_hold  (hold_q),
         .ln_option_num    (option_num),
-        .ln_option_pick   (option_pick),
+        .ln_option_pick   (lane_options[lane*OPTIONS+:OPTIONS]),
         .ln_region_end    (region_end),
         .ln_region_end_s1 (end_s1),
         .ln_watchdog_close(watchdog_close),
@@ -286,13 +287,9 @@ module avp_link_rx (
 
   // HEADER RELATIONS
   // From the number registers, which hold the numbers of a region's frames
-  // through the cycle after its T0. The ahead relation is read in that cycle
-  // among tied lanes only. Their frames passed the CRC by T0, so their headers
-  // were taken before T0 and the relation registered in the T0 cycle still
-  // holds for them.
+  // through the cycle after its T0
   reg     [LANES*LANES-1:0] same;  // bit i*LANES+j: lanes i and j carry one number
   reg     [LANES*LANES-1:0] ahead;  // bit i*LANES+j: the number of lane j is ahead of lane i
-  reg     [LANES*LANES-1:0] ahead_q;
   reg     [   REGNUM_W-1:0] step;
   integer                   i;
   integer                   j;
@@ -304,14 +301,6 @@ module avp_link_rx (
         same[i*LANES+j]  = (step == {REGNUM_W{1'b0}});
         ahead[i*LANES+j] = (step != {REGNUM_W{1'b0}}) && !step[REGNUM_W-1];
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead_q <= {(LANES * LANES) {1'b0}};
-    end else begin
-      ahead_q <= ahead;
     end
   end
 
@@ -347,7 +336,6 @@ module avp_link_rx (
 
   reg     [LANES*LANES-1:0] votes;
   reg     [      LANES-1:0] tied;
-  reg     [      LANES-1:0] tied_q;
   reg     [      LANES-1:0] top;
   reg     [      LANES-1:0] pick;
   integer                   p;
@@ -368,19 +356,18 @@ module avp_link_rx (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tied_q <= {LANES{1'b0}};
-    end else if (region_end) begin
-      tied_q <= tied;
-    end
-  end
+  // The tie rule runs in the T0 cycle too, and the pick is registered, so
+  // that the cycle after T0 starts from it. Tied lanes passed the CRC, so
+  // their headers were taken before T0 and their relations hold. Each lane
+  // has its own kept copy of the pick, to keep the fan-out into the lane
+  // judgements off the pick.
+  reg     [      LANES-1:0] pick_q;
 
   always @(*) begin
     for (p = 0; p < LANES; p = p + 1) begin
-      top[p] = tied_q[p];
+      top[p] = tied[p];
       for (q = 0; q < LANES; q = q + 1) begin
-        if (tied_q[q] && ahead_q[p*LANES+q]) begin
+        if (tied[q] && ahead[p*LANES+q]) begin
           top[p] = 1'b0;
         end
       end
@@ -388,7 +375,15 @@ module avp_link_rx (
 
     pick = top & ~(top - ONE_LANE);
     if (top == {LANES{1'b0}}) begin
-      pick = tied_q & ~(tied_q - ONE_LANE);
+      pick = tied & ~(tied - ONE_LANE);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q <= {LANES{1'b0}};
+    end else if (region_end) begin
+      pick_q <= pick;
     end
   end
 
@@ -435,10 +430,10 @@ module avp_link_rx (
     if (end_s1) begin
       if (keep_exp) begin
         option_pick[OPTION_EXP] = 1'b1;
-      end else if (pick == {LANES{1'b0}}) begin
+      end else if (pick_q == {LANES{1'b0}}) begin
         option_pick[OPTION_ZERO] = 1'b1;
       end else begin
-        option_pick[LANES-1:0] = pick;
+        option_pick[LANES-1:0] = pick_q;
       end
     end
 
@@ -469,7 +464,7 @@ module avp_link_rx (
     end
 
     for (r = 0; r < LANES; r = r + 1) begin
-      mismatch[r] = frame_clean[r] && !(any_exp ? hdr_exp[r] : |(pick & same[r*LANES+:LANES]));
+      mismatch[r] = frame_clean[r] && !(any_exp ? hdr_exp[r] : |(pick_q & same[r*LANES+:LANES]));
     end
   end
 
@@ -488,11 +483,61 @@ module avp_link_rx (
     end
   end
 
-  // The options are all clear outside the cycle after T0
   assign ref_valid = end_s1 ? next_valid : ref_valid_q;
-  assign ref_num   = next_num | (ref_q & {REGNUM_W{!end_s1}});
-  assign exp_num   = next_exp | (exp_q & {REGNUM_W{!end_s1}});
-  assign hold_num  = next_hold | (hold_q & {REGNUM_W{!end_s1}});
+
+  // LANE REFERENCES
+  // Each lane selects R, R + 1 and R + 2 from the options with its own copy of
+  // the pick. The options are all clear outside the cycle after T0.
+  genvar copy;
+  generate
+    for (copy = 0; copy < LANES; copy = copy + 1) begin : g_pick
+      (* keep *) reg [LANES-1:0] pick_copy_q;
+      reg     [ OPTIONS-1:0] options;
+      reg     [REGNUM_W-1:0] ref_sel;
+      reg     [REGNUM_W-1:0] exp_sel;
+      reg     [REGNUM_W-1:0] hold_sel;
+      integer                option;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pick_copy_q <= {LANES{1'b0}};
+        end else if (region_end) begin
+          pick_copy_q <= pick;
+        end
+      end
+
+      always @(*) begin
+        options = {OPTIONS{1'b0}};
+        if (end_s1) begin
+          if (keep_exp) begin
+            options[OPTION_EXP] = 1'b1;
+          end else if (pick_copy_q == {LANES{1'b0}}) begin
+            options[OPTION_ZERO] = 1'b1;
+          end else begin
+            options[LANES-1:0] = pick_copy_q;
+          end
+        end
+
+        ref_sel  = ref_q & {REGNUM_W{!end_s1}};
+        exp_sel  = exp_q & {REGNUM_W{!end_s1}};
+        hold_sel = hold_q & {REGNUM_W{!end_s1}};
+        for (option = 0; option < OPTIONS; option = option + 1) begin
+          if (options[option]) begin
+            ref_sel  = ref_sel | option_num[option*REGNUM_W+:REGNUM_W];
+            exp_sel  = exp_sel | option_exp[option*REGNUM_W+:REGNUM_W];
+            hold_sel = hold_sel | option_hold[option*REGNUM_W+:REGNUM_W];
+          end
+        end
+      end
+
+      always @(*) begin
+        lane_options[copy*OPTIONS+:OPTIONS]   = options;
+        lane_ref_num[copy*REGNUM_W+:REGNUM_W]  = ref_sel;
+        lane_exp_num[copy*REGNUM_W+:REGNUM_W]  = exp_sel;
+        lane_hold_num[copy*REGNUM_W+:REGNUM_W] = hold_sel;
+      end
+    end
+  endgenerate
 
   // REGION FLAGS
   reg             end_timeout_q;

@@ -360,9 +360,11 @@ module avp_link_rx_fv #(
       assert (dut.exp_q == dut.ref_q + 8'd1);
       assert (dut.hold_q == dut.ref_q + 8'd2);
       if (dut.end_s1) begin
-        assert ((dut.tied_q & ~dut.frame_clean) == '0);
-        assert ((dut.tied_q != '0) == (dut.frame_clean != '0));
+        assert ((dut.pick_q & ~dut.frame_clean) == '0);
+        assert ((dut.pick_q != '0) == (dut.frame_clean != '0));
       end
+      assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
+      assert (dut.g_pick[1].pick_copy_q == dut.pick_q);
       for (int lane = 0; lane < LANES; lane++) begin
         assert (lane_state[lane*3+:3] <= 3'd5);
         assert (lane_running[lane] == settled);
