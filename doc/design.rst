@@ -479,7 +479,9 @@ In the cycle after T0, R is one of several options: the number register of
 each lane, E, or zero when the vote left no lane to pick. The options come
 from registers, so every lane forms R - m for each of them and selects its
 window with the one-hot pick, and the subtract is not in series with the
-pick. The watchdog term reaches the lateness count and the loss of a frame in
+pick. The pick itself is registered at T0, and each lane selects R, R + 1 and
+R + 2 with its own kept copy of it, so the fan-out into six judgements does
+not load one register. The watchdog term reaches the lateness count and the loss of a frame in
 flight without the completion of the other lanes, because a lane that is
 enabled and not done keeps the region from completing.
 
@@ -494,10 +496,11 @@ Region number stages
    * - T0
      - Each clean frame (its trailer may arrive in this cycle) votes for the
        lanes that carry its number. The votes of a lane are a thermometer from
-       a sorting network of AND and OR pairs. The lanes whose number has the
-       most votes are registered (``tied_q``).
+       a sorting network of AND and OR pairs. Among the lanes whose number has
+       the most votes, the tie rule picks one, and the pick is registered
+       (``pick_q`` and a copy per lane).
    * - T0 + 1
-     - The tie rule picks one tied lane, and R, R + 1 and R + 2 are selected
+     - R, R + 1 and R + 2 are selected with the pick
        from the header number registers (or from R + 1 when a clean frame
        carries it, or when no frame is clean). The region number, bit 36 and
        the number error lanes are registered. The headers of the next region
@@ -511,11 +514,11 @@ No header waits for R, so the first header of the next region is taken at
 T0 + 1. The relations between header numbers (equal, ahead) come
 from the number registers, which hold the numbers of the closed region through
 T0 + 1. A frame whose header was taken in the cycle before its trailer is
-therefore covered too. The ahead relation is registered in every cycle
-(``ahead_q``) and read at T0 + 1 among tied lanes only. A tied lane delivered
-a clean frame, so its header was taken before T0 and its number register does
-not change at the T0 edge. One-word frames and held headers, which can load
-the number register at T0, never pass the CRC and are never tied.
+therefore covered too. The tie rule reads the ahead relation in the T0
+cycle among tied lanes only. A tied lane delivered a clean frame, so its
+header was taken before T0 and its number register does not change at the T0
+edge. One-word frames and held headers, which can load the number register at
+T0, never pass the CRC and are never tied.
 
 .. list-table::
    :header-rows: 1
@@ -529,12 +532,9 @@ the number register at T0, never pass the CRC and are never tied.
    * - ``exp_q``, ``hold_q``
      - 8 each
      - R + 1 (E) and R + 2, the number of a header one ahead
-   * - ``tied_q``
-     - 6
-     - Lanes whose clean number got the most votes, loaded at T0
-   * - ``ahead_q``
-     - 36
-     - Bit i * 6 + j: the number of lane j is ahead of the number of lane i
+   * - ``pick_q``, ``pick_copy_q`` per lane
+     - 6 each
+     - The tied lane that gives R, one-hot, loaded at T0
    * - ``late_q`` per lane
      - 7
      - Lateness count m, saturating at 126
@@ -546,9 +546,11 @@ the number register at T0, never pass the CRC and are never tied.
      - The lane holds a header in this region, and its last header number was
        R + 1
 
-The clock gates of the lane input word, the CRC word and state and the store
-operands take enables that are low in reset, so they have no reset of their
-own.
+The CRC of a lane folds each word into its state register in the cycle the
+word is taken, from the input buffer register, so the trailer compare starts
+from the state register. The clock gates of the lane input word, the CRC state
+and the store operands take enables that are low in reset, so they have no
+reset of their own.
 
 Vertex finder
 -------------
@@ -838,8 +840,8 @@ value in idle cycles, and no logic reads it while its valid bit is low. The bank
      - Head word on a push or a held skid word, skid word on an input while
        armed, each output FIFO entry on its write
    * - ``avp_link_rx``
-     - Candidate and CRC input words of each lane on the buffer's valid, CRC
-       state on its stage valid, store address and data and histogram bin
+     - Candidate input word of each lane on the buffer's valid, CRC state on
+       a taken header or candidate, store address and data and histogram bin
        and increment on the candidate valid
    * - ``avp_vertex``
      - Each group of 16 histogram bins on a write to that group, with one
