@@ -890,13 +890,14 @@ value in idle cycles, and no logic reads it while its valid bit is low. The bank
      - Strobe tags on their strobe, the status staging and table on the
        status valid
    * - ``avp_monitor``
-     - Each counter on its event or clear, the status, occupancy and engine
-       count stages on their valids
+     - Each counter on its event or clear, the status stage on
+       ``rx_stat_valid``, the broadcast stage and LAST_OCC on ``bc_info_v``,
+       pending drop sums on the status stage or a drop, each occupancy tag on
+       its status; the 8-bit engine increment runs on the free clock
 
 In most units a gate whose enable is held low by reset registers has its own
 reset input tied off, so that no path runs from the reset net into the latch.
-The gates of the monitor, sorter, estimator, weight unit and receiver lanes
-still take the reset.
+The gates of the sorter, the estimator and the weight unit still take the reset.
 
 Weight unit
 -----------
