@@ -120,14 +120,14 @@ requirements' figures.
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of 970 neutrals with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | 46.1% (22.96 mW against 49.83 mW) on the RTL before this round's clock gates; not measured on the present RTL | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the sixth synthesis run (the RTL before the receiver's recovery rules) | `make gate` |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | -249.3 ps with an ideal clock (854 endpoints, all behind the receiver's header judgement) and 0 ps by the layout estimate on the present RTL; no failing register endpoint and 0 ps by the layout estimate on the RTL before the recovery rules | `make synth` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the final RTL | `make gate` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
 | Paths from an input port to an output port | none | none | `make synth` |
-| Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit; below +150 ps at unit input-to-output paths and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
+| Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes, on the RTL before this round; not run again | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 22 tasks in 11 jobs: 12 proof tasks unbounded by k-induction, and 10 cover tasks with every cover statement reached | `make formal` |
+| Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
 | Mutants | every row caught or closed | 31 rows, after nine whose lines are gone were removed (rows 6, 11, 14, 17, 25, 27, 28, 31 and 34) and six more were drawn: 28 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved) | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 47 minutes on 2 cores (46:59), on the RTL before this round | `.ci/run` |
 
@@ -144,20 +144,15 @@ parameters.
 
 Each line is an open item with its reason. None of them fails `make ci`.
 
-- The full design misses 450 MHz in synthesis on the present RTL: -249.3 ps
-  with an ideal clock over 854 endpoints, every one behind the header
-  judgement of the receiver's new recovery rules (a header number through
-  the judgement and the opening of a region to the lateness counts, the
-  input buffer heads and the APB read data), and a monitor counter at
-  -28.8 ps. On the RTL of the same round before the recovery rules no
-  register endpoint failed. Only seed 0 was run. The runs are in Synthesis
-  and layout (section Registered ports and unit margin).
-- Alone, some units stay below the +150 ps target: the receiver (+25.2 ps,
-  input to output through ``rx_t0``), the power control (+14.8 ps, a
-  combinational unit between two port budgets), the configuration records
-  (+31.3 ps, behind ``rx_open``), and gates whose enable comes through logic
-  from a unit input, which borrow time. Every register endpoint of every
-  unit has at least +147 ps.
+- Alone, some units stay below the +150 ps target. The receiver's region
+  number pick is at -67.2 ps from its unit inputs at the 889 ps port budget
+  (the lane mask and a trailer word), which in the full design are registers
+  (+121.5 ps and +146.6 ps there). Input-to-output paths carry both port
+  budgets: the receiver's ``rx_t0`` (+24.9 ps), the monitor's counter read
+  (+103.8 ps) and the combinational ``avp_power`` (+14.8 ps). Gates whose
+  enable comes through logic from a unit input borrow time and report 0.0 ps.
+- The full design meets 450 MHz with +43.2 ps at the worst register endpoint
+  (seed 1), which is below the run-to-run spread of about 100 ps seen before.
 - Gate-level dynamic power was not measured on the present RTL. The runs of
   the timer for the two occupancies each need about 6 GB and an hour, and
   beside the other jobs of the machine they were stopped for lack of memory.
@@ -169,24 +164,38 @@ Each line is an open item with its reason. None of them fails `make ci`.
   again after this round's changes. Layout runs unit by unit, and the pair
   array, vertex finder, sorter and event store only at reduced sizes.
 - The proof that a region completes without the watchdog within a bound once
-  every source sends consecutive numbers is not closed. A harness of two
-  lanes with input buffers exists, but no bound closed by induction or PDR in
-  the time tried, and a bounded search showed that the bound at that size is
-  above 40 cycles.
+  every source sends consecutive numbers is not closed. At two lanes, a
+  watchdog of 12 cycles and frames of at most one candidate, a bounded search
+  (``avp_rx_progress``) found a wait of 79 cycles after the sources turned
+  good, six watchdog closes in a row, and PDR did not finish. In that trace a
+  lane whose source already sends the right numbers takes part only after six
+  regions, where the interface note (section Errors and recovery) promises two.
+  The small watchdog, about twice the slowest frame there, is part of the
+  cause. Whether it happens at a watchdog of realistic length is not known.
 - With sources that hold a lane's next frame until every lane has finished
   the current one, two faults that leave two lanes more than one frame apart
   (for example two repeated frames on one lane) make every later region wait
   for a frame the two-word input buffer cannot reach, and each is closed by
-  the watchdog. The interface note states this limit. The top-level test
-  ``LockstepDuplicateFrame`` injects that case and is a listed known failure.
+  the watchdog. The interface note states this limit. The state lasts for as
+  long as the sources keep lock-step (43 regions in a row in a run of 60
+  steps) and ends only when the source skips a frame, so it is a hang of the
+  link for such a source. The top-level test ``LockstepDuplicateFrame``
+  injects that case and is a listed known failure. Two repeats on two
+  different lanes recover (``LockstepDuplicateFrameTwoLanes``). Taking a
+  delivered lane's next frame into the next region, with a second candidate
+  store, would end it. That change has not been made.
+- Read by review and not yet tested: after a lane that delivered a clean frame
+  leaves the mask by a commit and the region then completes with no other
+  clean frame, the region number pick is empty and R, E and R + 2 load zero,
+  which the region number rule of the interface note does not give.
+- Stated in the interface note and not confirmed by a test: the bound of
+  S + 125 on the shadow bank becoming free after a swap, the outcomes of a
+  reset during an APB transfer or a pending commit, and the list of discard
+  causes that count in counter 9.
 - A source that sends a region's last trailer before 36 cycles have passed
   since the previous T0 has it accepted into the input buffer, and its
   latency counted from that acceptance is longer than 180 cycles, because
   ``tready`` is a register and cannot look at ``tlast``.
-- The top-level tests ``FirstCycleOnEveryPort``, ``IndependentResetAndMask``
-  and ``LockstepResetAndMask`` fail on a wait of the test itself that does
-  not end within its cycle limit. They are listed known failures, and
-  whether the test or the design is at fault has not been analysed.
 - The holding FIFO proofs run at a reduced size that keeps the schedule. The
   full-size peak of 196 of 224 entries is worked out by hand from the same
   case.
