@@ -361,7 +361,7 @@ module avp_link_rx (
   // their headers were taken before T0 and their relations hold. Each lane
   // has its own kept copy of the pick, to keep the fan-out into the lane
   // judgements off the pick.
-  reg     [      LANES-1:0] pick_q;
+  reg [LANES-1:0] pick_q;
 
   always @(*) begin
     for (p = 0; p < LANES; p = p + 1) begin
@@ -491,7 +491,7 @@ module avp_link_rx (
   genvar copy;
   generate
     for (copy = 0; copy < LANES; copy = copy + 1) begin : g_pick
-      (* keep *) reg [LANES-1:0] pick_copy_q;
+      (* keep *)reg     [   LANES-1:0] pick_copy_q;
       reg     [ OPTIONS-1:0] options;
       reg     [REGNUM_W-1:0] ref_sel;
       reg     [REGNUM_W-1:0] exp_sel;
@@ -531,7 +531,7 @@ module avp_link_rx (
       end
 
       always @(*) begin
-        lane_options[copy*OPTIONS+:OPTIONS]   = options;
+        lane_options[copy*OPTIONS+:OPTIONS]    = options;
         lane_ref_num[copy*REGNUM_W+:REGNUM_W]  = ref_sel;
         lane_exp_num[copy*REGNUM_W+:REGNUM_W]  = exp_sel;
         lane_hold_num[copy*REGNUM_W+:REGNUM_W] = hold_sel;
