@@ -124,7 +124,7 @@ requirements' figures.
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
 | Paths from an input port to an output port | none | none | `make synth` |
 | Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for eleven units, four of them at reduced sizes, on the RTL before this round; not run again | `make pnr` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the final RTL, five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
@@ -160,9 +160,9 @@ Each line is an open item with its reason. None of them fails `make ci`.
   round's clock gates. With the full-occupancy warm-up, 79,648 nets at
   quarter occupancy and 71,263 at full are unknown for part of the window
   (registers behind gates that no warm-up region opened).
-- There is no layout of the whole design, and the unit layouts were not run
-  again after this round's changes. Layout runs unit by unit, and the pair
-  array, vertex finder, sorter and event store only at reduced sizes.
+- There is no layout of the whole design. Layout runs unit by unit, and the
+  pair array, vertex finder, sorter, event store and broadcaster only at
+  reduced sizes.
 - The proof that a region completes without the watchdog within a bound once
   every source sends consecutive numbers is not closed. At two lanes, a
   watchdog of 12 cycles and frames of at most one candidate, a bounded search
