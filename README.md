@@ -125,7 +125,7 @@ requirements' figures.
 | Paths from an input port to an output port | none | none | `make synth` |
 | Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the final RTL, five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,748 of 2,790), 97.9% of branches (1,217 of 1,243), from lcov | `make test`, `make coverage-report` |
+| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911), 97.7% of branches (1,248 of 1,278), from lcov, on the final RTL | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
 | Mutants | every row caught or closed | 31 rows, after nine whose lines are gone were removed (rows 6, 11, 14, 17, 25, 27, 28, 31 and 34) and six more were drawn: 28 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved) | `make mutants` |
