@@ -178,7 +178,8 @@ def read_unknown(path):
     lines = [line.split() for line in path.read_text().splitlines()]
     if not lines or lines[0][0] != "nets":
         raise SystemExit(f"power: {path} has no count")
-    return int(lines[0][1]), [(fields[1], int(fields[2])) for fields in lines if fields[0] == "unit"]
+    # A unit name can hold a space, as in "(no load)", so the count is the last field
+    return int(lines[0][1]), [(" ".join(fields[1:-1]), int(fields[-1])) for fields in lines if fields[0] == "unit"]
 
 
 def written_records(build, occupancy):

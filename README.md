@@ -119,7 +119,7 @@ requirements' figures.
 | Weights within 2/256, running estimate | at least 99% of neutrals | 100% of 1,179 neutrals, worst 1.31/256 | `make test` (`RunningLongRun`) |
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of 970 neutrals with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | 46.1% (22.96 mW against 49.83 mW) on the RTL before this round's clock gates; not measured on the present RTL | `make power` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the final RTL, after the same full-occupancy warm-up; 78,709 and 70,390 nets unknown for part of the window (Synthesis and layout, section Power) | `make power` |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the final RTL | `make gate` |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
 | Paths from an input port to an output port | none | none | `make synth` |
@@ -153,13 +153,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   enable comes through logic from a unit input borrow time and report 0.0 ps.
 - The full design meets 450 MHz with +43.2 ps at the worst register endpoint
   (seed 1), which is below the run-to-run spread of about 100 ps seen before.
-- Gate-level dynamic power was not measured on the present RTL. The runs of
-  the timer for the two occupancies each need about 6 GB and an hour, and
-  beside the other jobs of the machine they were stopped for lack of memory.
-  The last figure, 46.1% against the 40% target, is from the RTL before this
-  round's clock gates. With the full-occupancy warm-up, 79,648 nets at
-  quarter occupancy and 71,263 at full are unknown for part of the window
-  (registers behind gates that no warm-up region opened).
+- Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
+  as quiet while they are unknown for part of the window: registers behind
+  clock gates that no region of the workload opened since reset (vertex bin
+  groups, the running estimate in the default mode, buffer rows), and the
+  logic they drive. This was judged by reading, not traced net by net.
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter, event store and broadcaster only at
   reduced sizes.
