@@ -416,9 +416,33 @@ read as a signed number from -128 to 127. A header is judged at the earliest
 in the cycle after the completion of the previous region, so the next region
 never opens in the T0 cycle of the previous one.
 
-Each lane also keeps a lateness count m. It grows by one, saturating at 126,
-at every watchdog close at which the lane has not delivered its trailer, and
-reset, lane mask entry, a taken frame and a held header set it to 0.
+Two constants bound the recovery windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - BEHIND_MAX
+     - 8
+     - Frames a lane may repeat or replay and have discarded
+   * - LOSS_MAX
+     - 8
+     - Consecutive frames a lane may lose and still realign
+
+Each lane keeps three more pieces of state:
+
+- A lateness count m. It grows by one, saturating at 128 - BEHIND_MAX = 120,
+  at every watchdog close at which the lane has not delivered its trailer.
+  Reset, lane mask entry, a taken frame and a held header set it to 0.
+- A recorded distance a, valid or not. A frame taken with 1 <= d <= LOSS_MAX
+  records a = d. The first judgement of the lane's next header clears it,
+  whatever the outcome of that judgement, and so do reset and a change of the
+  lane's mask bit. Only the header that directly follows the recorded frame
+  on the lane can therefore use it.
+- Whether the header at the head of its buffer is held, once or by
+  confirmation (see below). Both end when the header leaves the buffer.
 
 .. list-table::
    :header-rows: 1
@@ -426,23 +450,32 @@ reset, lane mask entry, a taken frame and a held header set it to 0.
    * - Header number n
      - Outcome
    * - d = 0, or R invalid
-     - The frame is taken.
-   * - -1 - m <= d <= -1
+     - Taken.
+   * - -BEHIND_MAX - m <= d <= -1
      - Behind: the frame is discarded up to and including its tlast and
-       counted (counter 9). It opens no region and delivers nothing. With
-       m = 0 only a repeat of the last region's number is behind.
+       counted (counter 9). It opens no region and delivers nothing.
+   * - 1 <= d <= LOSS_MAX, and d = a (first judgement) or the header is held
+       by confirmation
+     - Confirmed ahead: the header is held by confirmation.
    * - d = 1, first judgement of this header
-     - Ahead: the header is held. The lane counts as having delivered its
-       frame to the open region, with no candidates, and opens the region if
-       none is open. The header stays in the buffer and is judged again,
-       against the new E, after the region has completed. The hold is not
-       made in a cycle that would give a T0 earlier than 36 cycles after the
-       previous T0.
+     - Ahead by one: the header is held once.
    * - Any other d, or d = 1 when the header was already held once
-     - The frame is taken.
+     - Taken. When 1 <= d <= LOSS_MAX the lane records a = d.
+
+A held header stays in the buffer. The lane counts as having delivered its
+frame to the open region, with no candidates, and opens the region if none is
+open. The header is judged again, against the new E, after the region has
+completed. A header held once that is judged again is no longer at its first
+judgement, so with d = 1 it is taken. A header held by confirmation stays held
+in every later region while 1 <= d <= LOSS_MAX and is taken when d = 0. If the
+region number jumps so that it falls outside 0 <= d <= LOSS_MAX, it is judged
+by the other rows as a header already held once. No hold, of either kind, is
+made in a cycle that would give a T0 earlier than 36 cycles after the previous
+T0.
 
 A frame that failed its CRC carries no number for the region number and the
-number error rules below, although its header was judged like any other.
+number error rules below, although its header was judged like any other, and
+a frame taken ahead records its distance whether or not it passes its CRC.
 
 The region number is E when R is valid and a frame of the region that passed
 its CRC carries E. Otherwise it is the number carried by the most frames of
@@ -453,7 +486,10 @@ between 1 and 127 means a is ahead of b), or the number of the lowest tied
 lane when the numbers wrap so that no such lane exists. When no frame passed
 its CRC, the region number is E if R is valid, and otherwise the number in
 the header of the lowest enabled lane that delivered a frame or holds a
-header.
+header. The frames, the lanes and the lane mask of these rules are those of
+the region at its T0. A commit that changes ``LANE_MASK`` at that T0 does not
+change the region number or R, also when the lane that leaves the mask
+delivered the region's only frame that passed its CRC.
 
 A region is bad with trailer bit 36 when a frame that passed its CRC carries
 a number other than the region number, when a lane holds a header, or when R
@@ -492,33 +528,109 @@ error, and so does each lane that holds a header.
    * - More than 96 neighbor entries (charged plus neutral mode)
      - Entries past 96 are not used, trailer bit 34, counted.
 
-With these rules a single fault on one lane costs the other lanes at most two
-regions, and none of them waits for the watchdog:
+Sources
+~~~~~~~
 
-- A lost frame is held for one region, which is bad.
-- A repeated frame is discarded, and no region is bad.
-- A corrupted header costs its own region, and one more when the corrupted
-  number is E + 1.
-- A wrong number E + 1 in a frame that passes its CRC is taken as a lost
-  frame. The region before it is bad, and the region that takes it is good
-  and carries that lane's candidates as the source numbered them.
-- Any other single wrong number makes its own region bad, and with one lane
-  enabled also the next.
-- A lane whose source sends the right numbers again takes part within two
-  regions, also after it was late for several regions that the watchdog
-  closed.
+The receiver takes one region at a time, and a lane's input buffer holds at
+most the start of the lane's next frame. A source must therefore never make a
+lane's frame of region n wait for a frame of a later region on another lane.
+It may make it wait for frames of region n or earlier. Two kinds of source
+keep this rule, and the outcomes below are stated for them:
 
-After a reset or a lane mask change the lanes agree within two regions when
-their sources are at most one frame apart. A lane that stops sending is
-closed out by the watchdog in every region until ``LANE_MASK`` drops it, and a
-lane whose numbers stay wrong makes every region bad with bit 36.
+- Streaming: each lane sends its own frames in order, as fast as its
+  ``tready`` allows, whatever the other lanes do.
+- Region-held: the source sends its frame of region n on every lane, lost
+  frames included, before it sends any frame of region n + 1.
 
-The input buffer holds two words, which is the start of at most one frame
-ahead of the lane's current region. A source that holds a lane's next frame
-until the other lanes have finished theirs therefore recovers from each
-single fault above, but two faults that leave two of its lanes more than one
-frame apart make it wait on a frame the block cannot take yet, and the
-watchdog then closes the region.
+A source that breaks the rule can make the lanes wait on each other. An
+example is a source that steps all lanes together, one frame each, after one
+lane fell two frames behind. The open region then waits for a frame the block
+cannot take, the watchdog closes it as bad, and the same happens to every
+region that the source keeps blocked. Candidates of such a region never reach
+a good region, because a closed region is bad.
+
+Recovery
+~~~~~~~~
+
+With these rules and with sources that keep the rule above, a fault on one
+lane costs the following, where k is the number of frames in the fault. The
+other lanes lose nothing beyond the bad regions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault on one lane
+     - Outcome
+   * - A lost frame (k = 1)
+     - The next header is one ahead and is held once. The region it was held
+       in is bad, and the header is taken by the next region.
+   * - k consecutive lost frames, 2 <= k <= LOSS_MAX
+     - The first header after the loss, numbered E + k, is taken into the
+       open region, which is bad, and records a = k. The lane's next header
+       confirms the distance and is held for k regions, each of them bad, and
+       then taken. So k + 1 regions are bad, and the lane takes part again in
+       the region after the first one its source numbered.
+   * - More than LOSS_MAX lost frames
+     - No header is held by confirmation. Every frame of the lane is taken
+       into the open region, and every region is bad with bit 36 until the
+       lane is masked or the block is reset.
+   * - A repeated frame, or a replay of up to BEHIND_MAX frames
+     - Every repeated header is behind and discarded. No region is bad.
+   * - A replay of more than BEHIND_MAX frames
+     - Its frames are taken, and every region is bad with bit 36, as for a
+       lost burst beyond LOSS_MAX.
+   * - A wrong number E + 1 in a frame that passes its CRC
+     - Taken as a lost frame. The region before it is bad, and the region
+       that takes it is good and carries that lane's candidates as the
+       source numbered them. The lane's next frame, numbered E + 1 again,
+       is behind and is discarded.
+   * - Any other single wrong number that passes its CRC
+     - When behind, the frame is discarded and the lane holds its next,
+       correct header once, so its own region is bad. Otherwise its own
+       region is bad.
+   * - A corrupted header, the frame failing its CRC
+     - Its own region is bad, and also the next when the corrupted number is
+       E + 1, because the header was held once and the source's next frame
+       is then behind and discarded.
+
+With one lane enabled that lane alone sets the region number, so a wrong
+number that passes its CRC moves R with it, and the frames that follow are
+judged against that R.
+
+A lane whose source sends the right numbers again takes part within two
+regions of the first region its source numbered for, also after it was late
+for several regions that the watchdog closed. All lanes that jump together, by
+a restart or a common skip, are taken into the open region, and the plurality
+rule gives the next region the new numbering, so at most two regions are bad.
+After a reset or a lane mask change the lanes agree within two regions, and a
+lane that the plurality left behind, for example after a tie of three lanes
+against three, is brought back by the behind rule.
+
+A lane that stops sending is closed out by the watchdog in every region until
+``LANE_MASK`` drops it. A lane whose source alone renumbers beyond these
+windows, or that resumes with a backlog so old that its numbers alias, makes
+every region bad with bit 36 until it is masked or the block is reset. A jump
+beyond LOSS_MAX is never taken as a silent realignment.
+
+Watchdog closes in recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a lane discards behind frames, or while its lost frames pass on the
+link, it delivers nothing and the open region waits for it.
+
+- Streaming sources see no watchdog close in any case of the table above
+  while the region stays open for less than ``WATCHDOG`` cycles. A region
+  waits for the link time of the lost or discarded frames and of the frame
+  that ends the wait. At the nominal pace of one frame per lane every 36
+  cycles, a burst of k lost frames keeps the region open for about
+  36 (k + 1) cycles, so the default ``WATCHDOG`` of 1,024 cycles covers a
+  lost burst of up to 27 frames, and a replay of BEHIND_MAX full frames of 26
+  words (about 234 cycles) with a wide margin.
+- Region-held sources see up to k - 1 watchdog closes for k lost frames. The
+  lane's next frame waits for the other lanes' frames of the region after the
+  lost one, and those wait in the input buffers for the open region, which
+  waits for that lane. After the closes the lane's first header after the
+  burst is one ahead and is held once, so k regions are bad in all.
 
 Registers
 ---------
