@@ -437,10 +437,11 @@ Each lane keeps three more pieces of state:
   at every watchdog close at which the lane has not delivered its trailer.
   Reset, lane mask entry, a taken frame and a held header set it to 0.
 - A recorded distance a, valid or not. A frame taken with 1 <= d <= LOSS_MAX
-  records a = d. The first judgement of the lane's next header clears it,
-  whatever the outcome of that judgement, and so do reset and a change of the
-  lane's mask bit. Only the header that directly follows the recorded frame
-  on the lane can therefore use it.
+  records a = d, and it stays recorded when the watchdog then cuts the frame
+  off. The first judgement of the lane's next header clears it, whatever the
+  outcome of that judgement, and so do reset and a change of the lane's mask
+  bit. Only the header that directly follows the recorded frame on the lane
+  can therefore use it.
 - Whether the header at the head of its buffer is held, once or by
   confirmation (see below). Both end when the header leaves the buffer.
 
@@ -471,7 +472,9 @@ in every later region while 1 <= d <= LOSS_MAX and is taken when d = 0. If the
 region number jumps so that it falls outside 0 <= d <= LOSS_MAX, it is judged
 by the other rows as a header already held once. No hold, of either kind, is
 made in a cycle that would give a T0 earlier than 36 cycles after the previous
-T0.
+T0, and neither is the taking of a one-word frame. Such a header waits in the
+buffer and is judged again in each cycle, and only the judgement in the cycle
+that the 36-cycle rule allows counts as its first judgement and clears a.
 
 A frame that failed its CRC carries no number for the region number and the
 number error rules below, although its header was judged like any other, and
@@ -486,10 +489,11 @@ between 1 and 127 means a is ahead of b), or the number of the lowest tied
 lane when the numbers wrap so that no such lane exists. When no frame passed
 its CRC, the region number is E if R is valid, and otherwise the number in
 the header of the lowest enabled lane that delivered a frame or holds a
-header. The frames, the lanes and the lane mask of these rules are those of
-the region at its T0. A commit that changes ``LANE_MASK`` at that T0 does not
-change the region number or R, also when the lane that leaves the mask
-delivered the region's only frame that passed its CRC.
+header. The frames, the lanes and the lane mask of these rules, and of the
+flags and error counts below, are those of the region at its T0. A commit that
+changes ``LANE_MASK`` at that T0 does not change the region number, R, the
+flags or the counts, also when the lane that leaves the mask delivered the
+region's only frame that passed its CRC.
 
 A region is bad with trailer bit 36 when a frame that passed its CRC carries
 a number other than the region number, when a lane holds a header, or when R
@@ -552,9 +556,10 @@ a good region, because a closed region is bad.
 Recovery
 ~~~~~~~~
 
-With these rules and with sources that keep the rule above, a fault on one
-lane costs the following, where k is the number of frames in the fault. The
-other lanes lose nothing beyond the bad regions.
+With these rules and with streaming sources, a fault on one lane costs the
+following, where k is the number of frames in the fault. The other lanes lose
+nothing beyond the bad regions. Region-held sources differ only for lost
+frames, as given in Watchdog closes in recovery below.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +596,10 @@ other lanes lose nothing beyond the bad regions.
    * - A corrupted header, the frame failing its CRC
      - Its own region is bad, and also the next when the corrupted number is
        E + 1, because the header was held once and the source's next frame
-       is then behind and discarded.
+       is then behind and discarded. A corrupted number that falls in the
+       behind window is discarded and counted as a discard, not as a CRC
+       error. The lane then holds its next header once, so its own region is
+       bad with bit 36.
 
 With one lane enabled that lane alone sets the region number, so a wrong
 number that passes its CRC moves R with it, and the frames that follow are
@@ -599,12 +607,19 @@ judged against that R.
 
 A lane whose source sends the right numbers again takes part within two
 regions of the first region its source numbered for, also after it was late
-for several regions that the watchdog closed. All lanes that jump together, by
-a restart or a common skip, are taken into the open region, and the plurality
-rule gives the next region the new numbering, so at most two regions are bad.
-After a reset or a lane mask change the lanes agree within two regions, and a
-lane that the plurality left behind, for example after a tie of three lanes
-against three, is brought back by the behind rule.
+for several regions that the watchdog closed. All lanes that jump together
+ahead of E, or more than BEHIND_MAX + m behind it, by a restart or a common
+skip, are taken into the open region, and the plurality rule gives the next
+region the new numbering, so at most two regions are bad. A common jump
+behind E by at most BEHIND_MAX + m looks like a replay on every lane: those
+frames are discarded until the numbers reach E, and no region is bad.
+After a reset or a lane mask change the lanes agree within two regions when
+their sources are at most one frame apart, and a lane that the plurality left
+behind, for example after a tie of three lanes against three, is brought back
+by the behind rule. Lanes further apart recover by the same rules as a lane
+that repeated or lost that many frames. R is invalid at the first region
+after reset, so no distance is recorded there, and lanes ahead of the
+plurality by k frames, 2 <= k <= LOSS_MAX, cost k + 2 bad regions.
 
 A lane that stops sending is closed out by the watchdog in every region until
 ``LANE_MASK`` drops it. A lane whose source alone renumbers beyond these
@@ -626,11 +641,13 @@ link, it delivers nothing and the open region waits for it.
   36 (k + 1) cycles, so the default ``WATCHDOG`` of 1,024 cycles covers a
   lost burst of up to 27 frames, and a replay of BEHIND_MAX full frames of 26
   words (about 234 cycles) with a wide margin.
-- Region-held sources see up to k - 1 watchdog closes for k lost frames. The
-  lane's next frame waits for the other lanes' frames of the region after the
-  lost one, and those wait in the input buffers for the open region, which
-  waits for that lane. After the closes the lane's first header after the
-  burst is one ahead and is held once, so k regions are bad in all.
+- Region-held sources see up to k - 1 watchdog closes for k lost frames,
+  for any k. The lane's next frame waits for the other lanes' frames of the
+  region after the lost one, and those wait in the input buffers for the open
+  region, which waits for that lane. After the closes the lane's first header
+  after the burst is one ahead and is held once, so k regions are bad in all,
+  and the lane takes part again in the next region, also for k beyond
+  LOSS_MAX.
 
 Registers
 ---------
@@ -1055,9 +1072,12 @@ Requests that meet
      - The write waits with ``apb_pready`` low until the bank is free.
    * - Reset and an APB transfer
      - The transfer does not complete while the block is in reset (see Reset)
-       and changes nothing. A master that holds it through reset sees it
-       complete after reset like a transfer presented in the first cycle
-       after reset, acting on the reset state.
+       and changes nothing. A master that holds its access phase through
+       reset sees the transfer complete in the second cycle after reset ends,
+       after the one wait state of a register access counted from the first
+       cycle after reset, and it acts on the reset state. A transfer whose
+       setup phase is in the first cycle after reset completes one cycle
+       later.
    * - Reset and a pending commit
      - The commit is dropped. The shadow registers and the configuration in
        force both return to their reset values, bank 0 is active and STATUS
