@@ -2,6 +2,7 @@
 module avp_accum_log (
   clk,
   rst_n,
+  al_test_en,
   sq_acc_v,
   sq_acc_tag,
   ar_v,
@@ -46,6 +47,7 @@ module avp_accum_log (
 
   input wire clk;
   input wire rst_n;
+  input wire al_test_en;
   input wire sq_acc_v;
   input wire [TAG_W-1:0] sq_acc_tag;
   input wire ar_v;
@@ -116,7 +118,7 @@ module avp_accum_log (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (ar_row_incone[in_row]),
-        .test_en(1'b0),
+        .test_en(al_test_en),
         .gclk   (in_gclk)
       );
 
@@ -164,7 +166,7 @@ module avp_accum_log (
           .clk    (clk),
           .rst_n  (1'b1),
           .en     (slot_en),
-          .test_en(1'b0),
+          .test_en(al_test_en),
           .gclk   (slot_gclk)
         );
 
@@ -298,7 +300,7 @@ module avp_accum_log (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (al_rd_v),
-    .test_en(1'b0),
+    .test_en(al_test_en),
     .gclk   (s1_gclk)
   );
 
@@ -306,7 +308,7 @@ module avp_accum_log (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (al_v_s1),
-    .test_en(1'b0),
+    .test_en(al_test_en),
     .gclk   (s2_gclk)
   );
 
@@ -314,7 +316,7 @@ module avp_accum_log (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (al_v_s2),
-    .test_en(1'b0),
+    .test_en(al_test_en),
     .gclk   (out_gclk)
   );
 

@@ -2,7 +2,7 @@
 module avp_bcast (
   clk,
   rst_n,
-  test_en,
+  bc_test_en,
   sq_cls_v,
   sq_cls_tag,
   sq_bc_v,
@@ -128,7 +128,7 @@ module avp_bcast (
 
   input wire clk;
   input wire rst_n;
-  input wire test_en;
+  input wire bc_test_en;
   input wire sq_cls_v;
   input wire [TAG_W-1:0] sq_cls_tag;
   input wire sq_bc_v;
@@ -198,7 +198,7 @@ module avp_bcast (
     if (!rst_n) begin
       test_en_q <= 1'b0;
     end else begin
-      test_en_q <= test_en;
+      test_en_q <= bc_test_en;
     end
   end
 
@@ -241,12 +241,12 @@ module avp_bcast (
     for (in_lane = 0; in_lane < COLS; in_lane = in_lane + 1) begin : g_cl_in
       wire word_gclk;
 
-      // The test enable is left off this gate, so that the latch sees the port alone
+      // The kept bit reaches the latch straight from the port, with only the test enable OR
       avp_clock_gate u_gate (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (cl_kept[in_lane]),
-        .test_en(1'b0),
+        .test_en(test_en_q),
         .gclk   (word_gclk)
       );
 

@@ -2,6 +2,7 @@
 module avp_classify (
   clk,
   rst_n,
+  cl_test_en,
   sq_cls_v,
   sq_cls_tag,
   sq_stat_flat,
@@ -55,6 +56,7 @@ module avp_classify (
 
   input wire clk;
   input wire rst_n;
+  input wire cl_test_en;
   input wire sq_cls_v;
   input wire [TAG_W-1:0] sq_cls_tag;
   input wire [TAGS*RST_W-1:0] sq_stat_flat;
@@ -100,7 +102,7 @@ module avp_classify (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (sq_cls_v),
-    .test_en(1'b0),
+    .test_en(cl_test_en),
     .gclk   (region_gclk)
   );
 
@@ -207,7 +209,7 @@ module avp_classify (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cl_rd_s1),
-    .test_en(1'b0),
+    .test_en(cl_test_en),
     .gclk   (word_s2_gclk)
   );
 
@@ -215,7 +217,7 @@ module avp_classify (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cl_rd_s2),
-    .test_en(1'b0),
+    .test_en(cl_test_en),
     .gclk   (word_out_gclk)
   );
 

@@ -2,6 +2,7 @@
 module avp_config (
   clk,
   rst_n,
+  cfg_test_en,
   apb_psel,
   apb_penable,
   apb_pwrite,
@@ -87,6 +88,7 @@ module avp_config (
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_test_en;
   input wire apb_psel;
   input wire apb_penable;
   input wire apb_pwrite;
@@ -313,7 +315,7 @@ module avp_config (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (apb_psel),
-    .test_en(1'b0),
+    .test_en(cfg_test_en),
     .gclk   (cfg_in_gclk)
   );
 
@@ -589,7 +591,7 @@ module avp_config (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cfg_init_q || cfg_psel_q || (cfg_apb_state != APB_IDLE)),
-    .test_en(1'b0),
+    .test_en(cfg_test_en),
     .gclk   (cfg_resp_gclk)
   );
 
@@ -624,7 +626,7 @@ module avp_config (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cfg_init_q || cfg_reg_write),
-    .test_en(1'b0),
+    .test_en(cfg_test_en),
     .gclk   (cfg_shadow_gclk)
   );
 
@@ -717,7 +719,7 @@ module avp_config (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cfg_init_q || cfg_pending || cfg_commit_write),
-    .test_en(1'b0),
+    .test_en(cfg_test_en),
     .gclk   (cfg_live_gclk)
   );
 
@@ -764,13 +766,12 @@ module avp_config (
 
   // The gates below are also open from reset to the first clock after it,
   // because a simulation that starts with rst_n already low sees no falling
-  // edge and applies the reset value only at a clock edge. The unit has no
-  // scan input, so the test enable is tied low.
+  // edge and applies the reset value only at a clock edge.
   avp_clock_gate u_gate_prev (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cfg_init_q || cfg_fired_q),
-    .test_en(1'b0),
+    .test_en(cfg_test_en),
     .gclk   (cfg_prev_gclk)
   );
 
@@ -797,7 +798,7 @@ module avp_config (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (rec_en),
-        .test_en(1'b0),
+        .test_en(cfg_test_en),
         .gclk   (rec_gclk)
       );
 

@@ -2,6 +2,7 @@
 module avp_event_store (
   clk,
   rst_n,
+  st_test_en,
   rx_st_we,
   rx_st_addr,
   rx_st_data,
@@ -35,6 +36,7 @@ module avp_event_store (
 
   input wire clk;
   input wire rst_n;
+  input wire st_test_en;
   input wire [LANES-1:0] rx_st_we;
   input wire [LANES*IDX_W-1:0] rx_st_addr;
   input wire [LANES*DATA_W-1:0] rx_st_data;
@@ -83,7 +85,7 @@ module avp_event_store (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (rx_st_we[in_lane]),
-        .test_en(1'b0),
+        .test_en(st_test_en),
         .gclk   (in_gclk)
       );
 
@@ -126,7 +128,7 @@ module avp_event_store (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (bank_wr),
-        .test_en(1'b0),
+        .test_en(st_test_en),
         .gclk   (bank_clk)
       );
 
@@ -182,7 +184,7 @@ module avp_event_store (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (cs_rd_en),
-    .test_en(1'b0),
+    .test_en(st_test_en),
     .gclk   (cs_rd_gclk)
   );
 
@@ -214,7 +216,7 @@ module avp_event_store (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (ns_rd_en),
-    .test_en(1'b0),
+    .test_en(st_test_en),
     .gclk   (ns_rd_gclk)
   );
 

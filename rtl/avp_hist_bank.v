@@ -2,6 +2,7 @@
 module avp_hist_bank (
   clk,
   rst_n,
+  vx_test_en,
   vx_wr_en,
   vx_wr_bin,
   vx_wr_inc,
@@ -29,6 +30,7 @@ module avp_hist_bank (
 
   input wire clk;
   input wire rst_n;
+  input wire vx_test_en;
   input wire vx_wr_en;
   input wire [BIN_IDX_W-1:0] vx_wr_bin;
   input wire [BIN_W-1:0] vx_wr_inc;
@@ -75,7 +77,7 @@ module avp_hist_bank (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (vx_wr_en),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (wr_gclk)
   );
 
@@ -164,7 +166,7 @@ module avp_hist_bank (
           .clk    (clk),
           .rst_n  (1'b1),
           .en     (group_wr),
-          .test_en(1'b0),
+          .test_en(vx_test_en),
           .gclk   (group_clk)
         );
 

@@ -2,6 +2,7 @@
 module avp_monitor (
   clk,
   rst_n,
+  mon_test_en,
   rx_stat_valid,
   rx_stat_tag,
   rx_stat,
@@ -64,6 +65,7 @@ module avp_monitor (
 
   input wire clk;
   input wire rst_n;
+  input wire mon_test_en;
   input wire rx_stat_valid;
   input wire [TAG_W-1:0] rx_stat_tag;
   input wire [AVP_RST_W-1:0] rx_stat;
@@ -199,7 +201,7 @@ module avp_monitor (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pend_load),
-    .test_en(1'b0),
+    .test_en(mon_test_en),
     .gclk   (pend_gclk)
   );
 
@@ -230,7 +232,7 @@ module avp_monitor (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (rx_stat_valid),
-    .test_en(1'b0),
+    .test_en(mon_test_en),
     .gclk   (stat_gclk)
   );
 
@@ -248,7 +250,7 @@ module avp_monitor (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (bc_info_v),
-    .test_en(1'b0),
+    .test_en(mon_test_en),
     .gclk   (info_gclk)
   );
 
@@ -366,7 +368,7 @@ module avp_monitor (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (mon_load[counter]),
-        .test_en(1'b0),
+        .test_en(mon_test_en),
         .gclk   (count_gclk)
       );
 
@@ -409,7 +411,7 @@ module avp_monitor (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (occ_load),
-        .test_en(1'b0),
+        .test_en(mon_test_en),
         .gclk   (occ_gclk)
       );
 
@@ -433,7 +435,7 @@ module avp_monitor (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (bc_info_v),
-    .test_en(1'b0),
+    .test_en(mon_test_en),
     .gclk   (last_gclk)
   );
 

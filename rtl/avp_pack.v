@@ -2,6 +2,7 @@
 module avp_pack (
   clk,
   rst_n,
+  pk_test_en,
   so_dr_v,
   so_dr_tag,
   so_dr_pair,
@@ -67,6 +68,7 @@ module avp_pack (
 
   input wire clk;
   input wire rst_n;
+  input wire pk_test_en;
   input wire so_dr_v;
   input wire [TAG_W-1:0] so_dr_tag;
   input wire [PAIR_W-1:0] so_dr_pair;
@@ -125,9 +127,6 @@ module avp_pack (
   reg                        pk_wr_run;
   reg  [         STEP_W-1:0] pk_wr_step;
   wire [         ADDR_W-1:0] pk_raddr;
-
-  // The unit has no scan input, so the clock gates never bypass their enable
-  wire                       test_en = 1'b0;
 
   // STATUS TABLE
   always @(posedge clk or negedge rst_n) begin
@@ -196,7 +195,7 @@ module avp_pack (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pk_go_s1),
-    .test_en(test_en),
+    .test_en(pk_test_en),
     .gclk   (pk_frame_gclk)
   );
 
@@ -277,7 +276,7 @@ module avp_pack (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     ((lane == 0) ? so_dr_v0 : so_dr_v1),
-        .test_en(test_en),
+        .test_en(pk_test_en),
         .gclk   (pk_word_gclk)
       );
 
@@ -293,14 +292,15 @@ module avp_pack (
         .WIDTH (WORD_W),
         .ADDR_W(ADDR_W)
       ) u_obuf (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .we   (pk_dr_lane_v_q[lane]),
-        .waddr({pk_dr_slot_q, pk_dr_pair_q}),
-        .wdata({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word_q}),
-        .re   (pk_rd_en),
-        .raddr(pk_raddr),
-        .rdata(pk_rdata)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .test_en(pk_test_en),
+        .we     (pk_dr_lane_v_q[lane]),
+        .waddr  ({pk_dr_slot_q, pk_dr_pair_q}),
+        .wdata  ({{(WORD_W - DATA_W) {1'b0}}, pk_dr_word_q}),
+        .re     (pk_rd_en),
+        .raddr  (pk_raddr),
+        .rdata  (pk_rdata)
       );
 
       // WRITE DECISION
@@ -370,7 +370,7 @@ module avp_pack (
       ) u_ofifo (
         .clk          (clk),
         .rst_n        (rst_n),
-        .test_en      (test_en),
+        .test_en      (pk_test_en),
         .of_wr_en     (pk_wr_en),
         .of_wr_data   (pk_is_trl ? pk_trailer : pk_rdata),
         .of_wr_last   (pk_is_trl),

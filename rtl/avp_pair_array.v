@@ -2,7 +2,7 @@
 module avp_pair_array (
   clk,
   rst_n,
-  test_en,
+  ar_test_en,
   bc_beat_v,
   bc_tag,
   bc_group,
@@ -66,7 +66,7 @@ module avp_pair_array (
 
   input wire clk;
   input wire rst_n;
-  input wire test_en;
+  input wire ar_test_en;
   input wire bc_beat_v;
   input wire [TAG_W-1:0] bc_tag;
   input wire [GROUP_W-1:0] bc_group;
@@ -109,7 +109,7 @@ module avp_pair_array (
     if (!rst_n) begin
       test_en_q <= 1'b0;
     end else begin
-      test_en_q <= test_en;
+      test_en_q <= ar_test_en;
     end
   end
 
@@ -149,8 +149,7 @@ module avp_pair_array (
   // SHARED OPERAND DELAY
   // Column pT squared and the region cone and floor are delayed once here and fanned out to
   // every row, so no engine carries them through its first five stages. The first stage is
-  // gated on the array enable port alone, with no test enable, to keep logic out of the latch
-  // path, as in the rows.
+  // gated on the array enable port, as in the rows.
   localparam integer OPERAND_W = COLS * PT2_W + 2 * CONE2_W;
 
   wire clk_operand_capture;
@@ -162,7 +161,7 @@ module avp_pair_array (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pw_array_en),
-    .test_en(1'b0),
+    .test_en(test_en_q),
     .gclk   (clk_operand_capture)
   );
 

@@ -90,10 +90,10 @@ module avp_pair_row (
   assign pr_en_out = en_pipe[ROW_LAT];
 
   // STAGE GROUP CLOCK GATES
-  // Stage 1 has a gate of its own, enabled from the port with no logic in front of the latch.
-  // It may load in a cycle without pr_en, and that content is never used, because the later
-  // stages and the output follow pr_en. The gate takes no test enable, whose OR would be the
-  // only logic on that path, and the design has no scan chain.
+  // Stage 1 has a gate of its own, enabled from the port. It may load in a cycle without pr_en,
+  // and that content is never used, because the later stages and the output follow pr_en. The
+  // OR with the test enable is the only logic between the port and the latch, and synthesis
+  // removes it while the top ties the test enable low.
   wire clk_capture;
   wire clk_front;
   wire clk_back;
@@ -103,7 +103,7 @@ module avp_pair_row (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pr_capture_en),
-    .test_en(1'b0),
+    .test_en(test_en),
     .gclk   (clk_capture)
   );
 

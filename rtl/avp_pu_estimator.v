@@ -2,6 +2,7 @@
 module avp_pu_estimator (
   clk,
   rst_n,
+  pe_test_en,
   sq_alpha_v,
   sq_alpha_tag,
   sq_drain_v,
@@ -57,6 +58,7 @@ module avp_pu_estimator (
 
   input wire clk;
   input wire rst_n;
+  input wire pe_test_en;
   input wire sq_alpha_v;
   input wire [TAG_W-1:0] sq_alpha_tag;
   input wire sq_drain_v;
@@ -109,7 +111,7 @@ module avp_pu_estimator (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     ((wt_pe_v && (|wt_pe_take)) || (|{pe_smp_take_p1, pe_smp_take_p2, pe_smp_take_p3})),
-    .test_en(1'b0),
+    .test_en(pe_test_en),
     .gclk   (pe_smp_gclk)
   );
 
@@ -230,7 +232,7 @@ module avp_pu_estimator (
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (clear || add),
-        .test_en(1'b0),
+        .test_en(pe_test_en),
         .gclk   (set_gclk)
       );
 
@@ -352,7 +354,7 @@ module avp_pu_estimator (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (sq_drain_v || pf_v),
-    .test_en(1'b0),
+    .test_en(pe_test_en),
     .gclk   (pe_fold_gclk)
   );
 
@@ -396,6 +398,7 @@ module avp_pu_estimator (
   avp_pu_fold u_fold (
     .clk            (clk),
     .rst_n          (rst_n),
+    .pe_test_en     (pe_test_en),
     .pe_fold_v      (pe_issue_v),
     .pe_fold_zone   (pe_issue_zone),
     .pe_fold_apply  (pe_ctx_run && !pe_ctx_bad && (pe_issue_n != {N_W{1'b0}})),
@@ -444,7 +447,7 @@ module avp_pu_estimator (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (pe_commit),
-    .test_en(1'b0),
+    .test_en(pe_test_en),
     .gclk   (pe_state_gclk)
   );
 
@@ -511,7 +514,7 @@ module avp_pu_estimator (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (sq_alpha_v),
-    .test_en(1'b0),
+    .test_en(pe_test_en),
     .gclk   (pe_pub_gclk)
   );
 

@@ -2,6 +2,7 @@
 module avp_pu_fold (
   clk,
   rst_n,
+  pe_test_en,
   pe_fold_v,
   pe_fold_zone,
   pe_fold_apply,
@@ -88,6 +89,7 @@ module avp_pu_fold (
 
   input wire clk;
   input wire rst_n;
+  input wire pe_test_en;
   input wire pe_fold_v;
   input wire [ZONE_W-1:0] pe_fold_zone;
   input wire pe_fold_apply;
@@ -138,7 +140,7 @@ module avp_pu_fold (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (pf_busy),
-    .test_en(1'b0),
+    .test_en(pe_test_en),
     .gclk   (pf_gclk)
   );
 

@@ -2,6 +2,7 @@
 module avp_ram_1r1w (
   clk,
   rst_n,
+  test_en,
   we,
   waddr,
   wdata,
@@ -16,6 +17,7 @@ module avp_ram_1r1w (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire we;
   input wire [ADDR_W-1:0] waddr;
   input wire [WIDTH-1:0] wdata;
@@ -49,7 +51,7 @@ module avp_ram_1r1w (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (re),
-        .test_en(1'b0),
+        .test_en(test_en),
         .gclk   (read_gclk)
       );
 
@@ -57,7 +59,7 @@ module avp_ram_1r1w (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (we),
-        .test_en(1'b0),
+        .test_en(test_en),
         .gclk   (write_gclk)
       );
 
@@ -89,7 +91,7 @@ module avp_ram_1r1w (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (read_done),
-        .test_en(1'b0),
+        .test_en(test_en),
         .gclk   (held_gclk)
       );
 
@@ -102,11 +104,13 @@ module avp_ram_1r1w (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg  [WIDTH-1:0] mem          [0:DEPTH-1];
+      reg  [WIDTH-1:0] mem            [0:DEPTH-1];
       reg  [WIDTH-1:0] rdata_q;
       wire             unused_rst_n;
+      wire             unused_test_en;
 
-      assign unused_rst_n = &{1'b0, rst_n};
+      assign unused_rst_n   = &{1'b0, rst_n};
+      assign unused_test_en = test_en;
 
       always @(posedge clk) begin
         if (we) begin

@@ -2,6 +2,7 @@
 module avp_ram_1rw (
   clk,
   rst_n,
+  test_en,
   en,
   we,
   addr,
@@ -15,6 +16,7 @@ module avp_ram_1rw (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire en;
   input wire we;
   input wire [ADDR_W-1:0] addr;
@@ -54,7 +56,7 @@ module avp_ram_1rw (
           .clk    (clk),
           .rst_n  (1'b1),
           .en     (bank_en),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (bank_gclk)
         );
 
@@ -88,7 +90,7 @@ module avp_ram_1rw (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (read_done),
-        .test_en(1'b0),
+        .test_en(test_en),
         .gclk   (held_gclk)
       );
 
@@ -101,11 +103,13 @@ module avp_ram_1rw (
     end else begin : g_array
 
       // BEHAVIORAL ARRAY
-      reg  [WIDTH-1:0] mem          [0:DEPTH-1];
+      reg  [WIDTH-1:0] mem            [0:DEPTH-1];
       reg  [WIDTH-1:0] rdata_q;
       wire             unused_rst_n;
+      wire             unused_test_en;
 
-      assign unused_rst_n = &{1'b0, rst_n};
+      assign unused_rst_n   = &{1'b0, rst_n};
+      assign unused_test_en = test_en;
 
       always @(posedge clk) begin
         if (en && we) begin

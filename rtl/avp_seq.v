@@ -2,6 +2,7 @@
 module avp_seq (
   clk,
   rst_n,
+  sq_test_en,
   rx_stat_valid,
   rx_stat_tag,
   rx_stat,
@@ -65,6 +66,7 @@ module avp_seq (
 
   input wire clk;
   input wire rst_n;
+  input wire sq_test_en;
   input wire rx_stat_valid;
   input wire [TAG_W-1:0] rx_stat_tag;
   input wire [STAT_W-1:0] rx_stat;
@@ -243,7 +245,7 @@ module avp_seq (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (init_q | any_hit),
-    .test_en(1'b0),
+    .test_en(sq_test_en),
     .gclk   (tag_gclk)
   );
 
@@ -307,7 +309,7 @@ module avp_seq (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (rx_stat_valid),
-    .test_en(1'b0),
+    .test_en(sq_test_en),
     .gclk   (stage_gclk)
   );
 
@@ -321,7 +323,7 @@ module avp_seq (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (init_q | stat_v_q),
-    .test_en(1'b0),
+    .test_en(sq_test_en),
     .gclk   (stat_gclk)
   );
 

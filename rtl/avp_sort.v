@@ -2,7 +2,7 @@
 module avp_sort (
   clk,
   rst_n,
-  test_en,
+  so_test_en,
   bc_chg_n,
   bc_chg_tag,
   bc_chg_word,
@@ -70,7 +70,7 @@ module avp_sort (
 
   input wire clk;
   input wire rst_n;
-  input wire test_en;
+  input wire so_test_en;
   input wire [CN_W-1:0] bc_chg_n;
   input wire [TAG_W-1:0] bc_chg_tag;
   input wire [CHG_IN*DATA_W-1:0] bc_chg_word;
@@ -220,7 +220,7 @@ module avp_sort (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (bc_chg_n != {CN_W{1'b0}}),
-    .test_en(test_en),
+    .test_en(so_test_en),
     .gclk   (so_push_gclk)
   );
 
@@ -243,7 +243,7 @@ module avp_sort (
   ) u_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .test_en     (test_en),
+    .test_en     (so_test_en),
     .cf_push_n   (so_push_n),
     .cf_push_tag (so_push_tag),
     .cf_push_word(so_push_word),
@@ -301,7 +301,7 @@ module avp_sort (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     ((so_chg_open & (so_fifo_count != 0)) | (so_accept & wt_v & (|wt_keep))),
-    .test_en(test_en),
+    .test_en(so_test_en),
     .gclk   (so_s1_gclk)
   );
 
@@ -343,7 +343,7 @@ module avp_sort (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (|so_v_s1),
-    .test_en(test_en),
+    .test_en(so_test_en),
     .gclk   (so_s2_gclk)
   );
 
@@ -397,7 +397,7 @@ module avp_sort (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (|so_v_s2),
-    .test_en(test_en),
+    .test_en(so_test_en),
     .gclk   (so_s3_gclk)
   );
 
@@ -419,7 +419,7 @@ module avp_sort (
   ) u_array (
     .clk        (clk),
     .rst_n      (rst_n),
-    .test_en    (test_en),
+    .test_en    (so_test_en),
     .sa_in_v    (so_v_s3),
     .sa_in_key  (so_key_s3),
     .sa_in_idx  (so_idx_s3),
@@ -468,7 +468,7 @@ module avp_sort (
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (take_load | take_shift),
-        .test_en(test_en),
+        .test_en(so_test_en),
         .gclk   (gclk)
       );
 

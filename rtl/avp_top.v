@@ -363,6 +363,7 @@ module avp_top (
   avp_config u_config (
     .clk            (clk),
     .rst_n          (sys_rst_n),
+    .cfg_test_en    (dft_test_en),
     .apb_psel       (apb_psel),
     .apb_penable    (apb_penable),
     .apb_pwrite     (apb_pwrite),
@@ -438,6 +439,7 @@ module avp_top (
   avp_seq u_seq (
     .clk          (clk),
     .rst_n        (sys_rst_n),
+    .sq_test_en   (dft_test_en),
     .rx_stat_valid(rx_stat_valid),
     .rx_stat_tag  (rx_stat_tag),
     .rx_stat      (rx_stat),
@@ -463,6 +465,7 @@ module avp_top (
   avp_vertex u_vertex (
     .clk        (clk),
     .rst_n      (sys_rst_n),
+    .vx_test_en (dft_test_en),
     .rx_hist_we (rx_hist_we),
     .rx_hist_bin(rx_hist_bin),
     .rx_hist_inc(rx_hist_inc),
@@ -477,6 +480,7 @@ module avp_top (
   avp_event_store u_event_store (
     .clk       (clk),
     .rst_n     (sys_rst_n),
+    .st_test_en(dft_test_en),
     .rx_st_we  (rx_st_we),
     .rx_st_addr(rx_st_addr),
     .rx_st_data(rx_st_data),
@@ -494,6 +498,7 @@ module avp_top (
   avp_classify u_classify (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .cl_test_en  (dft_test_en),
     .sq_cls_v    (sq_cls_v),
     .sq_cls_tag  (sq_cls_tag),
     .cfg_rec_flat(cfg_rec_flat),
@@ -518,7 +523,7 @@ module avp_top (
   avp_bcast u_bcast (
     .clk         (clk),
     .rst_n       (sys_rst_n),
-    .test_en     (dft_test_en),
+    .bc_test_en  (dft_test_en),
     .cfg_rec_flat(cfg_rec_flat),
     .sq_stat_flat(sq_stat_flat),
     .sq_cls_v    (sq_cls_v),
@@ -590,7 +595,7 @@ module avp_top (
   avp_pair_array u_pair_array (
     .clk          (clk),
     .rst_n        (sys_rst_n),
-    .test_en      (dft_test_en),
+    .ar_test_en   (dft_test_en),
     .bc_beat_v    (bc_beat_v),
     .bc_tag       (bc_tag),
     .bc_group     (bc_group),
@@ -626,6 +631,7 @@ module avp_top (
   avp_accum_log u_accum_log (
     .clk          (clk),
     .rst_n        (sys_rst_n),
+    .al_test_en   (dft_test_en),
     .sq_acc_v     (sq_acc_v),
     .sq_acc_tag   (sq_acc_tag),
     .ar_v         (ar_v),
@@ -646,6 +652,7 @@ module avp_top (
   avp_weight u_weight (
     .clk          (clk),
     .rst_n        (sys_rst_n),
+    .wt_test_en   (dft_test_en),
     .cfg_rec_flat (cfg_rec_flat),
     .al_v         (al_v),
     .al_tag       (al_tag),
@@ -684,6 +691,7 @@ module avp_top (
   avp_pu_estimator u_pu_estimator (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .pe_test_en  (dft_test_en),
     .sq_alpha_v  (sq_alpha_v),
     .sq_alpha_tag(sq_alpha_tag),
     .sq_drain_v  (sq_drain_v),
@@ -705,7 +713,7 @@ module avp_top (
   avp_sort u_sort (
     .clk         (clk),
     .rst_n       (sys_rst_n),
-    .test_en     (dft_test_en),
+    .so_test_en  (dft_test_en),
     .bc_chg_n    (bc_chg_n),
     .bc_chg_tag  (bc_chg_tag),
     .bc_chg_word (bc_chg_word),
@@ -734,6 +742,7 @@ module avp_top (
   avp_pack u_pack (
     .clk         (clk),
     .rst_n       (sys_rst_n),
+    .pk_test_en  (dft_test_en),
     .cfg_rec_flat(cfg_rec_flat),
     .cfg_bp_limit(cfg_bp_limit),
     .sq_stat_flat(sq_stat_flat),
@@ -764,6 +773,7 @@ module avp_top (
   avp_monitor u_monitor (
     .clk            (clk),
     .rst_n          (sys_rst_n),
+    .mon_test_en    (dft_test_en),
     .rx_stat_valid  (rx_stat_valid),
     .rx_stat_tag    (rx_stat_tag),
     .rx_stat        (rx_stat),

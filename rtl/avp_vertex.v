@@ -2,6 +2,7 @@
 module avp_vertex (
   clk,
   rst_n,
+  vx_test_en,
   rx_hist_we,
   rx_hist_bin,
   rx_hist_inc,
@@ -41,6 +42,7 @@ module avp_vertex (
 
   input wire clk;
   input wire rst_n;
+  input wire vx_test_en;
   input wire [LANES-1:0] rx_hist_we;
   input wire [LANES*BIN_IDX_W-1:0] rx_hist_bin;
   input wire [LANES*BIN_W-1:0] rx_hist_inc;
@@ -115,6 +117,7 @@ module avp_vertex (
       ) u_bank (
         .clk         (clk),
         .rst_n       (rst_n),
+        .vx_test_en  (vx_test_en),
         .vx_wr_en    (rx_hist_we[bank]),
         .vx_wr_bin   (rx_hist_bin[bank*BIN_IDX_W+:BIN_IDX_W]),
         .vx_wr_inc   (rx_hist_inc[bank*BIN_W+:BIN_W]),
@@ -176,7 +179,7 @@ module avp_vertex (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (sq_vtx_v),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (vx_first_gclk)
   );
 
@@ -188,7 +191,7 @@ module avp_vertex (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (vx_rd_busy),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (vx_s1_gclk)
   );
 
@@ -231,7 +234,7 @@ module avp_vertex (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (vx_v_s1),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (vx_s2_gclk)
   );
 
@@ -264,7 +267,7 @@ module avp_vertex (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (vx_v_s2),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (vx_s3_gclk)
   );
 
@@ -293,6 +296,7 @@ module avp_vertex (
   ) u_argmax (
     .clk        (clk),
     .rst_n      (rst_n),
+    .vx_test_en (vx_test_en),
     .vx_in_v    (vx_v_s3),
     .vx_in_side (vx_beat_s3),
     .vx_in_val  (vx_window_s3),
@@ -323,7 +327,7 @@ module avp_vertex (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (vx_arg_v),
-    .test_en(1'b0),
+    .test_en(vx_test_en),
     .gclk   (vx_s7_gclk)
   );
 

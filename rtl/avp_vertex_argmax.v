@@ -2,6 +2,7 @@
 module avp_vertex_argmax (
   clk,
   rst_n,
+  vx_test_en,
   vx_in_v,
   vx_in_side,
   vx_in_val,
@@ -23,6 +24,7 @@ module avp_vertex_argmax (
 
   input wire clk;
   input wire rst_n;
+  input wire vx_test_en;
   input wire vx_in_v;
   input wire [SIDE_W-1:0] vx_in_side;
   input wire [N*VAL_W-1:0] vx_in_val;
@@ -140,7 +142,7 @@ module avp_vertex_argmax (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (stage_load[step]),
-        .test_en(1'b0),
+        .test_en(vx_test_en),
         .gclk   (stage_gclk)
       );
 

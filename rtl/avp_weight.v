@@ -2,6 +2,7 @@
 module avp_weight (
   clk,
   rst_n,
+  wt_test_en,
   al_v,
   al_tag,
   al_group,
@@ -104,6 +105,7 @@ module avp_weight (
 
   input wire clk;
   input wire rst_n;
+  input wire wt_test_en;
   input wire al_v;
   input wire [TAG_W-1:0] al_tag;
   input wire [GROUP_W-1:0] al_group;
@@ -188,7 +190,7 @@ module avp_weight (
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (wt_stage_en[k]),
-        .test_en(1'b0),
+        .test_en(wt_test_en),
         .gclk   (wt_stage_gclk[k])
       );
     end
@@ -255,7 +257,7 @@ module avp_weight (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (al_v && (|wt_filled_in)),
-    .test_en(1'b0),
+    .test_en(wt_test_en),
     .gclk   (wt_record_gclk)
   );
 
@@ -294,13 +296,14 @@ module avp_weight (
           .WIDTH (WGT_W),
           .ADDR_W(CDF_W)
         ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (ram_en),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(cfg_cdf_wdata),
-          .rdata(wt_ram_rdata[(b*LANES+c)*WGT_W+:WGT_W])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .test_en(wt_test_en),
+          .en     (ram_en),
+          .we     (ram_we),
+          .addr   (ram_addr),
+          .wdata  (cfg_cdf_wdata),
+          .rdata  (wt_ram_rdata[(b*LANES+c)*WGT_W+:WGT_W])
         );
       end
     end
@@ -328,7 +331,7 @@ module avp_weight (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (wt_rb_v_s1),
-    .test_en(1'b0),
+    .test_en(wt_test_en),
     .gclk   (wt_rb_gclk)
   );
 
@@ -462,7 +465,7 @@ module avp_weight (
           .clk    (clk),
           .rst_n  (rst_n),
           .en     (lane_en[k]),
-          .test_en(1'b0),
+          .test_en(wt_test_en),
           .gclk   (lane_gclk[k])
         );
       end

@@ -64,7 +64,7 @@ module avp_bcast_fv #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
-    .test_en     (1'b0),
+    .bc_test_en  (1'b0),
     .sq_cls_v    (sq_cls_v),
     .sq_cls_tag  (sq_cls_tag),
     .sq_bc_v     (1'b0),

@@ -45,6 +45,7 @@ module avp_event_store_fv #(
   ) dut (
     .clk       (clk),
     .rst_n     (rst_n),
+    .st_test_en(1'b0),
     .rx_st_we  (rx_st_we),
     .rx_st_addr(rx_st_addr),
     .rx_st_data(rx_st_data),

@@ -72,6 +72,7 @@ module avp_pack_fv #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .pk_test_en  (1'b0),
     .so_dr_v     (so_dr_v),
     .so_dr_tag   (so_dr_tag),
     .so_dr_pair  (so_dr_pair),

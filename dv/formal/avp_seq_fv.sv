@@ -54,6 +54,7 @@ module avp_seq_fv #(
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
+    .sq_test_en   (1'b0),
     .rx_stat_valid(rx_stat_valid),
     .rx_stat_tag  (rx_stat_tag),
     .rx_stat      ({AVP_RST_W{1'b0}}),

@@ -56,7 +56,7 @@ module avp_sort_fifo_fv #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
-    .test_en     (1'b0),
+    .so_test_en  (1'b0),
     .bc_chg_n    (bc_chg_n),
     .bc_chg_tag  (bc_chg_tag),
     .bc_chg_word (bc_chg_word),

@@ -43,6 +43,7 @@ module avp_vertex_fv #(
   ) dut (
     .clk        (clk),
     .rst_n      (rst_n),
+    .vx_test_en (1'b0),
     .rx_hist_we (rx_hist_we),
     .rx_hist_bin(rx_hist_bin),
     .rx_hist_inc(rx_hist_inc),

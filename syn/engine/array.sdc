@@ -11,4 +11,4 @@ set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
 # Reset and the scan enable are left untimed here
-set_false_path -from [get_ports {rst_n test_en}]
+set_false_path -from [get_ports {rst_n ar_test_en}]

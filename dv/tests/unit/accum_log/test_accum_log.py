@@ -72,6 +72,7 @@ class Bench:
         Clock(dut.clk, 10, unit="ns").start()
         self.idle()
         dut.rst_n.value = 0
+        dut.al_test_en.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

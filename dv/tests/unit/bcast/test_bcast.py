@@ -148,7 +148,7 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
-        dut.test_en.value = 0
+        dut.bc_test_en.value = 0
         self.idle()
         for _ in range(3):
             await FallingEdge(dut.clk)

@@ -44,6 +44,7 @@ class Bench:
             getattr(dut, name).value = 0
         self.set_estimate(RESET_MEAN, RESET_IVAR)
         dut.rst_n.value = 0
+        dut.cfg_test_en.value = 0
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         self.apb = ApbHost(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
         self.apb.log.setLevel(logging.WARNING)
@@ -277,6 +278,7 @@ async def test_first_access_after_reset(dut):
     dut.pe_rd_mean.value = flat(RESET_MEAN)
     dut.pe_rd_ivar.value = flat(RESET_IVAR)
     dut.rst_n.value = 0
+    dut.cfg_test_en.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     for name in ("rx_open", "rx_region_open", "rx_t0", "sq_drain_v", "pk_ev_lost", "wt_cdf_rvalid"):
         getattr(dut, name).value = 0

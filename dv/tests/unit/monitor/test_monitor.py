@@ -95,6 +95,7 @@ class Bench:
         for name in INPUTS:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
+        dut.mon_test_en.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

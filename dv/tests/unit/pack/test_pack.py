@@ -102,6 +102,7 @@ class Bench:
         dut.cfg_rec_flat.value = 0
         dut.cfg_bp_limit.value = self.limit
         dut.m_tready.value = 0
+        dut.pk_test_en.value = 0
         # A real falling edge, so the asynchronous reset acts before the first clock.
         dut.rst_n.value = 1
         await Timer(1, unit="ns")

@@ -89,7 +89,7 @@ def drive(dut, beat):
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
-    dut.test_en.value = 0
+    dut.ar_test_en.value = 0
     dut.bc_beat_v.value = 0
     dut.pw_row_en.value = 0
     dut.pw_array_en.value = 0

@@ -161,6 +161,7 @@ class Bench:
         dut = self.dut
         # Reset is held from time zero, so that a four-state run starts no checker on X
         dut.rst_n.value = 0
+        dut.pe_test_en.value = 0
         Clock(dut.clk, 10, unit="ns").start()
         self.idle()
         dut.cfg_rec_flat.value = self.flat(self.records, REC["AVP_REC_W"])

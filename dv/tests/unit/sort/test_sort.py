@@ -137,7 +137,7 @@ class Bench:
             await RisingEdge(dut.clk)
         for name, value in self.idle().items():
             getattr(dut, name).value = value
-        dut.test_en.value = 0
+        dut.so_test_en.value = 0
         # A real falling edge, so the asynchronous reset acts before the first clock.
         dut.rst_n.value = 1
         await Timer(1, unit="ns")

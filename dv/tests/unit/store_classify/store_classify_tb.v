@@ -65,6 +65,7 @@ module store_classify_tb (
   avp_event_store u_store (
     .clk       (clk),
     .rst_n     (rst_n),
+    .st_test_en(1'b0),
     .rx_st_we  (rx_st_we),
     .rx_st_addr(rx_st_addr),
     .rx_st_data(rx_st_data),
@@ -82,6 +83,7 @@ module store_classify_tb (
   avp_classify u_classify (
     .clk         (clk),
     .rst_n       (rst_n),
+    .cl_test_en  (1'b0),
     .sq_cls_v    (sq_cls_v),
     .sq_cls_tag  (sq_cls_tag),
     .sq_stat_flat(sq_stat_flat),

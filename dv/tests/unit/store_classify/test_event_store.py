@@ -84,6 +84,7 @@ class StoreBench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
+        dut.st_test_en.value = 0
         self.drive(-1)
         for _ in range(3):
             await FallingEdge(dut.clk)

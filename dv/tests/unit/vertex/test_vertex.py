@@ -47,6 +47,7 @@ class VertexBench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
+        dut.vx_test_en.value = 0
         self.drive_idle()
         for _ in range(3):
             await FallingEdge(dut.clk)

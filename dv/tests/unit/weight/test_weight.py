@@ -115,6 +115,7 @@ class Bench:
         self.set_running()
         dut.cfg_rec_flat.value = ref.pack_records(self.records)
         dut.rst_n.value = 0
+        dut.wt_test_en.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
