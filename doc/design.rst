@@ -712,9 +712,10 @@ In the pair array, stage 1 of every row has a gate of its own on the row's
 ``pw_array_en``. Stages 2 to 5 are gated on the registered enables of the
 beats they hold. A stage 1 register can therefore load in a cycle without a
 beat for its row, and that value is never used, because stage 2 and the
-output follow the registered enable. The stage 1 gates take no test enable,
-because its OR would be the only logic between the port and the latch, and
-the design has no scan chain.
+output follow the registered enable. The OR with the test enable is then the
+only logic between the port and the latch. Synthesis removes it while the top
+ties the test enable low, but it will cost slack on this path once scan
+drives the net (Synthesis and layout, section Pair array and event store).
 
 Monitor and configuration timing
 --------------------------------
@@ -822,6 +823,11 @@ valid neighbor. ``avp_power`` forms the row enables from ``bc_row_v`` and
 ``bc_col_v``. The whole array is off for a region with no slots or no neighbor
 entries, and in bypass. Each RAM macro is clocked only in cycles that read or
 write it.
+
+Every clock gate, including those of the RAM wrappers, takes its test enable
+from the one net ``dft_test_en`` of ``avp_top``, which reaches each unit on its
+own ``*_test_en`` port (``vx_test_en`` of the vertex finder, for example). The
+net is tied low in this release, so no gate bypasses its enable.
 
 ASAP7 has no enable flop, so every data register bank sits behind a clock gate
 (``avp_clock_gate``) that opens only when its stage holds a valid item. Valid
