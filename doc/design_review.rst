@@ -5,7 +5,7 @@ Each row of the table below is a case in which an earlier version of the
 interface and microarchitecture notes failed: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
-rules of the receiver. A row gives the failing case, its severity, the fix in
+rules of the receiver, and DR-A1 to DR-A4 its lane alignment windows. A row gives the failing case, its severity, the fix in
 the specification, and the test or run that covers it.
 
 .. list-table::
@@ -287,7 +287,9 @@ the specification, and the test or run that covers it.
      - It was not stated how often a lane holding a header counts a number
        error.
      - Low
-     - A header is held at most once, for one region, and counts one error.
+     - A header held once is held for one region. A header held by
+       confirmation (DR-A3) is held for one region per frame lost. Each
+       region in which a lane holds a header counts one error for it.
      - Receiver unit tests ``test_hold_then_take`` and
        ``test_region_number_error``
    * - DR-35
@@ -300,3 +302,53 @@ the specification, and the test or run that covers it.
        longer than 180 cycles.
      - Top-level test ``FullRateLanes`` (back-to-back regions with trailers
        held in the buffers)
+   * - DR-A1
+     - A lane replays its last two frames (headers E - 2 and E - 1). With only
+       d = -1 counted as behind, and no watchdog close, E - 2 is taken and
+       the lane stays two frames behind, so every later region is bad. With
+       region-held sources every region is closed by the watchdog. A reset in
+       mid-recovery that ends on a tie of three lanes against three leaves
+       three lanes two behind in the same way.
+     - High
+     - A behind window of BEHIND_MAX = 8 frames, widened by the lateness.
+       Behind frames are discarded until the lane reaches E.
+     - Top-level tests ``StreamingReplayPair``,
+       ``StreamingRepeatsAndReplays``, ``RegionHeldRepeatsAndReplays``,
+       ``StreamingResetTie`` and ``RegionHeldResetTie``; receiver unit tests
+       of replays of 8 and 9 frames and of the lateness saturation
+   * - DR-A2
+     - A lane's source alone restarts at 0 while E is 200 (d = 56). Under a
+       confirmed-ahead rule with no limit the lane would be held 56 regions,
+       and then its stale frames would land in good regions without a flag.
+     - High
+     - A confirmed hold only up to LOSS_MAX = 8. Beyond it the frames are
+       taken and every region is bad until the lane is masked.
+     - Top-level tests ``StreamingLoneRestart``, ``RegionHeldLoneRestart``,
+       ``StreamingLostBeyondMax`` and ``RegionHeldLostBeyondMax``; receiver
+       unit test of 9 lost frames
+   * - DR-A3
+     - A region-held source loses frames r and r + 1 on one lane. Its frame
+       r + 2 waits for the other lanes' r + 1, which wait in the input
+       buffers for region r, which waits for that lane, so the watchdog
+       closes region r. For k lost frames there are k - 1 closes. With
+       streaming sources a lane that lost two or more frames stayed ahead for
+       good.
+     - Medium
+     - The first header after a loss of 2 to LOSS_MAX frames is taken and
+       records its distance, and the next header that confirms it is held
+       until E reaches it. The interface note states k - 1 closes for
+       region-held sources, none for streaming sources within WATCHDOG, and
+       the longest lost burst that the default WATCHDOG covers.
+     - Top-level tests ``StreamingLostPair``, ``StreamingLostBursts``,
+       ``RegionHeldLostBursts``, ``StreamingLostMax`` and
+       ``RegionHeldLostMax``; receiver unit tests of confirmed holds after 2
+       and 8 lost frames
+   * - DR-A4
+     - A lane sends region r's data numbered r + 1 with a clean CRC. The
+       header is held, then taken by region r + 1, which is good and carries
+       region r's candidates of that lane.
+     - Medium
+     - None. The receiver follows the source's numbering, which a frame that
+       passes its CRC carries. The interface note states the outcome.
+     - Top-level tests ``IndependentWrongNumber``, ``LockstepWrongNumber``,
+       ``StreamingWrongNumbers`` and ``RegionHeldWrongNumbers``
