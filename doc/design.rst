@@ -717,6 +717,12 @@ only logic between the port and the latch. Synthesis removes it while the top
 ties the test enable low, but it will cost slack on this path once scan
 drives the net (Synthesis and layout, section Pair array and event store).
 
+The scheduler and the array take the test enable from their port straight to
+every gate, with no register. A registered copy would be a scan cell of its
+own, and shift data would close the gates while scan drives the net. The test
+enable is a static signal, held through a whole test, so the unit constraints
+time no path from it.
+
 Monitor and configuration timing
 --------------------------------
 
@@ -826,8 +832,9 @@ write it.
 
 Every clock gate, including those of the RAM wrappers, takes its test enable
 from the one net ``dft_test_en`` of ``avp_top``, which reaches each unit on its
-own ``*_test_en`` port (``vx_test_en`` of the vertex finder, for example). The
-net is tied low in this release, so no gate bypasses its enable.
+own ``*_test_en`` port (``vx_test_en`` of the vertex finder, for example).
+No unit registers it on the way to its gates. The net is tied low in this
+release, so no gate bypasses its enable.
 
 ASAP7 has no enable flop, so every data register bank sits behind a clock gate
 (``avp_clock_gate``) that opens only when its stage holds a valid item. Valid

@@ -188,19 +188,7 @@ module avp_bcast (
 
   // The bc and alpha strobes arrive in the very cycle whose registered outputs they mark, so the
   // unit times both phases from the cls strobe and the bound checker compares them instead.
-  wire unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
-
-  // TEST ENABLE
-  // Registered so that no clock gate enable starts at an input port
-  reg  test_en_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      test_en_q <= 1'b0;
-    end else begin
-      test_en_q <= bc_test_en;
-    end
-  end
+  wire                   unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
 
   // CLASSIFIED BEAT INPUT REGISTER
   // The placements below start from these registers and not from the classifier ports. Each
@@ -246,7 +234,7 @@ module avp_bcast (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (cl_kept[in_lane]),
-        .test_en(test_en_q),
+        .test_en(bc_test_en),
         .gclk   (word_gclk)
       );
 
@@ -428,7 +416,7 @@ module avp_bcast (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pu_mask != {COLS{1'b0}}),
-    .test_en(test_en_q),
+    .test_en(bc_test_en),
     .gclk   (pu_place_gclk)
   );
 
@@ -483,7 +471,7 @@ module avp_bcast (
   ) u_slot (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en_q),
+    .test_en      (bc_test_en),
     .sl_ne_we     (ne_wr_v),
     .sl_ne_buf    (build_sbuf),
     .sl_ne_row    (ne_wr_row[SLOT_ROW_W-1:0]),
@@ -545,7 +533,7 @@ module avp_bcast (
   ) u_nbr (
     .clk        (clk),
     .rst_n      (rst_n),
-    .test_en    (test_en_q),
+    .test_en    (bc_test_en),
     .nb_clear   (sq_cls_v),
     .nb_in_v    (nbr_in_v),
     .nb_in_load (nbr_in_load),
@@ -658,7 +646,7 @@ module avp_bcast (
   ) u_beat (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en_q),
+    .test_en      (bc_test_en),
     .bt_load      (build_busy && (build_step == BEAT_STEP)),
     .bt_tag       (build_tag),
     .bt_nbuf      (build_nbuf),

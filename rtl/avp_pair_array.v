@@ -99,19 +99,7 @@ module avp_pair_array (
   output wire [ROWS-1:0] ar_row_incone;
 
   // The beat number is not needed here, the row sums carry first and last only
-  wire unused_beat = |bc_beat;
-
-  // TEST ENABLE
-  // Registered so that no clock gate enable starts at an input port
-  reg  test_en_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      test_en_q <= 1'b0;
-    end else begin
-      test_en_q <= ar_test_en;
-    end
-  end
+  wire                      unused_beat = |bc_beat;
 
   // BEAT DESCRIPTION DELAY
   reg  [LATENCY*META_W-1:0] meta_pipe;
@@ -161,7 +149,7 @@ module avp_pair_array (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pw_array_en),
-    .test_en(test_en_q),
+    .test_en(ar_test_en),
     .gclk   (clk_operand_capture)
   );
 
@@ -169,7 +157,7 @@ module avp_pair_array (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (|array_en_pipe),
-    .test_en(test_en_q),
+    .test_en(ar_test_en),
     .gclk   (clk_operand)
   );
 
@@ -211,7 +199,7 @@ module avp_pair_array (
       ) u_row (
         .clk          (clk),
         .rst_n        (rst_n),
-        .test_en      (test_en_q),
+        .test_en      (ar_test_en),
         .pr_capture_en(pw_row_en[row]),
         .pr_en        (array_en && pw_row_en[row]),
         .pr_row_v     (bc_row_v[row]),
@@ -277,7 +265,7 @@ module avp_pair_array (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (row_en_out[lane]),
-        .test_en(test_en_q),
+        .test_en(ar_test_en),
         .gclk   (clk_sum)
       );
 
@@ -308,7 +296,7 @@ module avp_pair_array (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (|valid_at),
-        .test_en(test_en_q),
+        .test_en(ar_test_en),
         .gclk   (clk_pad)
       );
 

@@ -22,3 +22,12 @@ set_output_delay -clock clk -min -50 [all_outputs]
 # clk and stays timed by recovery, so only hold and removal from rst_n are
 # left out.
 set_false_path -hold -from [get_ports rst_n]
+
+# TEST ENABLE
+# The test enable of a unit is static: it is set before a test and held
+# through it, and the top ties it low. No path from it is timed, and the top,
+# which has no such port, finds none.
+set test_enables [get_ports -quiet {*test_en}]
+if {[llength $test_enables] > 0} {
+  set_false_path -from $test_enables
+}
