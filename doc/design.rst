@@ -72,8 +72,9 @@ Units
      - Two-word buffer with registered ready, valid and data, in front of the
        receiver on each input lane and behind each output FIFO
      - 2 words
-   * - ``avp_config``
-     - APB slave, shadow registers, commit, region records, table path
+   * - ``avp_config`` with ``avp_config_rec``
+     - APB slave, shadow registers, commit, table path, region records and
+       the regions in flight
      - Registers, 8 records
    * - ``avp_power``
      - Row enables and whole-array shutdown, engine-cycle counts

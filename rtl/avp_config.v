@@ -128,85 +128,76 @@ module avp_config (
   input wire wt_cdf_rvalid;
 
   // SHADOW REGISTERS
-  reg                        cfg_sh_bypass;
-  reg                        cfg_sh_amode;
-  reg                        cfg_sh_pumode;
-  reg     [         K_W-1:0] cfg_sh_k;  // raw, clamped when packed
-  reg     [       LANES-1:0] cfg_sh_lane_mask;
-  reg     [     LIMIT_W-1:0] cfg_sh_watchdog;
-  reg     [     CONE2_W-1:0] cfg_sh_cone2;
-  reg     [    FLOOR2_W-1:0] cfg_sh_floor2;
-  reg     [ BOUNDS*ZB_W-1:0] cfg_sh_zb;
-  reg     [ZONES*ZWIN_W-1:0] cfg_sh_zwin;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_mean;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_ivar;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_thr;
-  reg     [    ESHIFT_W-1:0] cfg_sh_eshift;
-  reg     [     LIMIT_W-1:0] cfg_sh_bp_limit;
+  reg                     cfg_sh_bypass;
+  reg                     cfg_sh_amode;
+  reg                     cfg_sh_pumode;
+  reg  [         K_W-1:0] cfg_sh_k;  // raw, clamped when packed
+  reg  [       LANES-1:0] cfg_sh_lane_mask;
+  reg  [     LIMIT_W-1:0] cfg_sh_watchdog;
+  reg  [     CONE2_W-1:0] cfg_sh_cone2;
+  reg  [    FLOOR2_W-1:0] cfg_sh_floor2;
+  reg  [ BOUNDS*ZB_W-1:0] cfg_sh_zb;
+  reg  [ZONES*ZWIN_W-1:0] cfg_sh_zwin;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_mean;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_ivar;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_thr;
+  reg  [    ESHIFT_W-1:0] cfg_sh_eshift;
+  reg  [     LIMIT_W-1:0] cfg_sh_bp_limit;
 
   // CONFIGURATION IN FORCE AND STATUS
-  reg     [       REC_W-1:0] cfg_live_rec;  // CDFBANK bit is the active bank
-  reg                        cfg_pending;
-  reg                        cfg_tbl_written;
-  reg     [   OUT_LANES-1:0] cfg_lost;
-  reg     [        TAGS-1:0] cfg_inflight;
-  reg     [       REC_W-1:0] cfg_live_prev;  // configuration in force one cycle before
-  reg                        cfg_fired_q;  // commit took effect at the end of the cycle before
-  reg                        cfg_open_q;  // region opened in the cycle before
-  reg     [       TAG_W-1:0] cfg_open_tag_q;
-  wire                       cfg_prev_gclk;
+  reg  [       REC_W-1:0] cfg_live_rec;  // CDFBANK bit is the active bank
+  reg                     cfg_pending;
+  reg                     cfg_tbl_written;
+  reg  [   OUT_LANES-1:0] cfg_lost;
 
   // APB INPUT REGISTERS
-  reg                        cfg_psel_q;
-  reg                        cfg_penable_q;
-  reg                        cfg_pwrite_q;
-  reg     [      WORD_A-1:0] cfg_word_q;
-  reg     [      DATA_W-1:0] cfg_pwdata_q;
-  wire                       cfg_in_gclk;
+  reg                     cfg_psel_q;
+  reg                     cfg_penable_q;
+  reg                     cfg_pwrite_q;
+  reg  [      WORD_A-1:0] cfg_word_q;
+  reg  [      DATA_W-1:0] cfg_pwdata_q;
+  wire                    cfg_in_gclk;
 
   // APB SLAVE STATE
-  reg     [             2:0] cfg_apb_state;
-  reg                        cfg_wr_ok_q;  // register write that takes effect if the transfer completes
-  reg                        cfg_clr_q;
-  reg                        cfg_tbl_we_q;  // table write held until the transfer completes
-  reg                        cfg_init_q;  // high from reset to the first clock after it
-  reg     [             1:0] cfg_rd_out;  // table reads not yet answered
-  reg                        cfg_clr_last_q;  // counter cleared in the cycle before
-  wire                       cfg_clr_fresh;
-  reg                        cfg_respond;
-  reg                        cfg_respond_error;
-  reg     [      DATA_W-1:0] cfg_respond_data;
-  reg                        cfg_tbl_take;
-  wire                       cfg_effect;
-  wire                       cfg_resp_gclk;
-  wire                       cfg_shadow_gclk;
-  wire                       cfg_live_gclk;
+  reg  [             2:0] cfg_apb_state;
+  reg                     cfg_wr_ok_q;  // register write that takes effect if the transfer completes
+  reg                     cfg_clr_q;
+  reg                     cfg_tbl_we_q;  // table write held until the transfer completes
+  reg                     cfg_init_q;  // high from reset to the first clock after it
+  reg  [             1:0] cfg_rd_out;  // table reads not yet answered
+  reg                     cfg_clr_last_q;  // counter cleared in the cycle before
+  wire                    cfg_clr_fresh;
+  reg                     cfg_respond;
+  reg                     cfg_respond_error;
+  reg  [      DATA_W-1:0] cfg_respond_data;
+  reg                     cfg_tbl_take;
+  wire                    cfg_effect;
+  wire                    cfg_resp_gclk;
+  wire                    cfg_shadow_gclk;
+  wire                    cfg_live_gclk;
 
-  wire                       cfg_active_bank;
-  wire    [       REC_W-1:0] cfg_shadow_rec;
-  wire    [       REC_W-1:0] cfg_reset_rec;
-  wire                       cfg_commit_window;
-  wire                       cfg_commit_fire;
-  wire                       cfg_commit_write;
-  wire                       cfg_bank_busy;
-  wire    [        TAGS-1:0] cfg_region_bank;
-  wire                       cfg_apb_start;
-  wire                       cfg_reg_write;
-  wire                       cfg_is_table;
-  wire    [     GROUP_A-1:0] cfg_group;
-  wire    [             1:0] cfg_zone;
-  wire                       cfg_is_counter;
-  reg     [      DATA_W-1:0] cfg_reg_rdata;
-  reg                        cfg_reg_ro;
-  reg                        cfg_reg_shadow;
-  reg                        cfg_reg_mapped;
-  wire                       cfg_reg_error;
-  wire    [      DATA_W-1:0] cfg_status;
-  wire                       cfg_status_read;
-  wire    [       CDF_W-1:0] cfg_tbl_value;
-  wire    [  ZONES*ZB_W-1:0] cfg_zb_padded;
-
-  integer                    tag;
+  wire                    cfg_active_bank;
+  wire [       REC_W-1:0] cfg_shadow_rec;
+  wire [       REC_W-1:0] cfg_reset_rec;
+  wire                    cfg_commit_window;
+  wire                    cfg_commit_fire;
+  wire                    cfg_commit_write;
+  wire                    cfg_bank_busy;
+  wire                    cfg_apb_start;
+  wire                    cfg_reg_write;
+  wire                    cfg_is_table;
+  wire [     GROUP_A-1:0] cfg_group;
+  wire [             1:0] cfg_zone;
+  wire                    cfg_is_counter;
+  reg  [      DATA_W-1:0] cfg_reg_rdata;
+  reg                     cfg_reg_ro;
+  reg                     cfg_reg_shadow;
+  reg                     cfg_reg_mapped;
+  wire                    cfg_reg_error;
+  wire [      DATA_W-1:0] cfg_status;
+  wire                    cfg_status_read;
+  wire [       CDF_W-1:0] cfg_tbl_value;
+  wire [  ZONES*ZB_W-1:0] cfg_zb_padded;
 
   // RECORD PACKING
   function [REC_W-1:0] pack_record;
@@ -282,16 +273,6 @@ module avp_config (
   assign cfg_commit_window = (!rx_region_open || rx_t0) && !(rx_open && !(rx_t0 && (rx_t0_tag == rx_open_tag)));
   assign cfg_commit_write = cfg_reg_write && (cfg_word_q == AVP_REG_COMMIT[ADDR_W-1:2]) && cfg_pwdata_q[0];
   assign cfg_commit_fire = (cfg_pending || cfg_commit_write) && cfg_commit_window;
-
-  // REGIONS READING THE SHADOW BANK
-  genvar region;
-  generate
-    for (region = 0; region < TAGS; region = region + 1) begin : g_region_bank
-      assign cfg_region_bank[region] = cfg_rec_flat[region*REC_W+AVP_REC_CDFBANK];
-    end
-  endgenerate
-
-  assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^{TAGS{cfg_active_bank}}));
 
   // APB INPUT REGISTERS
   // The control inputs are registered in every cycle. Address and write data
@@ -738,80 +719,25 @@ module avp_config (
   end
 
   // REGION RECORDS
-  // A record is written in the cycle after its region opens, from a copy of
-  // the configuration in force one cycle behind, so that the record gates
-  // take their enables from registers and no receiver output reaches a latch.
-  // The copy follows a commit one cycle late, so it keeps the configuration
-  // of the opening cycle also when a commit takes effect at its end. Until
-  // the record is written, the copy is presented in its place.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_open_q     <= 1'b0;
-      cfg_open_tag_q <= {TAG_W{1'b0}};
-      cfg_fired_q    <= 1'b0;
-      cfg_inflight   <= {TAGS{1'b0}};
-    end else begin
-      cfg_open_q     <= rx_open;
-      cfg_open_tag_q <= rx_open_tag;
-      cfg_fired_q    <= cfg_commit_fire;
-      for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
-          cfg_inflight[tag] <= 1'b1;
-        end else if (sq_drain_v && sq_drain_tag == tag[TAG_W-1:0]) begin
-          cfg_inflight[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The gates below are also open from reset to the first clock after it,
-  // because a simulation that starts with rst_n already low sees no falling
-  // edge and applies the reset value only at a clock edge.
-  avp_clock_gate u_gate_prev (
-    .clk    (clk),
-    .rst_n  (1'b1),
-    .en     (cfg_init_q || cfg_fired_q),
-    .test_en(cfg_test_en),
-    .gclk   (cfg_prev_gclk)
+  avp_config_rec #(
+    .TAGS (TAGS),
+    .TAG_W(TAG_W),
+    .REC_W(REC_W)
+  ) u_rec (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_test_en    (cfg_test_en),
+    .cfg_init       (cfg_init_q),
+    .rx_open        (rx_open),
+    .rx_open_tag    (rx_open_tag),
+    .sq_drain_v     (sq_drain_v),
+    .sq_drain_tag   (sq_drain_tag),
+    .cfg_commit_fire(cfg_commit_fire),
+    .cfg_live_rec   (cfg_live_rec),
+    .cfg_reset_rec  (cfg_reset_rec),
+    .cfg_active_bank(cfg_active_bank),
+    .cfg_rec_flat   (cfg_rec_flat),
+    .cfg_bank_busy  (cfg_bank_busy)
   );
-
-  always @(posedge cfg_prev_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_live_prev <= cfg_reset_rec;
-    end else begin
-      cfg_live_prev <= cfg_live_rec;
-    end
-  end
-
-  genvar record;
-  generate
-    for (record = 0; record < TAGS; record = record + 1) begin : g_record
-      wire             rec_fresh;
-      wire             rec_en;
-      wire             rec_gclk;
-      reg  [REC_W-1:0] rec_q;
-
-      assign rec_fresh = cfg_open_q && (cfg_open_tag_q == record[TAG_W-1:0]);
-      assign rec_en    = cfg_init_q || rec_fresh;
-
-      avp_clock_gate u_gate (
-        .clk    (clk),
-        .rst_n  (1'b1),
-        .en     (rec_en),
-        .test_en(cfg_test_en),
-        .gclk   (rec_gclk)
-      );
-
-      always @(posedge rec_gclk or negedge rst_n) begin
-        if (!rst_n) begin
-          rec_q <= cfg_reset_rec;
-        end else begin
-          rec_q <= cfg_live_prev;
-        end
-      end
-
-      assign cfg_rec_flat[record*REC_W+:REC_W] = rec_fresh ? cfg_live_prev : rec_q;
-    end
-  endgenerate
 
 endmodule

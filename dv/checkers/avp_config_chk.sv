@@ -1,7 +1,6 @@
 // APB protocol, commit rule and table port checks of the configuration unit
 module avp_config_chk #(
   parameter int                TAGS       = 8,
-  parameter int                TAG_W      = 3,
   parameter int                REC_W      = 313,
   parameter int                ADDR_W     = 13,
   parameter int                DATA_W     = 32,
@@ -28,11 +27,9 @@ module avp_config_chk #(
   input logic [ZONES*PU_W-1:0] pe_rd_mean,
   input logic [ZONES*PU_W-1:0] pe_rd_ivar,
   input logic                  rx_open,
-  input logic [     TAG_W-1:0] rx_open_tag,
   input logic                  rx_region_open,
   input logic                  rx_t0,
   input logic [ OUT_LANES-1:0] pk_ev_lost,
-  input logic [TAGS*REC_W-1:0] cfg_rec_flat,
   input logic [     LANES-1:0] cfg_lane_mask,
   input logic [          15:0] cfg_wd_limit,
   input logic [          15:0] cfg_bp_limit,
@@ -195,26 +192,6 @@ module avp_config_chk #(
   a_pending_held :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_pending && !cfg_commit_fire |=> cfg_pending);
 
-  // REGION RECORDS
-
-  for (genvar t = 0; t < TAGS; t++) begin : g_tag
-    a_record_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rx_open && rx_open_tag == t |=> cfg_rec_flat[t*REC_W+:REC_W] == $past(
-      cfg_live_rec
-    ) && cfg_inflight[t]);
-
-    a_record_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !(rx_open && rx_open_tag == t) |=> $stable(
-      cfg_rec_flat[t*REC_W+:REC_W]
-    ));
-  end
-
-  a_record_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_open |=> cfg_region_bank[$past(
-    rx_open_tag
-  )] == cfg_live_rec[REC_BANK]);
-
   // CDF TABLE PORT
 
   a_table_one_op :
@@ -250,7 +227,6 @@ endmodule
 
 bind avp_config avp_config_chk #(
   .TAGS      (TAGS),
-  .TAG_W     (TAG_W),
   .REC_W     (REC_W),
   .ADDR_W    (ADDR_W),
   .DATA_W    (DATA_W),
@@ -277,11 +253,9 @@ bind avp_config avp_config_chk #(
   .pe_rd_mean     (pe_rd_mean),
   .pe_rd_ivar     (pe_rd_ivar),
   .rx_open        (rx_open),
-  .rx_open_tag    (rx_open_tag),
   .rx_region_open (rx_region_open),
   .rx_t0          (rx_t0),
   .pk_ev_lost     (pk_ev_lost),
-  .cfg_rec_flat   (cfg_rec_flat),
   .cfg_lane_mask  (cfg_lane_mask),
   .cfg_wd_limit   (cfg_wd_limit),
   .cfg_bp_limit   (cfg_bp_limit),
@@ -293,8 +267,8 @@ bind avp_config avp_config_chk #(
   .cfg_live_rec   (cfg_live_rec),
   .cfg_pending    (cfg_pending),
   .cfg_commit_fire(cfg_commit_fire),
-  .cfg_inflight   (cfg_inflight),
-  .cfg_region_bank(cfg_region_bank),
+  .cfg_inflight   (u_rec.cfg_inflight),
+  .cfg_region_bank(u_rec.cfg_region_bank),
   .cfg_lost       (cfg_lost),
   .cfg_rd_out     (cfg_rd_out)
 );

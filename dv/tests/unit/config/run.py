@@ -10,7 +10,11 @@ sys.path.insert(0, str(REPO_ROOT / "dv"))
 import simrun  # noqa: E402
 
 SEED = 3301
-SOURCES = [REPO_ROOT / "rtl" / "avp_clock_gate.v", REPO_ROOT / "rtl" / "avp_config.v"]
+SOURCES = [
+    REPO_ROOT / "rtl" / "avp_clock_gate.v",
+    REPO_ROOT / "rtl" / "avp_config.v",
+    REPO_ROOT / "rtl" / "avp_config_rec.v",
+]
 
 
 def main():
