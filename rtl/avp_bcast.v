@@ -92,11 +92,15 @@ module avp_bcast (
   localparam integer CONE2_W = AVP_CONE2_W;
   localparam integer NNE_W = AVP_RST_NNE_W;
   localparam integer GROUP_W = AVP_GROUP_W;
-  localparam integer BEAT_W = 4;
+  localparam integer CH_BEAT_W = AVP_CH_BEAT_W;
+  localparam integer BEAT_W = AVP_BEAT_W;
   localparam integer NBR_N_W = AVP_NBR_N_W;
   localparam integer SLOT_N_W = AVP_SLOT_N_W;
   localparam integer CHG_N_W = AVP_CHG_N_W;
-  localparam integer KIND_W = 2;
+  localparam integer KIND_W = AVP_KIND_W;
+  localparam integer BUFS = AVP_SLOT_BUFS;
+  localparam integer BUF_W = AVP_SLOT_BUF_W;
+  localparam integer LAST_BUF_I = BUFS - 1;
   localparam integer COL_W = $clog2(COLS);
   localparam integer COUNT_W = $clog2(NCAND + 1);
   localparam integer NE_BEAT_W = AVP_NE_BEAT_W;
@@ -125,6 +129,7 @@ module avp_bcast (
   localparam [BUILD_W-1:0] BEAT_STEP = BEAT_LOAD[BUILD_W-1:0];
   localparam [COUNT_W-1:0] NBR_CAP = NBR_MAX[COUNT_W-1:0];
   localparam [COUNT_W-1:0] SLOT_CAP = SLOTS[COUNT_W-1:0];
+  localparam [BUF_W-1:0] LAST_BUF = LAST_BUF_I[BUF_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -143,7 +148,7 @@ module avp_bcast (
   input wire [COLS*DATA_W-1:0] ns_rd_data;
   input wire cl_valid;
   input wire [TAG_W-1:0] cl_tag;
-  input wire [BEAT_W-1:0] cl_beat;
+  input wire [CH_BEAT_W-1:0] cl_beat;
   input wire [COLS*DATA_W-1:0] cl_word;
   input wire [COLS-1:0] cl_kept;
   input wire [COLS-1:0] cl_pv;
@@ -197,7 +202,7 @@ module avp_bcast (
   // pass flags only on kept words, so the kept bits need no other load.
   reg                    cl_valid_q;
   reg  [      TAG_W-1:0] cl_tag_q;
-  reg  [     BEAT_W-1:0] cl_beat_q;
+  reg  [  CH_BEAT_W-1:0] cl_beat_q;
   reg  [       COLS-1:0] cl_pv_q;
   reg  [       COLS-1:0] cl_pu_q;
   reg  [       COLS-1:0] cl_pass_q;
@@ -208,7 +213,7 @@ module avp_bcast (
     if (!rst_n) begin
       cl_valid_q  <= 1'b0;
       cl_tag_q    <= {TAG_W{1'b0}};
-      cl_beat_q   <= {BEAT_W{1'b0}};
+      cl_beat_q   <= {CH_BEAT_W{1'b0}};
       cl_pv_q     <= {COLS{1'b0}};
       cl_pu_q     <= {COLS{1'b0}};
       cl_pass_q   <= {COLS{1'b0}};
@@ -261,7 +266,7 @@ module avp_bcast (
   reg  [BUILD_W-1:0] build_step;
   reg  [  TAG_W-1:0] build_tag;
   reg                build_nbuf;
-  reg  [        1:0] build_sbuf;
+  reg  [  BUF_W-1:0] build_sbuf;
   reg                build_bypass;
   reg                build_amode;
   reg                build_pu_fill;
@@ -289,7 +294,7 @@ module avp_bcast (
       build_step    <= {{(BUILD_W - 1) {1'b0}}, 1'b1};
       build_tag     <= sq_cls_tag;
       build_nbuf    <= ~build_nbuf;
-      build_sbuf    <= (build_sbuf == 2'd2) ? 2'd0 : build_sbuf + 2'd1;
+      build_sbuf    <= (build_sbuf == LAST_BUF) ? {BUF_W{1'b0}} : build_sbuf + 1'b1;
       build_bypass  <= rec_bypass;
       build_amode   <= rec_amode;
       build_pu_fill <= rec_pumode && !rec_bypass;
@@ -355,7 +360,7 @@ module avp_bcast (
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_cl_lane
       localparam [COL_W-1:0] LANE = lane;
-      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat_q, LANE};
+      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - CH_BEAT_W - COL_W) {1'b0}}, cl_beat_q, LANE};
       assign cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] = {cl_idx[lane*IDX_W+:IDX_W], cl_word_q[lane*DATA_W+:DATA_W]};
     end
   endgenerate
@@ -428,9 +433,9 @@ module avp_bcast (
   end
 
   // ROW SLOT BUFFERS
-  wire [1:0] beat_sbuf;
+  wire [BUF_W-1:0] beat_sbuf;
   wire [GROUP_W-1:0] beat_group;
-  wire [1:0] slot_sbuf;
+  wire [BUF_W-1:0] slot_sbuf;
   wire [PAIR_W-1:0] slot_pair;
   wire [ROWS*OPER_W-1:0] grp_entry;
   wire [2*SLOT_ENTRY_W-1:0] pair_entry;

@@ -77,7 +77,8 @@ module avp_bcast_beat (
   localparam integer BEAT_W = AVP_BEAT_W;
   localparam integer NBR_N_W = AVP_NBR_N_W;
   localparam integer SLOT_N_W = AVP_SLOT_N_W;
-  localparam integer KIND_W = 2;
+  localparam integer KIND_W = AVP_KIND_W;
+  localparam integer BUF_W = AVP_SLOT_BUF_W;
   localparam integer COL_W = $clog2(COLS);
   localparam integer ROW_SEL_W = $clog2(ROWS);
   localparam integer NBR_ROW_W = $clog2(NBR_MAX / COLS);
@@ -94,11 +95,6 @@ module avp_bcast_beat (
   localparam integer NB_PBIN = NB_EBIN + EBIN_W;
   localparam integer NB_PT2 = NB_PBIN + PBIN_W;
   localparam integer NB_IDX = NB_PT2 + PT2_W;
-
-  // Slot kinds
-  localparam [KIND_W-1:0] KIND_EMPTY = 2'd0;
-  localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
-  localparam [KIND_W-1:0] KIND_PU = 2'd2;
 
   // The slot information starts this many beats after beat 0 of group 0
   localparam integer SLOT_LOAD = AVP_SCH_ALPHA - AVP_SCH_BC_START;
@@ -119,20 +115,20 @@ module avp_bcast_beat (
   input wire bt_load;  // region context below is valid, beat 0 reads next cycle
   input wire [TAG_W-1:0] bt_tag;
   input wire bt_nbuf;
-  input wire [1:0] bt_sbuf;
+  input wire [BUF_W-1:0] bt_sbuf;
   input wire bt_bypass;
   input wire [NBR_N_W-1:0] bt_nbr_n;
   input wire [SLOT_N_W-1:0] bt_slot_n;
   input wire [NNE_W-1:0] bt_nne;
   input wire [CONE2_W-1:0] bt_cone2;
   input wire [CONE2_W-1:0] bt_floor2;
-  output wire [1:0] bt_grp_buf;
+  output wire [BUF_W-1:0] bt_grp_buf;
   output wire [GROUP_W-1:0] bt_grp;
   input wire [ROWS*OPER_W-1:0] bt_grp_entry;
   output wire bt_nbr_buf;
   output wire [NBR_ROW_W-1:0] bt_nbr_row;
   input wire [COLS*NBR_ENTRY_W-1:0] bt_nbr_entry;
-  output wire [1:0] bt_pair_buf;
+  output wire [BUF_W-1:0] bt_pair_buf;
   output wire [PAIR_W-1:0] bt_pair;
   input wire [2*SLOT_ENTRY_W-1:0] bt_pair_entry;
   output reg bc_beat_v;
@@ -167,7 +163,7 @@ module avp_bcast_beat (
   // cycle later, and the outputs show beat b of group g at H + 44 + 12g + b.
   reg  [ GROUP_W-1:0] beat_group;
   reg                 beat_nbuf;
-  reg  [         1:0] beat_sbuf;
+  reg  [   BUF_W-1:0] beat_sbuf;
   reg                 beat_busy;
   reg  [  BEAT_W-1:0] beat_beat;
   reg  [   TAG_W-1:0] beat_tag;
@@ -186,7 +182,7 @@ module avp_bcast_beat (
       beat_beat   <= {BEAT_W{1'b0}};
       beat_tag    <= {TAG_W{1'b0}};
       beat_nbuf   <= 1'b0;
-      beat_sbuf   <= 2'd0;
+      beat_sbuf   <= {BUF_W{1'b0}};
       beat_bypass <= 1'b0;
       beat_nbr_n  <= {NBR_N_W{1'b0}};
       beat_slot_n <= {SLOT_N_W{1'b0}};
@@ -397,7 +393,7 @@ module avp_bcast_beat (
   reg                 slot_busy;
   reg  [ GROUP_W-1:0] slot_group;
   reg  [  BEAT_W-1:0] slot_pair;
-  reg  [         1:0] slot_sbuf;
+  reg  [   BUF_W-1:0] slot_sbuf;
   reg  [   TAG_W-1:0] slot_tag;
   reg  [SLOT_N_W-1:0] slot_slot_n;
   reg  [   NNE_W-1:0] slot_nne;
@@ -411,7 +407,7 @@ module avp_bcast_beat (
       slot_group  <= {GROUP_W{1'b0}};
       slot_pair   <= {BEAT_W{1'b0}};
       slot_tag    <= {TAG_W{1'b0}};
-      slot_sbuf   <= 2'd0;
+      slot_sbuf   <= {BUF_W{1'b0}};
       slot_slot_n <= {SLOT_N_W{1'b0}};
       slot_nne    <= {NNE_W{1'b0}};
     end else if (slot_load) begin
@@ -442,11 +438,11 @@ module avp_bcast_beat (
     for (half = 0; half < 2; half = half + 1) begin
       slot_index = {slot_group, slot_pair[PAIR_W-GROUP_W-1:0], half[0]};
       if (slot_index < {{(SLOT_N_W - NNE_W) {1'b0}}, slot_nne}) begin
-        slot_kind_next[half*KIND_W+:KIND_W] = KIND_NEUTRAL;
+        slot_kind_next[half*KIND_W+:KIND_W] = AVP_KIND_NEUTRAL;
       end else if (slot_index < slot_slot_n) begin
-        slot_kind_next[half*KIND_W+:KIND_W] = KIND_PU;
+        slot_kind_next[half*KIND_W+:KIND_W] = AVP_KIND_PU;
       end else begin
-        slot_kind_next[half*KIND_W+:KIND_W] = KIND_EMPTY;
+        slot_kind_next[half*KIND_W+:KIND_W] = AVP_KIND_EMPTY;
       end
     end
   end
@@ -468,7 +464,7 @@ module avp_bcast_beat (
   // The word and index of a slot load only when the slot holds a candidate
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_slot_out
-      wire word_load = slot_read && (slot_kind_next[lane*KIND_W+:KIND_W] != KIND_EMPTY);
+      wire word_load = slot_read && (slot_kind_next[lane*KIND_W+:KIND_W] != AVP_KIND_EMPTY);
       wire clk_slot;
 
       avp_clock_gate u_gate_slot (

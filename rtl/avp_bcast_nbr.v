@@ -45,6 +45,8 @@ module avp_bcast_nbr (
   localparam integer MSB_W = $clog2(SQ_W);
   localparam integer RAW_W = IDX_W + PHI_W + ETA_W + PT_W;
   localparam integer ENTRY_W = IDX_W + PT2_W + PBIN_W + EBIN_W + PHI_W + ETA_W;
+  localparam integer STAGES = 3;  // list stream stages
+  localparam integer LIST_BUFS = 2;
 
   input wire clk;
   input wire rst_n;
@@ -121,16 +123,16 @@ module avp_bcast_nbr (
   end
 
   // STREAM PIPELINE
-  reg [     2:0] stage_v;
-  reg [     2:0] stage_buf;
-  reg [COLS-1:0] we_s1;
-  reg [COLS-1:0] we_s2;
-  reg [COLS-1:0] we_s3;
+  reg [STAGES-1:0] stage_v;
+  reg [STAGES-1:0] stage_buf;
+  reg [  COLS-1:0] we_s1;
+  reg [  COLS-1:0] we_s2;
+  reg [  COLS-1:0] we_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_v   <= 3'b000;
-      stage_buf <= 3'b000;
+      stage_v   <= {STAGES{1'b0}};
+      stage_buf <= {STAGES{1'b0}};
       we_s1     <= {COLS{1'b0}};
       we_s2     <= {COLS{1'b0}};
       we_s3     <= {COLS{1'b0}};
@@ -265,13 +267,13 @@ module avp_bcast_nbr (
   endgenerate
 
   // LIST BUFFERS
-  wire [2*ROWS*COLS*ENTRY_W-1:0] list_q;
+  wire [LIST_BUFS*ROWS*COLS*ENTRY_W-1:0] list_q;
 
   genvar bank;
   genvar row;
   genvar column;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < LIST_BUFS; bank = bank + 1) begin : g_bank
       wire clk_bank;
 
       avp_clock_gate u_gate_bank (
@@ -305,7 +307,7 @@ module avp_bcast_nbr (
 
   always @(*) begin
     rd_entry = {(COLS * ENTRY_W) {1'b0}};
-    for (rd_bank = 0; rd_bank < 2; rd_bank = rd_bank + 1) begin
+    for (rd_bank = 0; rd_bank < LIST_BUFS; rd_bank = rd_bank + 1) begin
       for (rd_row = 0; rd_row < ROWS; rd_row = rd_row + 1) begin
         if ((nb_rd_buf == rd_bank[0]) && (nb_rd_row == rd_row[ROW_W-1:0])) begin
           rd_entry = rd_entry | list_q[(rd_bank*ROWS+rd_row)*COLS*ENTRY_W+:COLS*ENTRY_W];

@@ -33,8 +33,8 @@ module avp_bcast_slot (
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer IDX_W = AVP_IDX_W;
 
-  localparam integer BUFS = 3;
-  localparam integer BUF_W = 2;
+  localparam integer BUFS = AVP_SLOT_BUFS;
+  localparam integer BUF_W = AVP_SLOT_BUF_W;
   localparam integer ENTRY_W = IDX_W + DATA_W;
   localparam integer ETA_W = AVP_ETA_W;
   localparam integer PHI_W = AVP_PHI_W;

@@ -61,7 +61,7 @@ module avp_config (
   parameter integer CDF_W = AVP_WGT_W;
 
   // FIELD WIDTHS
-  localparam integer CNT_IDX_W = 5;
+  localparam integer CNT_IDX_W = AVP_CNT_IDX_W;
   localparam integer BOUNDS = ZONES - 1;
   localparam integer CONE2_W = AVP_REC_FLOOR2 - AVP_REC_CONE2;
   localparam integer FLOOR2_W = AVP_REC_ZB - AVP_REC_FLOOR2;
@@ -70,7 +70,7 @@ module avp_config (
   localparam integer PU_W = (AVP_REC_IVAR - AVP_REC_MEAN) / ZONES;
   localparam integer ESHIFT_W = AVP_REC_ESHIFT_W;
   localparam integer K_W = AVP_REC_K_W;
-  localparam integer LIMIT_W = 16;
+  localparam integer LIMIT_W = AVP_LIMIT_W;
   localparam integer WORD_A = ADDR_W - 2;
   localparam integer GROUP_A = ADDR_W - 4;
   localparam [K_W-1:0] K_MAX = AVP_KMAX[K_W-1:0];
@@ -94,8 +94,8 @@ module avp_config (
   input wire apb_pwrite;
   input wire [ADDR_W-1:0] apb_paddr;
   input wire [DATA_W-1:0] apb_pwdata;
-  input wire [DATA_W/8-1:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [AVP_APB_STRB_W-1:0] apb_pstrb;
+  input wire [AVP_APB_PROT_W-1:0] apb_pprot;
   output reg [DATA_W-1:0] apb_prdata;
   output reg apb_pready;
   output reg apb_pslverr;
@@ -187,7 +187,7 @@ module avp_config (
   wire                    cfg_reg_write;
   wire                    cfg_is_table;
   wire [     GROUP_A-1:0] cfg_group;
-  wire [             1:0] cfg_zone;
+  wire [  AVP_ZONE_W-1:0] cfg_zone;
   wire                    cfg_is_counter;
   reg  [      DATA_W-1:0] cfg_reg_rdata;
   reg                     cfg_reg_ro;
@@ -320,14 +320,15 @@ module avp_config (
 
   // ADDRESS DECODE
   assign cfg_group = cfg_word_q[WORD_A-1:2];
-  assign cfg_zone = cfg_word_q[1:0];
+  assign cfg_zone = cfg_word_q[AVP_ZONE_W-1:0];
   assign cfg_is_table = cfg_word_q[WORD_A-1];
-  assign cfg_is_counter = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) && (cfg_word_q[4:0] < CNT_END);
-  assign cfg_cnt_idx = cfg_word_q[4:0];
+  assign cfg_is_counter = (cfg_word_q[WORD_A-1:CNT_IDX_W] == AVP_REG_CNT0[ADDR_W-1:CNT_IDX_W+2])
+                          && (cfg_word_q[CNT_IDX_W-1:0] < CNT_END);
+  assign cfg_cnt_idx = cfg_word_q[CNT_IDX_W-1:0];
 
   // The monitor applies a clear one cycle after the pulse, so a read of the
   // same counter in the cycle after the clear returns zero from here.
-  assign cfg_clr_fresh = cfg_clr_last_q && (cfg_cnt_clr_idx == cfg_word_q[4:0]);
+  assign cfg_clr_fresh = cfg_clr_last_q && (cfg_cnt_clr_idx == cfg_word_q[CNT_IDX_W-1:0]);
   assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
 
   assign cfg_status = {
@@ -596,7 +597,7 @@ module avp_config (
         cfg_cdf_wdata <= cfg_tbl_value;
       end
       if (cfg_apb_start) begin
-        cfg_cnt_clr_idx <= cfg_word_q[4:0];
+        cfg_cnt_clr_idx <= cfg_word_q[CNT_IDX_W-1:0];
       end
     end
   end

@@ -41,14 +41,14 @@ module avp_monitor (
   parameter integer COLS = AVP_COLS;
   parameter integer CNT_NUM = AVP_CNT_NUM;
 
-  localparam integer CNT_W = 32;
-  localparam integer CNT_IDX_W = 5;
-  localparam integer INC_W = 8;  // largest increment is one array beat, ROWS * COLS
+  localparam integer CNT_W = AVP_APB_DATA_W;
+  localparam integer CNT_IDX_W = AVP_CNT_IDX_W;
+  localparam integer INC_W = AVP_ENG_INC_W;  // largest increment is one array beat, ROWS * COLS
   localparam integer TRUNC_W = 20;  // a region is open for at most 65536 cycles
   localparam integer ADD_W = TRUNC_W;  // widest increment of a cycle
-  localparam integer DROP_W = 3;
-  localparam integer DISC_W = 3;
-  localparam integer NBR_W = 7;
+  localparam integer DROP_W = AVP_LANE_CNT_W;
+  localparam integer DISC_W = AVP_LANE_CNT_W;
+  localparam integer NBR_W = AVP_NBR_N_W;
   localparam integer NCH_W = AVP_RST_NCH_W;
   localparam integer NNE_W = AVP_RST_NNE_W;
   localparam integer OCC_W = NCH_W + NNE_W;
@@ -56,12 +56,6 @@ module avp_monitor (
   localparam integer PART_W = 8;  // counter add step between carry selects
   localparam integer PARTS = CNT_W / PART_W;
   localparam integer CNT_SLOTS = 1 << CNT_IDX_W;
-
-  // LAST_OCC fields
-  localparam integer OCC_NCH = 0;
-  localparam integer OCC_NNE = 8;
-  localparam integer OCC_PV = 16;
-  localparam integer OCC_NBR = 24;
 
   input wire clk;
   input wire rst_n;
@@ -443,11 +437,11 @@ module avp_monitor (
     if (!rst_n) begin
       mon_last_occ <= {CNT_W{1'b0}};
     end else if (bc_info_v) begin
-      mon_last_occ                 <= {CNT_W{1'b0}};
-      mon_last_occ[OCC_NCH+:NCH_W] <= mon_occ_sel[NCH_W-1:0];
-      mon_last_occ[OCC_NNE+:NNE_W] <= mon_occ_sel[OCC_W-1:NCH_W];
-      mon_last_occ[OCC_PV+:NBR_W]  <= bc_pv_n;
-      mon_last_occ[OCC_NBR+:NBR_W] <= bc_nbr_n;
+      mon_last_occ                     <= {CNT_W{1'b0}};
+      mon_last_occ[AVP_OCC_NCH+:NCH_W] <= mon_occ_sel[NCH_W-1:0];
+      mon_last_occ[AVP_OCC_NNE+:NNE_W] <= mon_occ_sel[OCC_W-1:NCH_W];
+      mon_last_occ[AVP_OCC_PV+:NBR_W]  <= bc_pv_n;
+      mon_last_occ[AVP_OCC_NBR+:NBR_W] <= bc_nbr_n;
     end
   end
 

@@ -34,6 +34,7 @@ module avp_pack (
   `include "avp_word.vh"
   `include "avp_frame.vh"
   `include "avp_rec.vh"
+  `include "avp_regs.vh"
 
   parameter integer LANES = AVP_OUT_LANES;  // two, even and odd ranks
   parameter integer TAGS = AVP_TAGS;
@@ -46,7 +47,7 @@ module avp_pack (
   parameter integer STAT_W = AVP_RST_W;
   parameter integer REC_W = AVP_REC_W;
   parameter integer PASS_W = AVP_PASS_W;
-  parameter integer BP_W = 16;
+  parameter integer BP_W = AVP_LIMIT_W;
 
   localparam integer PAIRS = KMAX / 2;
   localparam integer PAIR_W = $clog2(PAIRS);

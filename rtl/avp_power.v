@@ -14,8 +14,10 @@ module avp_power (
   parameter integer ROWS = AVP_ROWS;
   parameter integer COLS = AVP_COLS;
 
-  localparam integer INC_W = 8;  // holds ROWS * COLS
-  localparam integer ROW_N_W = 5;  // holds ROWS
+  localparam integer INC_W = AVP_ENG_INC_W;  // holds ROWS * COLS
+  localparam integer ROW_N_W = $clog2(ROWS + 1);
+  localparam integer QUAD_ROWS = 4;  // rows counted together
+  localparam integer QUAD_N_W = $clog2(QUAD_ROWS + 1);
 
   input wire bc_beat_v;
   input wire [ROWS-1:0] bc_row_v;
@@ -25,7 +27,7 @@ module avp_power (
   output wire [INC_W-1:0] pw_eng_inc;
   output wire pw_arr_inc;
 
-  localparam integer QUADS = ROWS / 4;
+  localparam integer QUADS = ROWS / QUAD_ROWS;
 
   wire pw_beat_on = bc_beat_v && (|bc_col_v);
 
@@ -36,19 +38,19 @@ module avp_power (
   // The valid rows are counted in groups of four and the group counts added, and the beat
   // condition is applied last. A count of the enabled rows in one adder chain missed the clock
   // in synthesis, with the input delay of the unit.
-  reg     [ROW_N_W-1:0] pw_rows_on;
-  reg     [        2:0] pw_quad_n;
-  integer               quad;
-  integer               row;
+  reg     [ ROW_N_W-1:0] pw_rows_on;
+  reg     [QUAD_N_W-1:0] pw_quad_n;
+  integer                quad;
+  integer                row;
 
   always @(*) begin
     pw_rows_on = {ROW_N_W{1'b0}};
     for (quad = 0; quad < QUADS; quad = quad + 1) begin
-      pw_quad_n = 3'd0;
-      for (row = 4 * quad; row < 4 * quad + 4; row = row + 1) begin
-        pw_quad_n = pw_quad_n + {2'b00, bc_row_v[row]};
+      pw_quad_n = {QUAD_N_W{1'b0}};
+      for (row = QUAD_ROWS * quad; row < QUAD_ROWS * (quad + 1); row = row + 1) begin
+        pw_quad_n = pw_quad_n + {{(QUAD_N_W - 1) {1'b0}}, bc_row_v[row]};
       end
-      pw_rows_on = pw_rows_on + {{(ROW_N_W - 3) {1'b0}}, pw_quad_n};
+      pw_rows_on = pw_rows_on + {{(ROW_N_W - QUAD_N_W) {1'b0}}, pw_quad_n};
     end
   end
 

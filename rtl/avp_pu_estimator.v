@@ -47,11 +47,12 @@ module avp_pu_estimator (
   localparam integer SQ_W = 2 * ALPHA_W;
   localparam integer MAG_HALF = ALPHA_W / 2;
   localparam integer DN_W = 2;  // samples of one zone in one cycle
-  localparam integer STEP_W = 5;
   localparam integer T_LO = T_W / 2;  // lower half of the square sum
   localparam integer T_HI = T_W - T_LO;
   localparam integer T_CARRY_W = (LANES < 2) ? 1 : ((LANES < 4) ? 2 : 3);  // lower half carry of one add
   localparam integer FOLD_LAST = AVP_SCH_FOLD_END - AVP_SCH_FOLD;
+  localparam integer STEP_W = $clog2(FOLD_LAST + 1);  // fold slot step, 0..FOLD_LAST
+  localparam integer SMP_STAGES = 4;  // sample pipeline depth
 
   localparam [STEP_W-1:0] COMMIT_STEP = FOLD_LAST[STEP_W-1:0];
   localparam [STEP_W-1:0] ISSUE_LAST = ZONES[STEP_W-1:0];
@@ -77,26 +78,26 @@ module avp_pu_estimator (
   output wire [ZONES*IVAR_W-1:0] pe_rd_ivar;
 
   // Only tag bit 0 is needed, to pick the sum set
-  wire             pe_unused = &{1'b0, wt_pe_tag[TAG_W-1:1]};
+  wire                pe_unused = &{1'b0, wt_pe_tag[TAG_W-1:1]};
 
   // SAMPLE PIPELINE CONTROL
 
   // Bit k of each pipe is sample stage k
-  reg  [      4:1] pe_smp_set_pipe;
-  reg  [LANES-1:0] pe_smp_take_p1;
-  reg  [LANES-1:0] pe_smp_take_p2;
-  reg  [LANES-1:0] pe_smp_take_p3;
-  reg              pe_smp_take_p4;  // a lane of stage 4 took a sample
+  reg  [SMP_STAGES:1] pe_smp_set_pipe;
+  reg  [   LANES-1:0] pe_smp_take_p1;
+  reg  [   LANES-1:0] pe_smp_take_p2;
+  reg  [   LANES-1:0] pe_smp_take_p3;
+  reg                 pe_smp_take_p4;  // a lane of stage 4 took a sample
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pe_smp_set_pipe <= 4'd0;
+      pe_smp_set_pipe <= {SMP_STAGES{1'b0}};
       pe_smp_take_p1  <= {LANES{1'b0}};
       pe_smp_take_p2  <= {LANES{1'b0}};
       pe_smp_take_p3  <= {LANES{1'b0}};
       pe_smp_take_p4  <= 1'b0;
     end else begin
-      pe_smp_set_pipe <= {pe_smp_set_pipe[3:1], wt_pe_tag[0]};
+      pe_smp_set_pipe <= {pe_smp_set_pipe[SMP_STAGES-1:1], wt_pe_tag[0]};
       pe_smp_take_p1  <= wt_pe_take & {LANES{wt_pe_v}};
       pe_smp_take_p2  <= pe_smp_take_p1;
       pe_smp_take_p3  <= pe_smp_take_p2;

@@ -34,19 +34,22 @@ module avp_ram_1rw (
 
       // FOUR 256x32 MACROS, ONE PER ADDRESS QUARTER
       localparam integer BANKS = 4;
+      localparam integer BANK_W = $clog2(BANKS);
+      localparam integer MACRO_W = 32;  // macro word
+      localparam integer MACRO_ADDR_W = 8;  // 256 words
 
-      wire [BANKS*32-1:0] bank_rdata;
-      reg  [         1:0] read_bank;  // bank of the last read
-      reg                 read_done;  // read in the previous cycle
-      reg  [   WIDTH-1:0] held;
-      wire                held_gclk;
+      wire [BANKS*MACRO_W-1:0] bank_rdata;
+      reg  [       BANK_W-1:0] read_bank;  // bank of the last read
+      reg                      read_done;  // read in the previous cycle
+      reg  [        WIDTH-1:0] held;
+      wire                     held_gclk;
 
       genvar k;
       for (k = 0; k < BANKS; k = k + 1) begin : g_bank
         wire bank_en;
         wire bank_gclk;
 
-        assign bank_en = en && (addr[9:8] == k);
+        assign bank_en = en && (addr[MACRO_ADDR_W+:BANK_W] == k);
 
         // The macro library charges every clock edge, enabled or not, so
         // each macro is clocked only in cycles that access it. The gate
@@ -64,9 +67,9 @@ module avp_ram_1rw (
           .clk    (bank_gclk),
           .ce_in  (bank_en),
           .we_in  (we),
-          .addr_in(addr[7:0]),
-          .wd_in  ({{(32 - WIDTH) {1'b0}}, wdata}),
-          .rd_out (bank_rdata[k*32+:32])
+          .addr_in(addr[MACRO_ADDR_W-1:0]),
+          .wd_in  ({{(MACRO_W - WIDTH) {1'b0}}, wdata}),
+          .rd_out (bank_rdata[k*MACRO_W+:MACRO_W])
         );
       end
 
@@ -76,11 +79,11 @@ module avp_ram_1rw (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           read_done <= 1'b0;
-          read_bank <= 2'd0;
+          read_bank <= {BANK_W{1'b0}};
         end else begin
           read_done <= en && !we;
           if (en && !we) begin
-            read_bank <= addr[9:8];
+            read_bank <= addr[MACRO_ADDR_W+:BANK_W];
           end
         end
       end
@@ -98,7 +101,7 @@ module avp_ram_1rw (
         held <= rdata;
       end
 
-      assign rdata = read_done ? bank_rdata[read_bank*32+:WIDTH] : held;
+      assign rdata = read_done ? bank_rdata[read_bank*MACRO_W+:WIDTH] : held;
 
     end else begin : g_array
 

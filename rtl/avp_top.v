@@ -291,7 +291,7 @@ module avp_top (
   wire [        AVP_CONE2_W-1:0] bc_floor2;
   wire                           bc_slot_v;
   wire [                TAG-1:0] bc_slot_tag;
-  wire [                2*2-1:0] bc_slot_kind;
+  wire [  OLANES*AVP_KIND_W-1:0] bc_slot_kind;
   wire [        OLANES*DATA-1:0] bc_slot_word;
   wire [         OLANES*IDX-1:0] bc_slot_idx;
   wire [        AVP_CHG_N_W-1:0] bc_chg_n;

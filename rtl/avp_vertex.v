@@ -37,7 +37,8 @@ module avp_vertex (
   localparam integer RD_W = (RDBINS + 1) * BIN_W;
   localparam integer ARG_LAT = ($clog2(RDBINS) + 1) / 2;
   localparam integer VTX_LAT = AVP_SCH_VTX_VALID - AVP_SCH_VTX_RD;
-  localparam integer OUT_STAGES = VTX_LAT - BEATS - 3 - ARG_LAT;
+  localparam integer SUM_STAGES = 3;  // pair sums, merge and window, s1 to s3
+  localparam integer OUT_STAGES = VTX_LAT - BEATS - SUM_STAGES - ARG_LAT;
   localparam [BEAT_W-1:0] LAST_BEAT = BEATS[BEAT_W-1:0] - 1'b1;
 
   input wire clk;

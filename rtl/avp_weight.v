@@ -60,7 +60,7 @@ module avp_weight (
   parameter integer ZONE_W = AVP_ZONE_W;
   parameter integer GROUP_W = AVP_GROUP_W;
   parameter integer PAIR_W = AVP_PAIR_W;
-  parameter integer KIND_W = 2;
+  parameter integer KIND_W = AVP_KIND_W;
 
   localparam integer CDF_DEPTH = 1 << CDF_W;
   localparam integer BANKS = 2;
@@ -92,10 +92,6 @@ module avp_weight (
   localparam integer CTL_BYPASS = 1;
   localparam integer CTL_TAG = 2;
   localparam integer CTL_W = CTL_TAG + TAG_W;
-
-  localparam [KIND_W-1:0] KIND_EMPTY = 2'd0;
-  localparam [KIND_W-1:0] KIND_NEUTRAL = 2'd1;
-  localparam [KIND_W-1:0] KIND_PU = 2'd2;
 
   localparam [WGT_W-1:0] WGT_ONE = AVP_WGT_ONE[WGT_W-1:0];
   localparam [WPROD_W-1:0] WPT_ROUND = AVP_WPT_ROUND[WPROD_W-1:0];
@@ -448,7 +444,7 @@ module avp_weight (
       // LANE CLOCK GATES
       // An empty slot leaves the lane registers as they are. Every use of
       // them below is qualified by the filled valid of its stage.
-      assign wt_filled_in[l] = bc_slot_kind[l*KIND_W+:KIND_W] != KIND_EMPTY;
+      assign wt_filled_in[l] = bc_slot_kind[l*KIND_W+:KIND_W] != AVP_KIND_EMPTY;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -503,7 +499,7 @@ module avp_weight (
       assign idx_s9                          = idx_chain[9*IDX_W+:IDX_W];
 
       // PILEUP ESTIMATOR TAP
-      assign wt_pe_take[l]                   = fill_pipe[1] && (kind_s1 == KIND_PU) && incone_s1;
+      assign wt_pe_take[l]                   = fill_pipe[1] && (kind_s1 == AVP_KIND_PU) && incone_s1;
       assign wt_pe_alpha[l*ALPHA_W+:ALPHA_W] = alpha_s1;
       assign wt_pe_zone[l*ZONE_W+:ZONE_W]    = zone_s1;
 
@@ -618,7 +614,7 @@ module avp_weight (
         end
       end
 
-      assign wt_lane_rd[l]                = fill_pipe[7] && !wt_bypass_s7 && (kind_s7 == KIND_NEUTRAL) && incone_s7;
+      assign wt_lane_rd[l]                = fill_pipe[7] && !wt_bypass_s7 && (kind_s7 == AVP_KIND_NEUTRAL) && incone_s7;
       assign wt_lane_addr[l*CDF_W+:CDF_W] = {neg_s7, cdf_exp, cdf_mant};
 
       // Multiples of pT for the radix-8 digits of the weight
@@ -681,7 +677,7 @@ module avp_weight (
         if (!rst_n) begin
           wt_keep[l] <= 1'b0;
         end else begin
-          wt_keep[l] <= fill_pipe[9] && (kind_s9 == KIND_NEUTRAL) && (wt_bypass_s9 || !wcmp[CMP_W-1]);
+          wt_keep[l] <= fill_pipe[9] && (kind_s9 == AVP_KIND_NEUTRAL) && (wt_bypass_s9 || !wcmp[CMP_W-1]);
         end
       end
 

@@ -22,6 +22,7 @@ include/avp_params.vh ../../rtl/include/avp_params.vh
 include/avp_word.vh ../../rtl/include/avp_word.vh
 include/avp_frame.vh ../../rtl/include/avp_frame.vh
 include/avp_rec.vh ../../rtl/include/avp_rec.vh
+include/avp_regs.vh ../../rtl/include/avp_regs.vh
 include/avp_sched.vh ../../rtl/include/avp_sched.vh
 avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_ram_1r1w.v ../../rtl/avp_ram_1r1w.v

@@ -27,6 +27,7 @@ localparam integer AVP_LATENCY = 180;  // T0 to first output word
 localparam integer AVP_CHG_FIFO = 224;  // charged holding FIFO entries
 localparam integer AVP_OBUF_DEPTH = 128;  // output delay buffer words per lane
 localparam integer AVP_OFIFO_DEPTH = 8;  // elastic output FIFO words per lane
+localparam integer AVP_SLOT_BUFS = 3;  // row slot buffers of the scheduler
 
 // Widths derived from the sizes
 localparam integer AVP_BIN_IDX_W = $clog2(AVP_BINS);
@@ -43,3 +44,10 @@ localparam integer AVP_SLOT_N_W = $clog2(AVP_SLOTS + 1);
 localparam integer AVP_SORT_CNT_W = $clog2(AVP_KMAX + 1);
 localparam integer AVP_PASS_W = $clog2(AVP_NCAND + 1);  // candidates that passed the weight stage
 localparam integer AVP_ENG_INC_W = $clog2(AVP_ROWS * AVP_COLS + 1);  // engine beats of one cycle
+localparam integer AVP_SLOT_BUF_W = $clog2(AVP_SLOT_BUFS);  // slot buffer select
+
+// Row slot kinds
+localparam integer AVP_KIND_W = 2;  // kind of a slot in a slot pair
+localparam [AVP_KIND_W-1:0] AVP_KIND_EMPTY = 2'd0;  // no candidate
+localparam [AVP_KIND_W-1:0] AVP_KIND_NEUTRAL = 2'd1;  // neutral, weighted
+localparam [AVP_KIND_W-1:0] AVP_KIND_PU = 2'd2;  // pileup charged, estimator sample

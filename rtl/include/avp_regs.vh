@@ -43,6 +43,12 @@ localparam integer AVP_STAT_TBLWR = 3;
 localparam integer AVP_STAT_LOST0 = 4;  // sticky, lanes 0 and 1
 localparam integer AVP_STAT_BP0 = 6;  // live, lanes 0 and 1
 
+// LAST_OCC fields
+localparam integer AVP_OCC_NCH = 0;  // 6:0 kept charged
+localparam integer AVP_OCC_NNE = 8;  // 13:8 kept neutral
+localparam integer AVP_OCC_PV = 16;  // 22:16 PV charged
+localparam integer AVP_OCC_NBR = 24;  // 30:24 neighbor entries
+
 // Reset values
 localparam [31:0] AVP_RST_ID = 32'h41565055;
 localparam [31:0] AVP_RST_VERSION = 32'h00010000;
