@@ -576,7 +576,8 @@ module avp_bcast (
   end
 
   // REGION OCCUPANCY
-  wire [COUNT_W-1:0] slot_total = {{(COUNT_W - NNE_W) {1'b0}}, build_nne} + (build_pu_fill ? pu_count : {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] slot_total = {{(COUNT_W - NNE_W) {1'b0}}, build_nne}
+                                  + (build_pu_fill ? pu_count : {COUNT_W{1'b0}});
   wire [COUNT_W-1:0] slot_n_full = (slot_total > SLOT_CAP) ? SLOT_CAP : slot_total;
   wire [COUNT_W-1:0] nbr_n_full = (nbr_count > NBR_CAP) ? NBR_CAP : nbr_count;
   wire info_load = build_busy && (build_step == INFO_STEP);

@@ -320,5 +320,4 @@ module avp_classify (
     end
   end
 
-
 endmodule

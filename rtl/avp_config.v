@@ -487,7 +487,8 @@ module avp_config (
     end else if (cfg_apb_state == APB_TBL_WAIT && cfg_psel_q && !cfg_bank_busy) begin
       cfg_tbl_take = 1'b1;
       cfg_respond  = cfg_pwrite_q;
-    end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
+    end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid
+                 && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
       cfg_respond      = 1'b1;
       cfg_respond_data = {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
     end

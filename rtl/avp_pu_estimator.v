@@ -392,7 +392,8 @@ module avp_pu_estimator (
   wire [N_W-1:0] pe_issue_n = pe_cnt_flat[pe_issue_entry*N_W+:N_W];
   wire [T_W-1:0] pe_issue_tsum = pe_tsum_flat[pe_issue_entry*T_W+:T_W];
   wire [     T_HI-1:0] pe_issue_t_hi = pe_issue_tsum[T_W-1:T_LO]
-                                     + {{(T_HI - T_CARRY_W) {1'b0}}, pe_tcarry_flat[pe_issue_entry*T_CARRY_W+:T_CARRY_W]};
+                                     + {{(T_HI - T_CARRY_W) {1'b0}},
+                                        pe_tcarry_flat[pe_issue_entry*T_CARRY_W+:T_CARRY_W]};
   wire [M_W*ZONES-1:0] pe_m_flat;
   wire [Q_W*ZONES-1:0] pe_q_flat;
 

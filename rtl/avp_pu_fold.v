@@ -314,7 +314,8 @@ module avp_pu_fold (
   // Both products are below 2^33 and 2^47 in magnitude, so the top bits are dropped
   wire [SPS_W-1:0]             pf_sp_sum = {{(SPS_W - SPHH_W - S_LO - RC_LO) {pf_sp_hh_s3[SPHH_W-1]}}, pf_sp_hh_s3,
                                             {(S_LO + RC_LO) {1'b0}}}
-                                         + {{(SPS_W - SPHL_W - S_LO) {pf_sp_hl_s3[SPHL_W-1]}}, pf_sp_hl_s3, {S_LO{1'b0}}}
+                                         + {{(SPS_W - SPHL_W - S_LO) {pf_sp_hl_s3[SPHL_W-1]}}, pf_sp_hl_s3,
+                                            {S_LO{1'b0}}}
                                          + {{(SPS_W - SPLH_W - RC_LO) {1'b0}}, pf_sp_lh_s3, {RC_LO{1'b0}}}
                                          + {{(SPS_W - SPLL_W) {1'b0}}, pf_sp_ll_s3};
   wire [TQL_W-1:0]             pf_tq_lo  = {pf_tp_l2_s3, {(2 * T_PART) {1'b0}}}
@@ -390,7 +391,8 @@ module avp_pu_fold (
   // STAGE 6, LOWER NEW MEAN, MEAN SQUARE BEFORE THE FOLD, UPPER REGION MEAN SQUARE
   // M + step = M + (m >>> s) + ~(M >>> s) + 1 - borrow, in two halves
   wire [M_LO+CARRY_W-1:0] pf_m_lo = {{CARRY_W{1'b0}}, pf_m_in_s5[M_LO-1:0]} + {{CARRY_W{1'b0}}, pf_ma_s5[M_LO-1:0]}
-                                  + {{CARRY_W{1'b0}}, ~pf_mb_s5[M_LO-1:0]} + {{(M_LO + CARRY_W - 1) {1'b0}}, !pf_m_borrow_s5};
+                                  + {{CARRY_W{1'b0}}, ~pf_mb_s5[M_LO-1:0]}
+                                  + {{(M_LO + CARRY_W - 1) {1'b0}}, !pf_m_borrow_s5};
 
   reg [M_LO+CARRY_W-1:0] pf_m_lo_s6;  // lower half and its carry
   reg [M_HI-1:0] pf_m_in_hi_s6;
@@ -438,7 +440,8 @@ module avp_pu_fold (
   wire pf_mean_high = !pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b0}});
   wire pf_mean_low = pf_mean_wide[MEAN_W-1] && (pf_mean_wide[MEAN_W-2:ALPHA_W-1] != {(MEAN_W - ALPHA_W) {1'b1}});
   wire [Q_LO+CARRY_W-1:0] pf_q_lo = {{CARRY_W{1'b0}}, pf_q_in_s7[Q_LO-1:0]} + {{CARRY_W{1'b0}}, pf_qa_s7[Q_LO-1:0]}
-                                  + {{CARRY_W{1'b0}}, ~pf_qb_s7[Q_LO-1:0]} + {{(Q_LO + CARRY_W - 1) {1'b0}}, !pf_q_borrow_s7};
+                                  + {{CARRY_W{1'b0}}, ~pf_qb_s7[Q_LO-1:0]}
+                                  + {{(Q_LO + CARRY_W - 1) {1'b0}}, !pf_q_borrow_s7};
 
   reg [Q_LO+CARRY_W-1:0] pf_q_lo_s8;  // lower half and its carry
   reg [Q_HI-1:0] pf_q_in_hi_s8;
