@@ -92,11 +92,15 @@ module avp_bcast (
   localparam integer CONE2_W = AVP_CONE2_W;
   localparam integer NNE_W = AVP_RST_NNE_W;
   localparam integer GROUP_W = AVP_GROUP_W;
-  localparam integer BEAT_W = 4;
+  localparam integer CH_BEAT_W = AVP_CH_BEAT_W;
+  localparam integer BEAT_W = AVP_BEAT_W;
   localparam integer NBR_N_W = AVP_NBR_N_W;
   localparam integer SLOT_N_W = AVP_SLOT_N_W;
   localparam integer CHG_N_W = AVP_CHG_N_W;
-  localparam integer KIND_W = 2;
+  localparam integer KIND_W = AVP_KIND_W;
+  localparam integer BUFS = AVP_SLOT_BUFS;
+  localparam integer BUF_W = AVP_SLOT_BUF_W;
+  localparam integer LAST_BUF_I = BUFS - 1;
   localparam integer COL_W = $clog2(COLS);
   localparam integer COUNT_W = $clog2(NCAND + 1);
   localparam integer NE_BEAT_W = AVP_NE_BEAT_W;
@@ -125,6 +129,7 @@ module avp_bcast (
   localparam [BUILD_W-1:0] BEAT_STEP = BEAT_LOAD[BUILD_W-1:0];
   localparam [COUNT_W-1:0] NBR_CAP = NBR_MAX[COUNT_W-1:0];
   localparam [COUNT_W-1:0] SLOT_CAP = SLOTS[COUNT_W-1:0];
+  localparam [BUF_W-1:0] LAST_BUF = LAST_BUF_I[BUF_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -143,7 +148,7 @@ module avp_bcast (
   input wire [COLS*DATA_W-1:0] ns_rd_data;
   input wire cl_valid;
   input wire [TAG_W-1:0] cl_tag;
-  input wire [BEAT_W-1:0] cl_beat;
+  input wire [CH_BEAT_W-1:0] cl_beat;
   input wire [COLS*DATA_W-1:0] cl_word;
   input wire [COLS-1:0] cl_kept;
   input wire [COLS-1:0] cl_pv;
@@ -188,19 +193,7 @@ module avp_bcast (
 
   // The bc and alpha strobes arrive in the very cycle whose registered outputs they mark, so the
   // unit times both phases from the cls strobe and the bound checker compares them instead.
-  wire unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
-
-  // TEST ENABLE
-  // Registered so that no clock gate enable starts at an input port
-  reg  test_en_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      test_en_q <= 1'b0;
-    end else begin
-      test_en_q <= bc_test_en;
-    end
-  end
+  wire                   unused_strobes = |{sq_bc_v, sq_bc_tag, sq_alpha_v, sq_alpha_tag};
 
   // CLASSIFIED BEAT INPUT REGISTER
   // The placements below start from these registers and not from the classifier ports. Each
@@ -209,7 +202,7 @@ module avp_bcast (
   // pass flags only on kept words, so the kept bits need no other load.
   reg                    cl_valid_q;
   reg  [      TAG_W-1:0] cl_tag_q;
-  reg  [     BEAT_W-1:0] cl_beat_q;
+  reg  [  CH_BEAT_W-1:0] cl_beat_q;
   reg  [       COLS-1:0] cl_pv_q;
   reg  [       COLS-1:0] cl_pu_q;
   reg  [       COLS-1:0] cl_pass_q;
@@ -220,7 +213,7 @@ module avp_bcast (
     if (!rst_n) begin
       cl_valid_q  <= 1'b0;
       cl_tag_q    <= {TAG_W{1'b0}};
-      cl_beat_q   <= {BEAT_W{1'b0}};
+      cl_beat_q   <= {CH_BEAT_W{1'b0}};
       cl_pv_q     <= {COLS{1'b0}};
       cl_pu_q     <= {COLS{1'b0}};
       cl_pass_q   <= {COLS{1'b0}};
@@ -246,7 +239,7 @@ module avp_bcast (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (cl_kept[in_lane]),
-        .test_en(test_en_q),
+        .test_en(bc_test_en),
         .gclk   (word_gclk)
       );
 
@@ -273,7 +266,7 @@ module avp_bcast (
   reg  [BUILD_W-1:0] build_step;
   reg  [  TAG_W-1:0] build_tag;
   reg                build_nbuf;
-  reg  [        1:0] build_sbuf;
+  reg  [  BUF_W-1:0] build_sbuf;
   reg                build_bypass;
   reg                build_amode;
   reg                build_pu_fill;
@@ -301,7 +294,7 @@ module avp_bcast (
       build_step    <= {{(BUILD_W - 1) {1'b0}}, 1'b1};
       build_tag     <= sq_cls_tag;
       build_nbuf    <= ~build_nbuf;
-      build_sbuf    <= (build_sbuf == 2'd2) ? 2'd0 : build_sbuf + 2'd1;
+      build_sbuf    <= (build_sbuf == LAST_BUF) ? {BUF_W{1'b0}} : build_sbuf + 1'b1;
       build_bypass  <= rec_bypass;
       build_amode   <= rec_amode;
       build_pu_fill <= rec_pumode && !rec_bypass;
@@ -367,7 +360,7 @@ module avp_bcast (
   generate
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_cl_lane
       localparam [COL_W-1:0] LANE = lane;
-      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - BEAT_W - COL_W) {1'b0}}, cl_beat_q, LANE};
+      assign cl_idx[lane*IDX_W+:IDX_W]                 = {{(IDX_W - CH_BEAT_W - COL_W) {1'b0}}, cl_beat_q, LANE};
       assign cl_entry[lane*SLOT_ENTRY_W+:SLOT_ENTRY_W] = {cl_idx[lane*IDX_W+:IDX_W], cl_word_q[lane*DATA_W+:DATA_W]};
     end
   endgenerate
@@ -428,7 +421,7 @@ module avp_bcast (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (pu_mask != {COLS{1'b0}}),
-    .test_en(test_en_q),
+    .test_en(bc_test_en),
     .gclk   (pu_place_gclk)
   );
 
@@ -440,9 +433,9 @@ module avp_bcast (
   end
 
   // ROW SLOT BUFFERS
-  wire [1:0] beat_sbuf;
+  wire [BUF_W-1:0] beat_sbuf;
   wire [GROUP_W-1:0] beat_group;
-  wire [1:0] slot_sbuf;
+  wire [BUF_W-1:0] slot_sbuf;
   wire [PAIR_W-1:0] slot_pair;
   wire [ROWS*OPER_W-1:0] grp_entry;
   wire [2*SLOT_ENTRY_W-1:0] pair_entry;
@@ -483,7 +476,7 @@ module avp_bcast (
   ) u_slot (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en_q),
+    .test_en      (bc_test_en),
     .sl_ne_we     (ne_wr_v),
     .sl_ne_buf    (build_sbuf),
     .sl_ne_row    (ne_wr_row[SLOT_ROW_W-1:0]),
@@ -545,7 +538,7 @@ module avp_bcast (
   ) u_nbr (
     .clk        (clk),
     .rst_n      (rst_n),
-    .test_en    (test_en_q),
+    .test_en    (bc_test_en),
     .nb_clear   (sq_cls_v),
     .nb_in_v    (nbr_in_v),
     .nb_in_load (nbr_in_load),
@@ -583,7 +576,8 @@ module avp_bcast (
   end
 
   // REGION OCCUPANCY
-  wire [COUNT_W-1:0] slot_total = {{(COUNT_W - NNE_W) {1'b0}}, build_nne} + (build_pu_fill ? pu_count : {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] slot_total = {{(COUNT_W - NNE_W) {1'b0}}, build_nne}
+                                  + (build_pu_fill ? pu_count : {COUNT_W{1'b0}});
   wire [COUNT_W-1:0] slot_n_full = (slot_total > SLOT_CAP) ? SLOT_CAP : slot_total;
   wire [COUNT_W-1:0] nbr_n_full = (nbr_count > NBR_CAP) ? NBR_CAP : nbr_count;
   wire info_load = build_busy && (build_step == INFO_STEP);
@@ -658,7 +652,7 @@ module avp_bcast (
   ) u_beat (
     .clk          (clk),
     .rst_n        (rst_n),
-    .test_en      (test_en_q),
+    .test_en      (bc_test_en),
     .bt_load      (build_busy && (build_step == BEAT_STEP)),
     .bt_tag       (build_tag),
     .bt_nbuf      (build_nbuf),

@@ -61,7 +61,7 @@ module avp_config (
   parameter integer CDF_W = AVP_WGT_W;
 
   // FIELD WIDTHS
-  localparam integer CNT_IDX_W = 5;
+  localparam integer CNT_IDX_W = AVP_CNT_IDX_W;
   localparam integer BOUNDS = ZONES - 1;
   localparam integer CONE2_W = AVP_REC_FLOOR2 - AVP_REC_CONE2;
   localparam integer FLOOR2_W = AVP_REC_ZB - AVP_REC_FLOOR2;
@@ -70,7 +70,7 @@ module avp_config (
   localparam integer PU_W = (AVP_REC_IVAR - AVP_REC_MEAN) / ZONES;
   localparam integer ESHIFT_W = AVP_REC_ESHIFT_W;
   localparam integer K_W = AVP_REC_K_W;
-  localparam integer LIMIT_W = 16;
+  localparam integer LIMIT_W = AVP_LIMIT_W;
   localparam integer WORD_A = ADDR_W - 2;
   localparam integer GROUP_A = ADDR_W - 4;
   localparam [K_W-1:0] K_MAX = AVP_KMAX[K_W-1:0];
@@ -94,8 +94,8 @@ module avp_config (
   input wire apb_pwrite;
   input wire [ADDR_W-1:0] apb_paddr;
   input wire [DATA_W-1:0] apb_pwdata;
-  input wire [DATA_W/8-1:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [AVP_APB_STRB_W-1:0] apb_pstrb;
+  input wire [AVP_APB_PROT_W-1:0] apb_pprot;
   output reg [DATA_W-1:0] apb_prdata;
   output reg apb_pready;
   output reg apb_pslverr;
@@ -128,85 +128,76 @@ module avp_config (
   input wire wt_cdf_rvalid;
 
   // SHADOW REGISTERS
-  reg                        cfg_sh_bypass;
-  reg                        cfg_sh_amode;
-  reg                        cfg_sh_pumode;
-  reg     [         K_W-1:0] cfg_sh_k;  // raw, clamped when packed
-  reg     [       LANES-1:0] cfg_sh_lane_mask;
-  reg     [     LIMIT_W-1:0] cfg_sh_watchdog;
-  reg     [     CONE2_W-1:0] cfg_sh_cone2;
-  reg     [    FLOOR2_W-1:0] cfg_sh_floor2;
-  reg     [ BOUNDS*ZB_W-1:0] cfg_sh_zb;
-  reg     [ZONES*ZWIN_W-1:0] cfg_sh_zwin;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_mean;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_ivar;
-  reg     [  ZONES*PU_W-1:0] cfg_sh_thr;
-  reg     [    ESHIFT_W-1:0] cfg_sh_eshift;
-  reg     [     LIMIT_W-1:0] cfg_sh_bp_limit;
+  reg                     cfg_sh_bypass;
+  reg                     cfg_sh_amode;
+  reg                     cfg_sh_pumode;
+  reg  [         K_W-1:0] cfg_sh_k;  // raw, clamped when packed
+  reg  [       LANES-1:0] cfg_sh_lane_mask;
+  reg  [     LIMIT_W-1:0] cfg_sh_watchdog;
+  reg  [     CONE2_W-1:0] cfg_sh_cone2;
+  reg  [    FLOOR2_W-1:0] cfg_sh_floor2;
+  reg  [ BOUNDS*ZB_W-1:0] cfg_sh_zb;
+  reg  [ZONES*ZWIN_W-1:0] cfg_sh_zwin;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_mean;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_ivar;
+  reg  [  ZONES*PU_W-1:0] cfg_sh_thr;
+  reg  [    ESHIFT_W-1:0] cfg_sh_eshift;
+  reg  [     LIMIT_W-1:0] cfg_sh_bp_limit;
 
   // CONFIGURATION IN FORCE AND STATUS
-  reg     [       REC_W-1:0] cfg_live_rec;  // CDFBANK bit is the active bank
-  reg                        cfg_pending;
-  reg                        cfg_tbl_written;
-  reg     [   OUT_LANES-1:0] cfg_lost;
-  reg     [        TAGS-1:0] cfg_inflight;
-  reg     [       REC_W-1:0] cfg_live_prev;  // configuration in force one cycle before
-  reg                        cfg_fired_q;  // commit took effect at the end of the cycle before
-  reg                        cfg_open_q;  // region opened in the cycle before
-  reg     [       TAG_W-1:0] cfg_open_tag_q;
-  wire                       cfg_prev_gclk;
+  reg  [       REC_W-1:0] cfg_live_rec;  // CDFBANK bit is the active bank
+  reg                     cfg_pending;
+  reg                     cfg_tbl_written;
+  reg  [   OUT_LANES-1:0] cfg_lost;
 
   // APB INPUT REGISTERS
-  reg                        cfg_psel_q;
-  reg                        cfg_penable_q;
-  reg                        cfg_pwrite_q;
-  reg     [      WORD_A-1:0] cfg_word_q;
-  reg     [      DATA_W-1:0] cfg_pwdata_q;
-  wire                       cfg_in_gclk;
+  reg                     cfg_psel_q;
+  reg                     cfg_penable_q;
+  reg                     cfg_pwrite_q;
+  reg  [      WORD_A-1:0] cfg_word_q;
+  reg  [      DATA_W-1:0] cfg_pwdata_q;
+  wire                    cfg_in_gclk;
 
   // APB SLAVE STATE
-  reg     [             2:0] cfg_apb_state;
-  reg                        cfg_wr_ok_q;  // register write that takes effect if the transfer completes
-  reg                        cfg_clr_q;
-  reg                        cfg_tbl_we_q;  // table write held until the transfer completes
-  reg                        cfg_init_q;  // high from reset to the first clock after it
-  reg     [             1:0] cfg_rd_out;  // table reads not yet answered
-  reg                        cfg_clr_last_q;  // counter cleared in the cycle before
-  wire                       cfg_clr_fresh;
-  reg                        cfg_respond;
-  reg                        cfg_respond_error;
-  reg     [      DATA_W-1:0] cfg_respond_data;
-  reg                        cfg_tbl_take;
-  wire                       cfg_effect;
-  wire                       cfg_resp_gclk;
-  wire                       cfg_shadow_gclk;
-  wire                       cfg_live_gclk;
+  reg  [             2:0] cfg_apb_state;
+  reg                     cfg_wr_ok_q;  // register write that takes effect if the transfer completes
+  reg                     cfg_clr_q;
+  reg                     cfg_tbl_we_q;  // table write held until the transfer completes
+  reg                     cfg_init_q;  // high from reset to the first clock after it
+  reg  [             1:0] cfg_rd_out;  // table reads not yet answered
+  reg                     cfg_clr_last_q;  // counter cleared in the cycle before
+  wire                    cfg_clr_fresh;
+  reg                     cfg_respond;
+  reg                     cfg_respond_error;
+  reg  [      DATA_W-1:0] cfg_respond_data;
+  reg                     cfg_tbl_take;
+  wire                    cfg_effect;
+  wire                    cfg_resp_gclk;
+  wire                    cfg_shadow_gclk;
+  wire                    cfg_live_gclk;
 
-  wire                       cfg_active_bank;
-  wire    [       REC_W-1:0] cfg_shadow_rec;
-  wire    [       REC_W-1:0] cfg_reset_rec;
-  wire                       cfg_commit_window;
-  wire                       cfg_commit_fire;
-  wire                       cfg_commit_write;
-  wire                       cfg_bank_busy;
-  wire    [        TAGS-1:0] cfg_region_bank;
-  wire                       cfg_apb_start;
-  wire                       cfg_reg_write;
-  wire                       cfg_is_table;
-  wire    [     GROUP_A-1:0] cfg_group;
-  wire    [             1:0] cfg_zone;
-  wire                       cfg_is_counter;
-  reg     [      DATA_W-1:0] cfg_reg_rdata;
-  reg                        cfg_reg_ro;
-  reg                        cfg_reg_shadow;
-  reg                        cfg_reg_mapped;
-  wire                       cfg_reg_error;
-  wire    [      DATA_W-1:0] cfg_status;
-  wire                       cfg_status_read;
-  wire    [       CDF_W-1:0] cfg_tbl_value;
-  wire    [  ZONES*ZB_W-1:0] cfg_zb_padded;
-
-  integer                    tag;
+  wire                    cfg_active_bank;
+  wire [       REC_W-1:0] cfg_shadow_rec;
+  wire [       REC_W-1:0] cfg_reset_rec;
+  wire                    cfg_commit_window;
+  wire                    cfg_commit_fire;
+  wire                    cfg_commit_write;
+  wire                    cfg_bank_busy;
+  wire                    cfg_apb_start;
+  wire                    cfg_reg_write;
+  wire                    cfg_is_table;
+  wire [     GROUP_A-1:0] cfg_group;
+  wire [  AVP_ZONE_W-1:0] cfg_zone;
+  wire                    cfg_is_counter;
+  reg  [      DATA_W-1:0] cfg_reg_rdata;
+  reg                     cfg_reg_ro;
+  reg                     cfg_reg_shadow;
+  reg                     cfg_reg_mapped;
+  wire                    cfg_reg_error;
+  wire [      DATA_W-1:0] cfg_status;
+  wire                    cfg_status_read;
+  wire [       CDF_W-1:0] cfg_tbl_value;
+  wire [  ZONES*ZB_W-1:0] cfg_zb_padded;
 
   // RECORD PACKING
   function [REC_W-1:0] pack_record;
@@ -283,16 +274,6 @@ module avp_config (
   assign cfg_commit_write = cfg_reg_write && (cfg_word_q == AVP_REG_COMMIT[ADDR_W-1:2]) && cfg_pwdata_q[0];
   assign cfg_commit_fire = (cfg_pending || cfg_commit_write) && cfg_commit_window;
 
-  // REGIONS READING THE SHADOW BANK
-  genvar region;
-  generate
-    for (region = 0; region < TAGS; region = region + 1) begin : g_region_bank
-      assign cfg_region_bank[region] = cfg_rec_flat[region*REC_W+AVP_REC_CDFBANK];
-    end
-  endgenerate
-
-  assign cfg_bank_busy = |(cfg_inflight & (cfg_region_bank ^{TAGS{cfg_active_bank}}));
-
   // APB INPUT REGISTERS
   // The control inputs are registered in every cycle. Address and write data
   // are clocked only while PSEL is high, which covers every cycle in which the
@@ -339,14 +320,15 @@ module avp_config (
 
   // ADDRESS DECODE
   assign cfg_group = cfg_word_q[WORD_A-1:2];
-  assign cfg_zone = cfg_word_q[1:0];
+  assign cfg_zone = cfg_word_q[AVP_ZONE_W-1:0];
   assign cfg_is_table = cfg_word_q[WORD_A-1];
-  assign cfg_is_counter = (cfg_word_q[WORD_A-1:5] == AVP_REG_CNT0[ADDR_W-1:7]) && (cfg_word_q[4:0] < CNT_END);
-  assign cfg_cnt_idx = cfg_word_q[4:0];
+  assign cfg_is_counter = (cfg_word_q[WORD_A-1:CNT_IDX_W] == AVP_REG_CNT0[ADDR_W-1:CNT_IDX_W+2])
+                          && (cfg_word_q[CNT_IDX_W-1:0] < CNT_END);
+  assign cfg_cnt_idx = cfg_word_q[CNT_IDX_W-1:0];
 
   // The monitor applies a clear one cycle after the pulse, so a read of the
   // same counter in the cycle after the clear returns zero from here.
-  assign cfg_clr_fresh = cfg_clr_last_q && (cfg_cnt_clr_idx == cfg_word_q[4:0]);
+  assign cfg_clr_fresh = cfg_clr_last_q && (cfg_cnt_clr_idx == cfg_word_q[CNT_IDX_W-1:0]);
   assign cfg_zb_padded = {{(ZONES - BOUNDS) * ZB_W{1'b0}}, cfg_sh_zb};
 
   assign cfg_status = {
@@ -505,7 +487,8 @@ module avp_config (
     end else if (cfg_apb_state == APB_TBL_WAIT && cfg_psel_q && !cfg_bank_busy) begin
       cfg_tbl_take = 1'b1;
       cfg_respond  = cfg_pwrite_q;
-    end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
+    end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid
+                 && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
       cfg_respond      = 1'b1;
       cfg_respond_data = {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
     end
@@ -615,7 +598,7 @@ module avp_config (
         cfg_cdf_wdata <= cfg_tbl_value;
       end
       if (cfg_apb_start) begin
-        cfg_cnt_clr_idx <= cfg_word_q[4:0];
+        cfg_cnt_clr_idx <= cfg_word_q[CNT_IDX_W-1:0];
       end
     end
   end
@@ -738,80 +721,25 @@ module avp_config (
   end
 
   // REGION RECORDS
-  // A record is written in the cycle after its region opens, from a copy of
-  // the configuration in force one cycle behind, so that the record gates
-  // take their enables from registers and no receiver output reaches a latch.
-  // The copy follows a commit one cycle late, so it keeps the configuration
-  // of the opening cycle also when a commit takes effect at its end. Until
-  // the record is written, the copy is presented in its place.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_open_q     <= 1'b0;
-      cfg_open_tag_q <= {TAG_W{1'b0}};
-      cfg_fired_q    <= 1'b0;
-      cfg_inflight   <= {TAGS{1'b0}};
-    end else begin
-      cfg_open_q     <= rx_open;
-      cfg_open_tag_q <= rx_open_tag;
-      cfg_fired_q    <= cfg_commit_fire;
-      for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        if (rx_open && rx_open_tag == tag[TAG_W-1:0]) begin
-          cfg_inflight[tag] <= 1'b1;
-        end else if (sq_drain_v && sq_drain_tag == tag[TAG_W-1:0]) begin
-          cfg_inflight[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The gates below are also open from reset to the first clock after it,
-  // because a simulation that starts with rst_n already low sees no falling
-  // edge and applies the reset value only at a clock edge.
-  avp_clock_gate u_gate_prev (
-    .clk    (clk),
-    .rst_n  (1'b1),
-    .en     (cfg_init_q || cfg_fired_q),
-    .test_en(cfg_test_en),
-    .gclk   (cfg_prev_gclk)
+  avp_config_rec #(
+    .TAGS (TAGS),
+    .TAG_W(TAG_W),
+    .REC_W(REC_W)
+  ) u_rec (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_test_en    (cfg_test_en),
+    .cfg_init       (cfg_init_q),
+    .rx_open        (rx_open),
+    .rx_open_tag    (rx_open_tag),
+    .sq_drain_v     (sq_drain_v),
+    .sq_drain_tag   (sq_drain_tag),
+    .cfg_commit_fire(cfg_commit_fire),
+    .cfg_live_rec   (cfg_live_rec),
+    .cfg_reset_rec  (cfg_reset_rec),
+    .cfg_active_bank(cfg_active_bank),
+    .cfg_rec_flat   (cfg_rec_flat),
+    .cfg_bank_busy  (cfg_bank_busy)
   );
-
-  always @(posedge cfg_prev_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_live_prev <= cfg_reset_rec;
-    end else begin
-      cfg_live_prev <= cfg_live_rec;
-    end
-  end
-
-  genvar record;
-  generate
-    for (record = 0; record < TAGS; record = record + 1) begin : g_record
-      wire             rec_fresh;
-      wire             rec_en;
-      wire             rec_gclk;
-      reg  [REC_W-1:0] rec_q;
-
-      assign rec_fresh = cfg_open_q && (cfg_open_tag_q == record[TAG_W-1:0]);
-      assign rec_en    = cfg_init_q || rec_fresh;
-
-      avp_clock_gate u_gate (
-        .clk    (clk),
-        .rst_n  (1'b1),
-        .en     (rec_en),
-        .test_en(cfg_test_en),
-        .gclk   (rec_gclk)
-      );
-
-      always @(posedge rec_gclk or negedge rst_n) begin
-        if (!rst_n) begin
-          rec_q <= cfg_reset_rec;
-        end else begin
-          rec_q <= cfg_live_prev;
-        end
-      end
-
-      assign cfg_rec_flat[record*REC_W+:REC_W] = rec_fresh ? cfg_live_prev : rec_q;
-    end
-  endgenerate
 
 endmodule
