@@ -33,6 +33,7 @@ class Bench:
         self.counters = [0] * CNT_NUM
         self.tables = [[0] * 1024, [0] * 1024]
         self.clears = []
+        self.table_checks = []
         self.apb = None
 
     async def start(self, reset_cycles=4):
@@ -200,14 +201,36 @@ class Bench:
         assert error == int(refused), f"{kind} {address:#06x} pslverr {error}"
         assert value == expected, f"{kind} {address:#06x} returned {value:#x}, expected {expected:#x}"
         if write and address >= CDF0 and not refused:
-            self.tables[1 - self.model.bank][(address - CDF0) >> 2] = self.model.tables[1 - self.model.bank][
-                (address - CDF0) >> 2]
+            # The RAM is written in the cycle after the transfer, which may already be the setup cycle of the
+            # next one, so the comparison runs in a task of its own.
+            self.table_checks.append(cocotb.start_soon(self.compare_tables(self.model_tables(), f"write {address:#06x}")))
         return value
+
+    def model_tables(self):
+        """Both banks as the model holds them, with entries never written at the RAM's reset value."""
+        return [[0 if entry is None else entry for entry in bank] for bank in self.model.tables]
+
+    def table_entry(self, bank, index):
+        entry = self.model.tables[bank][index]
+        return 0 if entry is None else entry
+
+    async def compare_tables(self, expected, label):
+        await FallingEdge(self.dut.clk)
+        for bank in range(2):
+            wrong = [index for index in range(len(expected[bank])) if self.tables[bank][index] != expected[bank][index]]
+            assert not wrong, (f"after {label}, bank {bank} entries {wrong[:8]} hold "
+                               f"{[self.tables[bank][index] for index in wrong[:8]]}, "
+                               f"expected {[expected[bank][index] for index in wrong[:8]]}")
+
+    async def finish_table_checks(self):
+        for task in self.table_checks:
+            await task
+        self.table_checks.clear()
 
     def expected_read(self, address):
         model = self.model
         if address >= CDF0:
-            return model.tables[1 - model.bank][(address - CDF0) >> 2]
+            return self.table_entry(1 - model.bank, (address - CDF0) >> 2)
         if address in ESTIMATE:
             values = self.means if address < PU_RIVAR0 else self.ivars
             return estimate_value(values, address) & 0xFFFF
@@ -601,6 +624,7 @@ async def test_wait_states(dut):
     await bench.checked(CDF0 + 20)
     dut.rx_region_open.value = 0
     await bench.wait_commit()
+    await bench.finish_table_checks()
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -631,6 +655,7 @@ async def test_back_to_back(dut):
             bench.model.commit()
             continue
         await bench.checked(address, write, data)
+    await bench.finish_table_checks()
     assert bench.clears == [3]
     await bench.cycles(1)
     bench.check_live()
@@ -788,5 +813,8 @@ async def test_table_wait_count(dut):
         await bench.cycles(2)
         assert error == 0
         assert waits == expected, f"{'write' if write else 'read'} took {waits} wait states, expected {expected}"
-        if not write:
-            assert value == bench.tables[1 - bench.model.bank][100 + tag]
+        if write:
+            assert bench.tables == bench.model_tables(), f"table RAM after the write of {address:#06x}"
+        else:
+            expected_value = bench.table_entry(1 - bench.model.bank, 100 + tag)
+            assert value == expected_value, f"read {address:#06x} returned {value:#x}, expected {expected_value:#x}"
