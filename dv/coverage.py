@@ -13,7 +13,6 @@ from pathlib import Path
 
 import yaml
 
-import run_tests
 import simrun
 
 REPO_ROOT = simrun.REPO_ROOT
@@ -256,20 +255,17 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     jobs = args.jobs or os.cpu_count() or 1
-    known = run_tests.read_known_failures()
     exclusions = read_exclusions()
     passed, failed = [], []
 
+    # A coverage check is never a known failure. Tests listed in the known
+    # failures are judged by run_tests, whose exit status is checked below.
     def check(name, ok, text):
         if ok:
             passed.append(name)
             return
-        match = next((reason for pattern, reason in known if fnmatch.fnmatchcase(name, pattern)), None)
-        if match:
-            print(f"KNOWN ISSUE {name}: {text} ({match})")
-        else:
-            failed.append(name)
-            print(f"FAILED {name}: {text}")
+        failed.append(name)
+        print(f"FAILED {name}: {text}")
 
     def finish():
         print(f"coverage: {len(passed)} passed, {len(failed)} failed")
