@@ -189,6 +189,9 @@ class Bench:
 
 
 # SCOREBOARD AND MONITORS
+ERRORS_SHOWN = 200
+
+
 class Scoreboard(uvm_component):
     """Samples every port once per cycle, steps the model and compares."""
 
@@ -196,6 +199,7 @@ class Scoreboard(uvm_component):
         self.bench = ConfigDB().get(self, "", "bench")
         self.model = AvpModel()
         self.errors = []
+        self.error_count = 0
         self.cycle = 0
         self.high_edges = 0
         self.live = False
@@ -226,7 +230,8 @@ class Scoreboard(uvm_component):
         self.plan_coverage = PlanCoverage()
 
     def error(self, text):
-        if len(self.errors) < 200:
+        self.error_count += 1
+        if self.error_count <= ERRORS_SHOWN:
             self.errors.append(f"cycle {self.cycle}: {text}")
             self.logger.error(f"cycle {self.cycle}: {text}")
 
@@ -654,7 +659,10 @@ class AvpTest(uvm_test):
             self.logger.info(f"coverage {name}: {item.coverage} of {item.size} bins")
         build = Path.cwd()
         coverage_db.export_to_yaml(str(build / f"coverage_{type(self).__name__}.yml"))
-        assert not board.errors, f"{len(board.errors)} errors, first: {board.errors[0]}"
+        # The errors past the limit get a line of their own, which no known failure may match.
+        if board.error_count > len(board.errors):
+            self.logger.error(f"{board.error_count - len(board.errors)} further errors not shown")
+        assert not board.error_count, f"{board.error_count} errors, first: {board.errors[0]}"
         assert board.frames_checked > 0, "no output frame was checked"
         assert board.invariants.regions_checked > 0, "no region was checked against the invariants"
 
