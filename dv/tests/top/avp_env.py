@@ -21,6 +21,8 @@ from avp_invariants import Invariants  # noqa: E402
 from avp_model import ApbAccess, AvpModel, standard_cdf_table  # noqa: E402
 from avp_model import config as C  # noqa: E402
 from avp_model import fields as F  # noqa: E402
+from avp_model import floatpath  # noqa: E402
+from avp_model.region import output_neutral_word  # noqa: E402
 from workload import RegionGenerator, frame  # noqa: E402
 
 from avp_coverage import PlanCoverage  # noqa: E402
@@ -42,6 +44,67 @@ def as_int(handle):
         return int(value)
     except ValueError:
         return None
+
+
+# ACCURACY
+def neutral_key(word):
+    """An output neutral word with its weighted pT and weight cleared, equal to its input word so cleared."""
+    word &= F.DATA_MASK
+    word = F.put(word, F.PT_LSB, F.PT_W, 0)
+    return F.put(word, F.Z0_LSB, F.Z0_W, 0)
+
+
+def output_accuracy(results, frames):
+    """Shares of the neutrals that left the block inside the weight and alpha tolerances.
+
+    results holds (reset count, region result) and frames (lane, reset count, region number, data words)
+    of every frame the design sent. Each neutral of a
+    region is matched with a data word of that region, the weight is read from that word, and the float
+    reference is formed from the neutral's input word. Alpha is not on the output, so the model's alpha
+    is taken for the matched neutrals only.
+    """
+    pending = [{} for _ in range(F.OUT_LANES)]
+    for lane, resets, number, words in frames:
+        pending[lane].setdefault((resets, number), deque()).append(words)
+    weight_ok = weight_total = alpha_ok = alpha_total = not_sent = 0
+    worst_weight = worst_alpha = 0.0
+    used = floatpath.FloatEstimator().replay([result for _, result in results])
+    for (resets, result), constants in zip(results, used):
+        sent = {}
+        for lane in range(F.OUT_LANES):
+            queue = pending[lane].get((resets, result.number & 0xFF))
+            for word in queue.popleft() if queue else []:
+                sent.setdefault(neutral_key(word), []).append(word)
+        if result.record.bypass:
+            continue
+        for neutral, (alpha_hw, alpha, _, w_float) in zip(result.neutrals,
+                                                          floatpath.compare_region(result, constants)):
+            matches = sent.get(neutral_key(neutral.candidate.word))
+            if not matches:
+                not_sent += 1
+                continue
+            # Neutrals that differ only in pT share a key, so the word the model sends is taken first.
+            modelled = output_neutral_word(neutral.candidate, neutral.wpt, neutral.weight)
+            word = matches.pop(matches.index(modelled) if modelled in matches else 0)
+            weight = (word >> F.Z0_LSB) & 0x1FF
+            error = abs(weight / 256.0 - w_float)
+            worst_weight = max(worst_weight, error)
+            weight_total += 1
+            weight_ok += error <= floatpath.WEIGHT_TOLERANCE
+            if alpha is not None:
+                error = abs(alpha_hw - alpha)
+                worst_alpha = max(worst_alpha, error)
+                alpha_total += 1
+                alpha_ok += error <= floatpath.ALPHA_TOLERANCE
+    return {
+        "weight_share": weight_ok / weight_total if weight_total else float("nan"),
+        "alpha_share": alpha_ok / alpha_total if alpha_total else float("nan"),
+        "neutrals": weight_total,
+        "in_cone": alpha_total,
+        "not_sent": not_sent,
+        "worst_weight": worst_weight,
+        "worst_alpha": worst_alpha,
+    }
 
 
 # COVERAGE
@@ -218,6 +281,10 @@ class Scoreboard(uvm_component):
         self.last_t0 = None
         self.t0_cycles = []
         self.results = []
+        self.result_resets = []
+        self.sent_frames = []  # (lane, resets, region number, data words) as the design sent them
+        self.resets = 0
+        self.frame_words = [[] for _ in range(F.OUT_LANES)]
         self.commit_writes = []
         self.commit_relations = Counter()  # this test's own, the coverage bins span the shard
         self.check_commit_reads = False
@@ -255,6 +322,8 @@ class Scoreboard(uvm_component):
         self.plan_coverage.reset()
         self.in_frame = [False] * F.LANES
         self.first_accepts = [None] * F.LANES
+        self.frame_words = [[] for _ in range(F.OUT_LANES)]
+        self.resets += 1
 
     def quiet_check(self):
         bench = self.bench
@@ -389,7 +458,21 @@ class Scoreboard(uvm_component):
             if transfers[lane] is not None:
                 self.observed[lane].append(transfers[lane])
                 self.invariants.output(lane, *transfers[lane])
+                self._collect(lane, *transfers[lane])
             self._compare(lane)
+
+    def _collect(self, lane, word, last):
+        if word is None:
+            return
+        if not last:
+            self.frame_words[lane].append(word)
+            return
+        self.sent_frames.append((lane, self.resets, F.decode_trailer(word)["region"], self.frame_words[lane]))
+        self.frame_words[lane] = []
+
+    def output_accuracy(self):
+        return output_accuracy([(self.result_resets[index], result) for index, result in enumerate(self.results)],
+                               self.sent_frames)
 
     def _port_log(self, accepted):
         for lane, item in enumerate(accepted):
@@ -407,6 +490,7 @@ class Scoreboard(uvm_component):
         spacing = None if self.last_t0 is None else result.t0 - self.last_t0
         self.last_t0 = result.t0
         self.results.append(result)
+        self.result_resets.append(self.resets)
         self.t0_cycles.append(result.t0)
         self.invariants.region(result.number, result.closed.open_cycle, result.t0, result.closed.taken)
         sample_region(result, spacing)

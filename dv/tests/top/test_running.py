@@ -160,14 +160,17 @@ class RunningLongRun(RunningTest):
         if len(results) < 45 or sum(result.estimate.use_estimate for result in results) < 40:
             self.scoreboard.error("fewer than 40 regions used the running estimate")
 
-        shares = floatpath.accuracy(results)
+        shares = self.scoreboard.output_accuracy()
         text = (f"weight share {shares['weight_share']:.4f}, alpha share {shares['alpha_share']:.4f} "
-                f"over {shares['neutrals']} neutrals ({shares['in_cone']} with neighbors), worst weight "
+                f"over {shares['neutrals']} output neutrals ({shares['in_cone']} with neighbors), "
+                f"{shares['not_sent']} neutrals not sent, worst weight "
                 f"{shares['worst_weight'] * 256:.2f}/256, worst alpha {shares['worst_alpha']:.4f}")
         samples = sum(len(result.samples) for result in results)
         self.logger.info(f"running mode: {text}, {samples} PU samples")
         print(f"RUNNING ACCURACY {text}")
-        if shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
+        if not shares["neutrals"] or not shares["in_cone"]:
+            self.scoreboard.error(f"running-mode accuracy not measured: {text}")
+        elif shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
             self.scoreboard.error(f"running-mode accuracy below 99%: {text}")
 
 

@@ -5,7 +5,6 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from avp_env import REPO_ROOT, AvpTest, header_registers
 from avp_model import config as C
 from avp_model import fields as F
-from avp_model import floatpath
 from avp_model.region import histogram_bin
 from avp_sources import BAD_FLAGS, wait_until
 from workload import frame, load_cases
@@ -567,10 +566,13 @@ class Accuracy(AvpTest):
         for occupancy in ["full", "typical", "quarter", "power"] * 6:
             await self.send_generated(occupancy)
         await self.drain()
-        shares = floatpath.accuracy(self.scoreboard.results)
+        shares = self.scoreboard.output_accuracy()
         text = (f"weight share {shares['weight_share']:.4f}, alpha share {shares['alpha_share']:.4f} "
-                f"over {shares['neutrals']} neutrals ({shares['in_cone']} with neighbors)")
+                f"over {shares['neutrals']} output neutrals ({shares['in_cone']} with neighbors), "
+                f"{shares['not_sent']} neutrals not sent")
         self.logger.info(text)
         print(f"ACCURACY {text}")
-        if shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
+        if not shares["neutrals"] or not shares["in_cone"]:
+            self.scoreboard.error(f"accuracy not measured: {text}")
+        elif shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
             self.scoreboard.error(f"accuracy below 99%: {text}")

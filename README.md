@@ -114,10 +114,10 @@ requirements' figures.
 | Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, for sources that keep the 36-cycle interval; a trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test` |
 | Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6), also for the first region after a reset in mid-region | `make formal` (`avp_latency`) |
 | Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`) |
-| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of 618 neutrals | `make test` (`Accuracy`) |
-| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of 514 neutrals with neighbors | `make test` (`Accuracy`) |
-| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of 1,179 neutrals, worst 1.31/256 | `make test` (`RunningLongRun`) |
-| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of 970 neutrals with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
+| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`) |
+| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`) |
+| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`) |
+| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the final RTL, after the same full-occupancy warm-up; 78,709 and 70,390 nets unknown for part of the window (Synthesis and layout, section Power) | `make power` |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the final RTL | `make gate` |
