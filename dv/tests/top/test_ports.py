@@ -25,6 +25,13 @@ class PortTest(AvpTest):
         """Every lane took one word a cycle, and T0 and latency follow the input buffer rule."""
         board = self.scoreboard
         results = board.results[first:first + count]
+        if len(results) != count:
+            board.error(f"{len(results)} of {count} full regions completed")
+            return
+        short = [lane for lane in range(F.LANES) if len(board.trailer_accepts[lane]) < count]
+        if short:
+            board.error(f"lanes {short} accepted fewer than {count} trailers")
+            return
         t0 = [result.t0 for result in results]
         for position, result in enumerate(results):
             trailers = [board.trailer_accepts[lane][-count + position] for lane in range(F.LANES)]

@@ -57,7 +57,9 @@ class DefaultModeOccupancies(AvpTest):
         t0 = self.scoreboard.t0_cycles[first:]
         spacing = [b - a for a, b in zip(t0, t0[1:])]
         self.logger.info(f"T0 spacing of evenly spread full regions: {spacing}")
-        if spacing[1:] != [F.INTERVAL] * (len(spacing) - 1):
+        if len(t0) != 6:
+            self.scoreboard.error(f"{len(t0)} of the 6 evenly spread full regions reached T0")
+        elif spacing[1:] != [F.INTERVAL] * (len(spacing) - 1):
             self.scoreboard.error(f"full regions did not run every {F.INTERVAL} cycles: {spacing}")
 
         # empty regions between full ones
