@@ -46,6 +46,10 @@ def as_int(handle):
         return None
 
 
+def hex_word(value):
+    return "unknown" if value is None else f"{value:#018x}"
+
+
 # ACCURACY
 def neutral_key(word):
     """An output neutral word with its weighted pT and weight cleared, equal to its input word so cleared."""
@@ -379,9 +383,12 @@ class Scoreboard(uvm_component):
                 valid = 0
             out_ready.append(ready)
             data = as_int(bench.out_data[lane]) if valid else None
+            last = as_int(bench.out_last[lane]) if valid else None
             if valid and data is None:
                 self.error(f"m{lane} tdata is unknown with tvalid high")
-            transfers.append((data, bool(as_int(bench.out_last[lane]))) if valid and ready else None)
+            if valid and last is None:
+                self.error(f"m{lane} tlast is unknown with tvalid high")
+            transfers.append((data, bool(last)) if valid and ready else None)
         self._latency(transfers)
 
         # APB
@@ -528,7 +535,7 @@ class Scoreboard(uvm_component):
             if valid != 1:
                 self.error(f"m{lane}: no word presented {F.LATENCY} cycles after T0 {t0}")
             elif word is not None and data != word:
-                self.error(f"m{lane}: word {data:#018x} presented at T0 + {F.LATENCY}, expected {word:#018x}")
+                self.error(f"m{lane}: word {hex_word(data)} presented at T0 + {F.LATENCY}, expected {word:#018x}")
 
     def _apb(self, access, dut_result, model_result):
         address = access.address & 0x1FFC
@@ -543,7 +550,8 @@ class Scoreboard(uvm_component):
         elif not access.write and (address in STATIC_REGISTERS or self.model.config.is_table(address)
                                    or (address == C.COMMIT and self.check_commit_reads)):
             if model_result[0] is not None and dut_result[0] != model_result[0]:
-                self.error(f"APB read {address:#06x}: {dut_result[0]:#x}, expected {model_result[0]:#x}")
+                seen = "unknown" if dut_result[0] is None else f"{dut_result[0]:#x}"
+                self.error(f"APB read {address:#06x}: {seen}, expected {model_result[0]:#x}")
 
     def _compare(self, lane):
         expected, observed = self.expected[lane], self.observed[lane]
@@ -554,7 +562,7 @@ class Scoreboard(uvm_component):
                 self.frames_checked += 1
                 sample_trailer(want[0])
             if want != seen:
-                self.error(f"m{lane}: word {seen[0]:#018x} last {int(seen[1])}, expected {want[0]:#018x} "
+                self.error(f"m{lane}: word {hex_word(seen[0])} last {int(seen[1])}, expected {want[0]:#018x} "
                            f"last {int(want[1])}")
 
     def idle(self):
