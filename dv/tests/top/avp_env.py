@@ -36,6 +36,7 @@ SYNC_EDGES = 3
 REGISTER_READ_WAITS = 1
 REGISTER_WRITE_WAITS = 1
 STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
+QUEUE_WAIT_LIMIT = 20000  # cycles
 
 
 def as_int(handle):
@@ -180,13 +181,20 @@ class RegionDriver(uvm_driver):
 
     def build_phase(self):
         self.bench = ConfigDB().get(self, "", "bench")
+        self.scoreboard = None
 
     async def run_phase(self):
         while True:
             item = await self.seq_item_port.get_next_item()
             if item.gap:
                 await ClockCycles(self.bench.clk, item.gap)
+            waited = 0
             while any(source.queue_occupancy_frames > 1 for source in self.bench.sources):
+                waited += 1
+                if waited > QUEUE_WAIT_LIMIT:
+                    queued = [source.queue_occupancy_frames for source in self.bench.sources]
+                    self.scoreboard.error(f"input queues still hold {queued} frames after {QUEUE_WAIT_LIMIT} cycles")
+                    raise AssertionError(f"input queues did not drain within {QUEUE_WAIT_LIMIT} cycles")
                 await RisingEdge(self.bench.clk)
             for source, words in zip(self.bench.sources, item.frames):
                 if words:
@@ -639,6 +647,7 @@ class AvpEnv(uvm_env):
 
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.driver.scoreboard = self.scoreboard
         self.registers = Registers(self.bench, self.scoreboard)
 
 

@@ -2,13 +2,14 @@ from collections import Counter
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiStreamFrame
 
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
 from avp_model import standard_cdf_table
+from avp_sources import wait_until
 from workload import OCCUPANCY, frame
 
 TIMEOUT_US = 4000
@@ -159,8 +160,7 @@ class RandomRegression(AvpTest):
     async def reconfigure(self):
         # Shadow writes wait for the last commit, or most of them would be
         # refused. The commit itself lands at a random point of the traffic.
-        while self.scoreboard.model.config.pending:
-            await RisingEdge(self.dut.clk)
+        await wait_until(self, lambda: not self.scoreboard.model.config.pending, "the end of the pending commit")
         for address, data in self.shadow_writes():
             await self.registers.write(address, data)
         await ClockCycles(self.dut.clk, self.rng.randint(1, 120))
@@ -180,13 +180,13 @@ class RandomRegression(AvpTest):
         # would time out as well.
         if gap:
             await ClockCycles(self.dut.clk, gap)
-        while True:
+        def room():
             mask = self.scoreboard.model.config.lane_mask
             queued = [source.queue_occupancy_frames for source in self.bench.sources]
             enabled = [count for lane, count in enumerate(queued) if (mask >> lane) & 1] or queued
-            if min(enabled) <= 1 and max(queued) < QUEUED_FRAMES_MAX:
-                break
-            await RisingEdge(self.dut.clk)
+            return min(enabled) <= 1 and max(queued) < QUEUED_FRAMES_MAX
+
+        await wait_until(self, room, "room in the input queues")
         for source, words in zip(self.bench.sources, frames):
             if words:
                 source.send_nowait(AxiStreamFrame(list(words)))
