@@ -1,13 +1,6 @@
 // Sequencer strobes and tags in reset, and strobe offsets from H
 module avp_seq_chk #(
-  parameter int TAG_W     = 3,
-  parameter int OFS_CLS   = 18,
-  parameter int OFS_BC    = 44,
-  parameter int OFS_ACC   = 58,
-  parameter int OFS_ALPHA = 74,
-  parameter int OFS_SORT  = 84,
-  parameter int OFS_DRAIN = 120,
-  parameter int OFS_OUTRD = 170
+  parameter int TAG_W = 3
 ) (
   input logic             clk,
   input logic             rst_n,
@@ -31,6 +24,18 @@ module avp_seq_chk #(
   input logic [TAG_W-1:0] sq_outrd_tag
 );
 
+  `include "avp_sched.vh"
+
+  // Offsets from the schedule, not from the sequencer's own parameters
+  localparam int OFS_VTX = AVP_SCH_VTX_RD;
+  localparam int OFS_CLS = AVP_SCH_CH_RD;
+  localparam int OFS_BC = AVP_SCH_BC_START;
+  localparam int OFS_ACC = AVP_SCH_ACC;
+  localparam int OFS_ALPHA = AVP_SCH_ALPHA;
+  localparam int OFS_SORT = AVP_SCH_SORT_OPEN;
+  localparam int OFS_DRAIN = AVP_SCH_DRAIN;
+  localparam int OFS_OUTRD = AVP_SCH_OUT_RD;
+
   // RESET RELEASE
   // Counted here, so that only a release after two clocks in reset is checked
   /* verilator lint_off PROCASSINIT */
@@ -52,8 +57,8 @@ module avp_seq_chk #(
   // STROBE OFFSETS
   /* verilator lint_off TICKCOUNT */
   a_vtx_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##1 sq_vtx_v && sq_vtx_tag == $past(
-    rx_stat_tag, 1
+  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_VTX sq_vtx_v && sq_vtx_tag == $past(
+    rx_stat_tag, OFS_VTX
   ));
 
   a_cls_offset :
@@ -95,15 +100,61 @@ module avp_seq_chk #(
   ));
   /* verilator lint_on TICKCOUNT */
 
+  // STROBE CAUSES
+  // Every strobe must have had its status OFS cycles earlier with the same
+  // tag, so the status and its tag are delayed here in plain registers.
+  logic [OFS_OUTRD:1]            stat_v_d;
+  logic [OFS_OUTRD:1][TAG_W-1:0] stat_tag_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_v_d   <= '0;
+      stat_tag_d <= '0;
+    end else begin
+      stat_v_d   <= {stat_v_d[OFS_OUTRD-1:1], rx_stat_valid};
+      stat_tag_d <= {stat_tag_d[OFS_OUTRD-1:1], rx_stat_tag};
+    end
+  end
+
+  a_vtx_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_vtx_v |-> stat_v_d[OFS_VTX] && sq_vtx_tag == stat_tag_d[OFS_VTX])
+  else $error("vertex strobe with tag %0d and no status %0d cycles earlier", sq_vtx_tag, OFS_VTX);
+
+  a_cls_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_cls_v |-> stat_v_d[OFS_CLS] && sq_cls_tag == stat_tag_d[OFS_CLS])
+  else $error("classify strobe with tag %0d and no status %0d cycles earlier", sq_cls_tag, OFS_CLS);
+
+  a_bc_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_bc_v |-> stat_v_d[OFS_BC] && sq_bc_tag == stat_tag_d[OFS_BC])
+  else $error("broadcast strobe with tag %0d and no status %0d cycles earlier", sq_bc_tag, OFS_BC);
+
+  a_acc_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_acc_v |-> stat_v_d[OFS_ACC] && sq_acc_tag == stat_tag_d[OFS_ACC])
+  else $error("accumulate strobe with tag %0d and no status %0d cycles earlier", sq_acc_tag, OFS_ACC);
+
+  a_alpha_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_alpha_v |-> stat_v_d[OFS_ALPHA] && sq_alpha_tag == stat_tag_d[OFS_ALPHA])
+  else $error("alpha strobe with tag %0d and no status %0d cycles earlier", sq_alpha_tag, OFS_ALPHA);
+
+  a_sort_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_sort_v |-> stat_v_d[OFS_SORT] && sq_sort_tag == stat_tag_d[OFS_SORT])
+  else $error("sort strobe with tag %0d and no status %0d cycles earlier", sq_sort_tag, OFS_SORT);
+
+  a_drain_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_drain_v |-> stat_v_d[OFS_DRAIN] && sq_drain_tag == stat_tag_d[OFS_DRAIN])
+  else $error("drain strobe with tag %0d and no status %0d cycles earlier", sq_drain_tag, OFS_DRAIN);
+
+  a_outrd_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_outrd_v |-> stat_v_d[OFS_OUTRD] && sq_outrd_tag == stat_tag_d[OFS_OUTRD])
+  else $error("output read strobe with tag %0d and no status %0d cycles earlier", sq_outrd_tag, OFS_OUTRD);
+
 endmodule
 
-bind avp_seq avp_seq_chk #(
-  .TAG_W    (TAG_W),
-  .OFS_CLS  (OFS_CLS),
-  .OFS_BC   (OFS_BC),
-  .OFS_ACC  (OFS_ACC),
-  .OFS_ALPHA(OFS_ALPHA),
-  .OFS_SORT (OFS_SORT),
-  .OFS_DRAIN(OFS_DRAIN),
-  .OFS_OUTRD(OFS_OUTRD)
-) u_chk (.*);
+bind avp_seq avp_seq_chk #(.TAG_W(TAG_W)) u_chk (.*);
