@@ -2,6 +2,7 @@ import fcntl
 import functools
 import importlib.util
 import os
+import re
 import sys
 import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
@@ -101,6 +102,25 @@ def read_results(results_xml, time_window=False):
         except (KeyError, TypeError, ValueError):
             pass
     return (result, windows) if time_window else result
+
+
+def module_tests(test_dir, module):
+    """Names (module.test) of the cocotb tests that a test module declares."""
+    path = Path(test_dir) / f"{module}.py"
+    if not path.is_file():
+        return []
+    names = re.findall(r"^@cocotb\.test\(.*\)\n(?:@.*\n)*async def (\w+)\(", path.read_text(), re.M)
+    return [f"{module}.{name}" for name in names]
+
+
+def _fail_missing(result, expected):
+    # A test that never reports, such as one lost when the simulator stops
+    # early, fails by name.
+    reported = {entry.split()[0] for entry in result.passed + result.failed + result.skipped}
+    for name in expected:
+        if name not in reported:
+            print(f"simrun: {name}: no result in results.xml")
+            result.failed.append(name)
 
 
 def _charge_errors(result, windows, errors):
@@ -246,8 +266,10 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
     simulators count no coverage, so a run that asks them for it fails.
 
     Assertions are on with both simulators. A build error, a crash, a missing
-    results file or an error reported by the simulator (such as a failed
-    assertion) is counted as a failure, never dropped. Returns a Result whose
+    results file, a declared cocotb test without a result or an error
+    reported by the simulator (such as a failed assertion) is counted as a
+    failure, never dropped. COCOTB_TEST_FILTER in the environment narrows the
+    tests that must report, as it narrows the run. Returns a Result whose
     passed, failed and skipped lists hold test names.
     """
     if sim not in simulators():
@@ -281,6 +303,14 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
         print(f"simrun: {label}: no results file, simulator status {status}")
         return Result(failed=[f"{label}.crash"])
     result, windows = read_results(results, time_window=True)
+    expected = [name for module in test_module.split(",") for name in module_tests(test_dir, module)]
+    if testcase:
+        chosen = [testcase] if isinstance(testcase, str) else list(testcase)
+        expected = [name for name in expected if name.rsplit(".", 1)[-1] in chosen]
+    elif os.environ.get("COCOTB_TEST_FILTER"):
+        chosen = re.compile(os.environ["COCOTB_TEST_FILTER"])
+        expected = [name for name in expected if chosen.search(name)]
+    _fail_missing(result, expected)
     unplaced = _charge_errors(result, windows, errors)
     for text in unplaced:
         print(f"simrun: {label}: {text}")
