@@ -140,7 +140,7 @@ Test plan
        (``OutputThrottling``); reset in mid-traffic followed by a word on every
        input lane with both output ``tready`` low, an APB read and an APB
        write, each in the first cycle after reset (``FirstCycleOnEveryPort``,
-       listed as a known failure).
+       which passes).
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
@@ -156,8 +156,8 @@ Test plan
        header accepted in the closing cycle of a watchdog close; a stopped lane
        that the lane mask drops after three watchdog closes; a reset with lanes
        in different phases, then the lane dropped from and returned to the mask
-       (``IndependentResetAndMask`` and ``LockstepResetAndMask``, both listed
-       as known failures). Every region is compared with the model. A test also
+       (``IndependentResetAndMask`` and ``LockstepResetAndMask``, which both
+       pass). Every region is compared with the model. A test also
        fails when a region of the other lanes is missing, when a region is bad
        outside the two regions that follow a fault, or when the watchdog closes
        a region that the note does not close.
@@ -194,8 +194,9 @@ the same table rounded to multiples of 8. Each region then draws:
 - Gap before the region: none, 1 to 40 cycles or 40 to 300 cycles.
 
 In 12% of regions a reconfiguration starts in the background. It waits for the
-last commit, writes CTRL (bypass with or without the charged plus neutral
-mode, default or charged plus neutral, K from 0 to 127) and a random subset of
+last commit, writes CTRL (one of four modes with equal chance: bypass or
+running estimate, each with or without the charged plus neutral mode, default,
+or charged plus neutral, with K from 0 to 127) and a random subset of
 the cone, floor, zone boundaries, z0 windows, pileup means and inverse
 variances, thresholds, watchdog limit, lane mask, backpressure limit,
 averaging shift and 4 to 40 CDF entries, then writes COMMIT 1 to 120 cycles
