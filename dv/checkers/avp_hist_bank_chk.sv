@@ -8,10 +8,12 @@ module avp_hist_bank_chk #(
   input logic                          clk,
   input logic                          rst_n,
   input logic                          vx_wr_en,
+  input logic [      $clog2(BINS)-1:0] vx_wr_bin,
+  input logic [             BIN_W-1:0] vx_wr_inc,
+  input logic                          vx_wr_set,
   input logic                          wr_en_s1,
   input logic [ 2*BINS/GROUP_BINS-1:0] wr_group_s1,
   input logic [        GROUP_BINS-1:0] wr_slot_s1,
-  input logic [             BIN_W-1:0] wr_inc_s1,
   input logic [ 2*BINS/GROUP_BINS-1:0] valid_q,
   input logic [       BINS/RDBINS-1:0] vx_rd_onehot,
   input logic [2*(RDBINS+1)*BIN_W-1:0] vx_rd_bins,
@@ -23,6 +25,29 @@ module avp_hist_bank_chk #(
   localparam int BEATS = BINS / RDBINS;
   localparam int RD_W = (RDBINS + 1) * BIN_W;
 
+  // WRITE PORT
+  // The write is taken from the ports and registered here, so the gates and
+  // the bin model do not rely on the bank's own decode.
+  logic             write_q;
+  int               write_index_q;
+  logic [BIN_W-1:0] write_inc_q;
+  int               write_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_q <= 1'b0;
+    else write_q <= vx_wr_en;
+  end
+
+  always_ff @(posedge clk) begin
+    write_index_q <= int'(vx_wr_set) * BINS + int'(vx_wr_bin);
+    write_inc_q   <= vx_wr_inc;
+  end
+
+  assign write_group = write_index_q / GROUP_BINS;
+
+  a_write_register :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en_s1 == write_q);
+
   // GATES OPEN ONLY FOR THEIR OWN WRITES
   logic [2*GROUPS-1:0] gate_open;
   logic [2*GROUPS-1:0] gate_need;
@@ -33,7 +58,9 @@ module avp_hist_bank_chk #(
     end
   end
 
-  assign gate_need = wr_group_s1 & {(2 * GROUPS) {wr_en_s1}};
+  always_comb begin
+    for (int group = 0; group < 2 * GROUPS; group++) gate_need[group] = write_q && write_group == group;
+  end
 
   a_group_gate :
   assert property (@(posedge clk) disable iff (!rst_n) gate_open == gate_need)
@@ -47,9 +74,7 @@ module avp_hist_bank_chk #(
 
   // SET OWNERSHIP
   a_no_write_at_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    vx_clr_en |-> !(wr_en_s1 && (wr_group_s1 & (vx_clr_set ? {{GROUPS{1'b1}}, {GROUPS{1'b0}}}
-                                                            : {{GROUPS{1'b0}}, {GROUPS{1'b1}}})) != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) vx_clr_en |-> !(write_q && write_index_q / BINS == int'(vx_clr_set)))
   else $error("histogram set %0d updated in its clear cycle", vx_clr_set);
 
   // BIN MODEL
@@ -62,17 +87,9 @@ module avp_hist_bank_chk #(
   logic [   BIN_W:0] model_sum;
 
   always_comb begin
-    model_hit   = 1'b0;
-    model_index = 0;
-    for (int group = 0; group < 2 * GROUPS; group++) begin
-      for (int slot = 0; slot < GROUP_BINS; slot++) begin
-        if (wr_en_s1 && wr_group_s1[group] && wr_slot_s1[slot]) begin
-          model_hit   = 1'b1;
-          model_index = group * GROUP_BINS + slot;
-        end
-      end
-    end
-    model_sum = {1'b0, model[model_index]} + {1'b0, wr_inc_s1};
+    model_hit   = write_q;
+    model_index = write_index_q;
+    model_sum   = {1'b0, model[model_index]} + {1'b0, write_inc_q};
   end
 
   always @(posedge clk or negedge rst_n) begin

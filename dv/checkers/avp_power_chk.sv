@@ -21,8 +21,8 @@ module avp_power_chk #(
     a_row_needs_slot : assert final ((pw_row_en & ~bc_row_v) == '0);
     a_idle_beat_off : assert final (scheduled_beat || pw_row_en == '0);
     a_valid_rows_on : assert final (!scheduled_beat || pw_row_en == bc_row_v);
-    a_array_enable : assert final (pw_array_en == (scheduled_beat && bc_row_v != '0));
-    a_engine_count : assert final (pw_eng_inc == (scheduled_beat ? INC_W'(COLS * $countones(bc_row_v)) : '0));
+    a_array_enable : assert final (pw_array_en == (pw_row_en != '0));
+    a_engine_count : assert final (pw_eng_inc == INC_W'(COLS * $countones(pw_row_en)));
   end
 
 endmodule

@@ -8,7 +8,8 @@ module avp_top_chk (
   m0_axis_tlast,
   m1_axis_tvalid,
   m1_axis_tready,
-  m1_axis_tlast
+  m1_axis_tlast,
+  pw_eng_inc
 );
 
   `include "avp_params.vh"
@@ -26,6 +27,7 @@ module avp_top_chk (
   input logic m1_axis_tvalid;
   input logic m1_axis_tready;
   input logic m1_axis_tlast;
+  input logic [AVP_ENG_INC_W-1:0] pw_eng_inc;
 
   wire  [ 1:0] tvalid = {m1_axis_tvalid, m0_axis_tvalid};
   wire  [ 1:0] tready = {m1_axis_tready, m0_axis_tready};
@@ -70,6 +72,20 @@ module avp_top_chk (
   ))) == '1)
   else $error("first word of a region not shown %0d cycles after T0 on a lane never held", FIRST_AT + 1);
   /* verilator lint_on TICKCOUNT */
+
+  // ENGINE DUTY
+  // The engine counter must add COLS engine-cycles for every engine row whose
+  // capture gate is open. The increment is not a port of the pair array, so
+  // the gates are counted here rather than in the array's own checker.
+  logic [AVP_ROWS-1:0] row_gate_open;
+
+  for (genvar row = 0; row < AVP_ROWS; row++) begin : g_row_gate
+    assign row_gate_open[row] = avp_top.u_pair_array.g_row[row].u_row.u_gate_capture.en_latch;
+  end
+
+  a_engine_count_gates :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) int'(pw_eng_inc) == AVP_COLS * $countones(row_gate_open))
+  else $error("engine increment %0d with %0d row gates open", pw_eng_inc, $countones(row_gate_open));
 
 endmodule
 

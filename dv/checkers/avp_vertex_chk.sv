@@ -18,13 +18,12 @@ module avp_vertex_chk #(
   input logic                 vx_rd_set,
   input logic                 vx_rd_last,
   input logic                 vx_clr_en,
-  input logic                 vx_v_s1,
-  input logic                 vx_v_s2,
-  input logic                 vx_arg_v,
   input logic                 vx_valid,
   input logic [    TAG_W-1:0] vx_tag,
   input logic [BIN_IDX_W-1:0] vx_bin
 );
+
+  `include "avp_params.vh"
 
   // VERTEX OFFSET
   /* verilator lint_off TICKCOUNT */
@@ -66,21 +65,38 @@ module avp_vertex_chk #(
 
   // PIPELINE GATES
   // Each gate is open exactly in the cycles in which its stage loads an item.
+  // The need of a stage is the strobe delayed by its place in the pipeline:
+  // BEATS readout beats, three registered stages, then ARG_STAGES stages of
+  // the argmax tree, two comparison levels each.
+  localparam int BEATS = AVP_BINS / AVP_RDBINS;
+  localparam int ARG_STAGES = ($clog2(AVP_RDBINS) + 1) / 2;
+  localparam int DEPTH = BEATS + 2 + ARG_STAGES;
+
+  logic [      DEPTH:1] strobe_d;
   logic [4+ARG_LAT-1:0] gate_open;
   logic [4+ARG_LAT-1:0] gate_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) strobe_d <= '0;
+    else strobe_d <= {strobe_d[DEPTH-1:1], sq_vtx_v};
+  end
 
   assign gate_open[0] = avp_vertex.u_gate_s1.en_latch;
   assign gate_open[1] = avp_vertex.u_gate_s2.en_latch;
   assign gate_open[2] = avp_vertex.u_gate_s3.en_latch;
-  assign gate_need[0] = vx_rd_busy;
-  assign gate_need[1] = vx_v_s1;
-  assign gate_need[2] = vx_v_s2;
   assign gate_open[3] = avp_vertex.u_gate_first.en_latch;
+  assign gate_need[0] = |strobe_d[BEATS-1:1];
+  assign gate_need[1] = |strobe_d[BEATS:1];
+  assign gate_need[2] = |strobe_d[BEATS+1:2];
   assign gate_need[3] = sq_vtx_v;
 
   for (genvar stage = 0; stage < ARG_LAT; stage++) begin : g_arg
     assign gate_open[4+stage] = avp_vertex.u_argmax.g_stage[stage].u_gate.en_latch;
-    assign gate_need[4+stage] = avp_vertex.u_argmax.stage_load[stage];
+    assign gate_need[4+stage] = |strobe_d[BEATS+2+stage:3+stage];
+  end
+
+  initial begin
+    a_argmax_depth : assert (ARG_LAT == ARG_STAGES);
   end
 
   a_stage_gates :
@@ -88,7 +104,9 @@ module avp_vertex_chk #(
   else $error("vertex stage gates open %b, loads %b", gate_open, gate_need);
 
   a_result_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) avp_vertex.u_gate_s7.en_latch == vx_arg_v);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    avp_vertex.u_gate_s7.en_latch == |strobe_d[BEATS+2+ARG_STAGES:3+ARG_STAGES])
+  else $error("vertex result gate open %b", avp_vertex.u_gate_s7.en_latch);
 
 endmodule
 
