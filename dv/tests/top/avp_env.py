@@ -21,6 +21,8 @@ from avp_invariants import Invariants  # noqa: E402
 from avp_model import ApbAccess, AvpModel, standard_cdf_table  # noqa: E402
 from avp_model import config as C  # noqa: E402
 from avp_model import fields as F  # noqa: E402
+from avp_model import floatpath  # noqa: E402
+from avp_model.region import output_neutral_word  # noqa: E402
 from workload import RegionGenerator, frame  # noqa: E402
 
 from avp_coverage import PlanCoverage  # noqa: E402
@@ -34,6 +36,7 @@ SYNC_EDGES = 3
 REGISTER_READ_WAITS = 1
 REGISTER_WRITE_WAITS = 1
 STATIC_REGISTERS = {C.ID, C.VERSION, *C.SHADOW_MASK}
+QUEUE_WAIT_LIMIT = 20000  # cycles
 
 
 def as_int(handle):
@@ -42,6 +45,71 @@ def as_int(handle):
         return int(value)
     except ValueError:
         return None
+
+
+def hex_word(value):
+    return "unknown" if value is None else f"{value:#018x}"
+
+
+# ACCURACY
+def neutral_key(word):
+    """An output neutral word with its weighted pT and weight cleared, equal to its input word so cleared."""
+    word &= F.DATA_MASK
+    word = F.put(word, F.PT_LSB, F.PT_W, 0)
+    return F.put(word, F.Z0_LSB, F.Z0_W, 0)
+
+
+def output_accuracy(results, frames):
+    """Shares of the neutrals that left the block inside the weight and alpha tolerances.
+
+    results holds (reset count, region result) and frames (lane, reset count, region number, data words)
+    of every frame the design sent. Each neutral of a
+    region is matched with a data word of that region, the weight is read from that word, and the float
+    reference is formed from the neutral's input word. Alpha is not on the output, so the model's alpha
+    is taken for the matched neutrals only.
+    """
+    pending = [{} for _ in range(F.OUT_LANES)]
+    for lane, resets, number, words in frames:
+        pending[lane].setdefault((resets, number), deque()).append(words)
+    weight_ok = weight_total = alpha_ok = alpha_total = not_sent = 0
+    worst_weight = worst_alpha = 0.0
+    used = floatpath.FloatEstimator().replay([result for _, result in results])
+    for (resets, result), constants in zip(results, used):
+        sent = {}
+        for lane in range(F.OUT_LANES):
+            queue = pending[lane].get((resets, result.number & 0xFF))
+            for word in queue.popleft() if queue else []:
+                sent.setdefault(neutral_key(word), []).append(word)
+        if result.record.bypass:
+            continue
+        for neutral, (alpha_hw, alpha, _, w_float) in zip(result.neutrals,
+                                                          floatpath.compare_region(result, constants)):
+            matches = sent.get(neutral_key(neutral.candidate.word))
+            if not matches:
+                not_sent += 1
+                continue
+            # Neutrals that differ only in pT share a key, so the word the model sends is taken first.
+            modelled = output_neutral_word(neutral.candidate, neutral.wpt, neutral.weight)
+            word = matches.pop(matches.index(modelled) if modelled in matches else 0)
+            weight = (word >> F.Z0_LSB) & 0x1FF
+            error = abs(weight / 256.0 - w_float)
+            worst_weight = max(worst_weight, error)
+            weight_total += 1
+            weight_ok += error <= floatpath.WEIGHT_TOLERANCE
+            if alpha is not None:
+                error = abs(alpha_hw - alpha)
+                worst_alpha = max(worst_alpha, error)
+                alpha_total += 1
+                alpha_ok += error <= floatpath.ALPHA_TOLERANCE
+    return {
+        "weight_share": weight_ok / weight_total if weight_total else float("nan"),
+        "alpha_share": alpha_ok / alpha_total if alpha_total else float("nan"),
+        "neutrals": weight_total,
+        "in_cone": alpha_total,
+        "not_sent": not_sent,
+        "worst_weight": worst_weight,
+        "worst_alpha": worst_alpha,
+    }
 
 
 # COVERAGE
@@ -113,13 +181,20 @@ class RegionDriver(uvm_driver):
 
     def build_phase(self):
         self.bench = ConfigDB().get(self, "", "bench")
+        self.scoreboard = None
 
     async def run_phase(self):
         while True:
             item = await self.seq_item_port.get_next_item()
             if item.gap:
                 await ClockCycles(self.bench.clk, item.gap)
+            waited = 0
             while any(source.queue_occupancy_frames > 1 for source in self.bench.sources):
+                waited += 1
+                if waited > QUEUE_WAIT_LIMIT:
+                    queued = [source.queue_occupancy_frames for source in self.bench.sources]
+                    self.scoreboard.error(f"input queues still hold {queued} frames after {QUEUE_WAIT_LIMIT} cycles")
+                    raise AssertionError(f"input queues did not drain within {QUEUE_WAIT_LIMIT} cycles")
                 await RisingEdge(self.bench.clk)
             for source, words in zip(self.bench.sources, item.frames):
                 if words:
@@ -189,6 +264,9 @@ class Bench:
 
 
 # SCOREBOARD AND MONITORS
+ERRORS_SHOWN = 200
+
+
 class Scoreboard(uvm_component):
     """Samples every port once per cycle, steps the model and compares."""
 
@@ -196,6 +274,7 @@ class Scoreboard(uvm_component):
         self.bench = ConfigDB().get(self, "", "bench")
         self.model = AvpModel()
         self.errors = []
+        self.error_count = 0
         self.cycle = 0
         self.high_edges = 0
         self.live = False
@@ -214,6 +293,10 @@ class Scoreboard(uvm_component):
         self.last_t0 = None
         self.t0_cycles = []
         self.results = []
+        self.result_resets = []
+        self.sent_frames = []  # (lane, resets, region number, data words) as the design sent them
+        self.resets = 0
+        self.frame_words = [[] for _ in range(F.OUT_LANES)]
         self.commit_writes = []
         self.commit_relations = Counter()  # this test's own, the coverage bins span the shard
         self.check_commit_reads = False
@@ -226,7 +309,8 @@ class Scoreboard(uvm_component):
         self.plan_coverage = PlanCoverage()
 
     def error(self, text):
-        if len(self.errors) < 200:
+        self.error_count += 1
+        if self.error_count <= ERRORS_SHOWN:
             self.errors.append(f"cycle {self.cycle}: {text}")
             self.logger.error(f"cycle {self.cycle}: {text}")
 
@@ -250,6 +334,8 @@ class Scoreboard(uvm_component):
         self.plan_coverage.reset()
         self.in_frame = [False] * F.LANES
         self.first_accepts = [None] * F.LANES
+        self.frame_words = [[] for _ in range(F.OUT_LANES)]
+        self.resets += 1
 
     def quiet_check(self):
         bench = self.bench
@@ -305,9 +391,12 @@ class Scoreboard(uvm_component):
                 valid = 0
             out_ready.append(ready)
             data = as_int(bench.out_data[lane]) if valid else None
+            last = as_int(bench.out_last[lane]) if valid else None
             if valid and data is None:
                 self.error(f"m{lane} tdata is unknown with tvalid high")
-            transfers.append((data, bool(as_int(bench.out_last[lane]))) if valid and ready else None)
+            if valid and last is None:
+                self.error(f"m{lane} tlast is unknown with tvalid high")
+            transfers.append((data, bool(last)) if valid and ready else None)
         self._latency(transfers)
 
         # APB
@@ -384,7 +473,21 @@ class Scoreboard(uvm_component):
             if transfers[lane] is not None:
                 self.observed[lane].append(transfers[lane])
                 self.invariants.output(lane, *transfers[lane])
+                self._collect(lane, *transfers[lane])
             self._compare(lane)
+
+    def _collect(self, lane, word, last):
+        if word is None:
+            return
+        if not last:
+            self.frame_words[lane].append(word)
+            return
+        self.sent_frames.append((lane, self.resets, F.decode_trailer(word)["region"], self.frame_words[lane]))
+        self.frame_words[lane] = []
+
+    def output_accuracy(self):
+        return output_accuracy([(self.result_resets[index], result) for index, result in enumerate(self.results)],
+                               self.sent_frames)
 
     def _port_log(self, accepted):
         for lane, item in enumerate(accepted):
@@ -402,6 +505,7 @@ class Scoreboard(uvm_component):
         spacing = None if self.last_t0 is None else result.t0 - self.last_t0
         self.last_t0 = result.t0
         self.results.append(result)
+        self.result_resets.append(self.resets)
         self.t0_cycles.append(result.t0)
         self.invariants.region(result.number, result.closed.open_cycle, result.t0, result.closed.taken)
         sample_region(result, spacing)
@@ -439,7 +543,7 @@ class Scoreboard(uvm_component):
             if valid != 1:
                 self.error(f"m{lane}: no word presented {F.LATENCY} cycles after T0 {t0}")
             elif word is not None and data != word:
-                self.error(f"m{lane}: word {data:#018x} presented at T0 + {F.LATENCY}, expected {word:#018x}")
+                self.error(f"m{lane}: word {hex_word(data)} presented at T0 + {F.LATENCY}, expected {word:#018x}")
 
     def _apb(self, access, dut_result, model_result):
         address = access.address & 0x1FFC
@@ -454,7 +558,8 @@ class Scoreboard(uvm_component):
         elif not access.write and (address in STATIC_REGISTERS or self.model.config.is_table(address)
                                    or (address == C.COMMIT and self.check_commit_reads)):
             if model_result[0] is not None and dut_result[0] != model_result[0]:
-                self.error(f"APB read {address:#06x}: {dut_result[0]:#x}, expected {model_result[0]:#x}")
+                seen = "unknown" if dut_result[0] is None else f"{dut_result[0]:#x}"
+                self.error(f"APB read {address:#06x}: {seen}, expected {model_result[0]:#x}")
 
     def _compare(self, lane):
         expected, observed = self.expected[lane], self.observed[lane]
@@ -465,7 +570,7 @@ class Scoreboard(uvm_component):
                 self.frames_checked += 1
                 sample_trailer(want[0])
             if want != seen:
-                self.error(f"m{lane}: word {seen[0]:#018x} last {int(seen[1])}, expected {want[0]:#018x} "
+                self.error(f"m{lane}: word {hex_word(seen[0])} last {int(seen[1])}, expected {want[0]:#018x} "
                            f"last {int(want[1])}")
 
     def idle(self):
@@ -542,6 +647,7 @@ class AvpEnv(uvm_env):
 
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.driver.scoreboard = self.scoreboard
         self.registers = Registers(self.bench, self.scoreboard)
 
 
@@ -654,7 +760,10 @@ class AvpTest(uvm_test):
             self.logger.info(f"coverage {name}: {item.coverage} of {item.size} bins")
         build = Path.cwd()
         coverage_db.export_to_yaml(str(build / f"coverage_{type(self).__name__}.yml"))
-        assert not board.errors, f"{len(board.errors)} errors, first: {board.errors[0]}"
+        # The errors past the limit get a line of their own, which no known failure may match.
+        if board.error_count > len(board.errors):
+            self.logger.error(f"{board.error_count - len(board.errors)} further errors not shown")
+        assert not board.error_count, f"{board.error_count} errors, first: {board.errors[0]}"
         assert board.frames_checked > 0, "no output frame was checked"
         assert board.invariants.regions_checked > 0, "no region was checked against the invariants"
 
