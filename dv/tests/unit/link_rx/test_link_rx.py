@@ -975,3 +975,58 @@ async def test_random_b(dut):
     """Random traffic on a second seed."""
     bench = await random_traffic(dut, 202, 40)
     assert len(bench.statuses) >= 30
+
+
+# LANE MASK AT T0
+
+
+async def mask_change_at_t0(bench, numbers, bad_lanes, new_mask):
+    """Send one frame per lane, CRC errors on bad_lanes, and commit new_mask at the region's T0."""
+    for lane, number in numbers.items():
+        words = frame(bench.rng, number, candidates(bench.rng, 2, 1), bad_crc=lane in bad_lanes)
+        bench.sources[lane].push(words)
+    t0_count = len(bench.t0_cycles)
+    opened = len(bench.open_cycles)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.open_cycles) > opened:
+            break
+        await bench.step()
+    # The bench applies a requested mask at the first T0 or closed cycle
+    bench.request_mask(new_mask)
+    await bench.drain()
+    assert len(bench.t0_cycles) == t0_count + 1, bench.t0_cycles
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_leaves_at_t0_only_clean(dut):
+    """A lane that leaves the mask at T0 keeps its clean frame in the region number and R."""
+    bench = Bench(dut, seed=41, mask=0b000011)
+    await bench.start()
+    await mask_change_at_t0(bench, {0: 77, 1: 77}, {1}, 0b000010)
+    push_numbers(bench, {1: [78, 79]})
+    await bench.drain()
+    assert regions_of(bench) == [(77, True), (78, False), (79, False)]
+
+    # With R valid, the leaving lane carries a number other than E
+    bench.request_mask(0b000011)
+    await bench.run(2)
+    bench.sources[0].push([(0, 1)])
+    await bench.drain()
+    await mask_change_at_t0(bench, {0: 90, 1: 80}, {1}, 0b000010)
+    push_numbers(bench, {1: [91, 92]})
+    await bench.drain()
+
+    # The leaving lane delivers the last trailer of the region
+    bench.request_mask(0b000011)
+    await bench.run(2)
+    bench.sources[0].push([(0, 1)])
+    await bench.drain()
+    bench.sources[1].push(frame(bench.rng, 93, [], bad_crc=True))
+    await bench.run(INTERVAL + 8)
+    await mask_change_at_t0(bench, {0: 100}, (), 0b000010)
+    push_numbers(bench, {1: [101]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[3:] == [(90, True), (91, False), (92, False), (100, True), (101, False)]
+
+
