@@ -2,6 +2,7 @@
 module avp_crc32_64 (
   clk,
   rst_n,
+  crc_test_en,
   crc_in_valid,
   crc_in_first,
   crc_in_data,
@@ -16,6 +17,7 @@ module avp_crc32_64 (
 
   input wire clk;
   input wire rst_n;
+  input wire crc_test_en;  // opens the clock gate for scan
   input wire crc_in_valid;  // word enters the CRC this cycle
   input wire crc_in_first;  // word starts a new frame
   input wire [WORD_W-1:0] crc_in_data;
@@ -104,7 +106,7 @@ module avp_crc32_64 (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (crc_in_valid),
-    .test_en(1'b0),
+    .test_en(crc_test_en),
     .gclk   (state_gclk)
   );
 

@@ -2,6 +2,7 @@
 module avp_lane_rx (
   clk,
   rst_n,
+  ln_test_en,
   ln_tdata,
   ln_tvalid,
   ln_tlast,
@@ -51,6 +52,7 @@ module avp_lane_rx (
 
   input wire clk;
   input wire rst_n;
+  input wire ln_test_en;  // opens the clock gates for scan
 
   input wire [WORD_W-1:0] ln_tdata;
   input wire ln_tvalid;
@@ -206,6 +208,7 @@ module avp_lane_rx (
   ) u_crc (
     .clk         (clk),
     .rst_n       (rst_n),
+    .crc_test_en (ln_test_en),
     .crc_in_valid(header || candidate),
     .crc_in_first(header),
     .crc_in_data (ln_tdata),
@@ -375,7 +378,7 @@ module avp_lane_rx (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (ln_tvalid && running_q),
-    .test_en(1'b0),
+    .test_en(ln_test_en),
     .gclk   (cand_gclk)
   );
 

@@ -2,6 +2,7 @@
 module avp_link_rx (
   clk,
   rst_n,
+  rx_test_en,
   rx_tdata,
   rx_tvalid,
   rx_tlast,
@@ -70,6 +71,7 @@ module avp_link_rx (
 
   input wire clk;
   input wire rst_n;
+  input wire rx_test_en;  // opens the clock gates for scan
 
   input wire [LANES*WORD_W-1:0] rx_tdata;
   input wire [LANES-1:0] rx_tvalid;
@@ -160,6 +162,7 @@ module avp_link_rx (
       ) u_lane (
         .clk              (clk),
         .rst_n            (rst_n),
+        .ln_test_en       (rx_test_en),
         .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
         .ln_tvalid        (rx_tvalid[lane]),
         .ln_tlast         (rx_tlast[lane]),
@@ -713,7 +716,7 @@ module avp_link_rx (
         .clk    (clk),
         .rst_n  (1'b1),
         .en     (cand_valid_s1[gate]),
-        .test_en(1'b0),
+        .test_en(rx_test_en),
         .gclk   (write_gclk)
       );
 

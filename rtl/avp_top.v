@@ -405,6 +405,7 @@ module avp_top (
   avp_link_rx u_link_rx (
     .clk           (clk),
     .rst_n         (sys_rst_n),
+    .rx_test_en    (dft_test_en),
     .rx_tdata      (rx_tdata),
     .rx_tvalid     (rx_tvalid),
     .rx_tready     (rx_tready),

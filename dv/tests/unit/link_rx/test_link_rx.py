@@ -129,6 +129,7 @@ class Bench:
     async def start(self, reset_cycles=3, sync=True):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
         self.dut.rst_n.value = 0
+        self.dut.rx_test_en.value = 0
         self.dut.rx_tvalid.value = 0
         self.dut.rx_tlast.value = 0
         self.dut.rx_tdata.value = 0
