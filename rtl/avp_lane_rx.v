@@ -13,10 +13,12 @@ module avp_lane_rx (
   ln_ref_num,
   ln_exp_num,
   ln_hold_num,
+  ln_loss_end,
   ln_settled_valid,
   ln_settled_num,
   ln_settled_exp,
   ln_settled_hold,
+  ln_settled_loss_end,
   ln_option_num,
   ln_option_pick,
   ln_region_end,
@@ -26,7 +28,6 @@ module avp_lane_rx (
   ln_first_settled,
   ln_done,
   ln_clean,
-  ln_frame_clean,
   ln_frame_crc_err,
   ln_frame_held,
   ln_hdr_seen,
@@ -46,9 +47,18 @@ module avp_lane_rx (
   parameter integer REGNUM_W = AVP_REGNUM_W;
   parameter integer CRC_W = AVP_CRC_W;
   parameter integer LATE_W = 7;
-  parameter integer OPTIONS = 8;  // values R can take in the cycle after T0
+  parameter integer BEHIND_MAX = AVP_BEHIND_MAX;
+  parameter integer LOSS_MAX = AVP_LOSS_MAX;
+  parameter integer OPTIONS = AVP_LANES + 1;  // values R can take in the cycle after T0
 
-  localparam [LATE_W-1:0] LATE_MAX = 126;
+  // The behind window -BEHIND_MAX - m <= d <= -1 must stay inside the
+  // negative half of the number space, which bounds m
+  localparam integer LATE_FIELD_MAX = (1 << LATE_W) - 1;
+  localparam integer LATE_ROOM = (1 << (REGNUM_W - 1)) - BEHIND_MAX;
+  localparam integer LATE_LIMIT = (LATE_ROOM < LATE_FIELD_MAX) ? LATE_ROOM : LATE_FIELD_MAX;
+  localparam [LATE_W-1:0] LATE_MAX = LATE_LIMIT[LATE_W-1:0];
+  localparam integer BEHIND_SPAN = BEHIND_MAX - 1;
+  localparam [REGNUM_W-1:0] BEHIND_BASE = BEHIND_SPAN[REGNUM_W-1:0];  // window start R - BEHIND_BASE at m = 0
 
   input wire clk;
   input wire rst_n;
@@ -65,10 +75,12 @@ module avp_lane_rx (
   input wire [REGNUM_W-1:0] ln_ref_num;
   input wire [REGNUM_W-1:0] ln_exp_num;  // R + 1
   input wire [REGNUM_W-1:0] ln_hold_num;  // R + 2
+  input wire [REGNUM_W:0] ln_loss_end;  // wrap flag and R + 1 + LOSS_MAX
   input wire ln_settled_valid;  // R, R + 1 and R + 2 from registers
   input wire [REGNUM_W-1:0] ln_settled_num;
   input wire [REGNUM_W-1:0] ln_settled_exp;
   input wire [REGNUM_W-1:0] ln_settled_hold;
+  input wire [REGNUM_W:0] ln_settled_loss_end;
   input wire [OPTIONS*REGNUM_W-1:0] ln_option_num;
   input wire [OPTIONS-1:0] ln_option_pick;  // one-hot in the cycle after T0, else zero
   input wire ln_region_end;  // T0 of the open region
@@ -79,7 +91,6 @@ module avp_lane_rx (
   output wire ln_first_settled;  // ln_first against R from registers
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
   output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
-  output wire ln_frame_clean;  // delivered frame passed its CRC, registered
   output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
   output wire ln_frame_held;  // header held in the region, registered
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
@@ -91,6 +102,13 @@ module avp_lane_rx (
 
   output reg ln_ev_discard;
 
+  // Both windows must fit in their half of the number space
+  generate
+    if (BEHIND_MAX < 1 || LOSS_MAX < 1 || LATE_ROOM < 0 || LOSS_MAX >= (1 << (REGNUM_W - 1))) begin : g_window_check
+      avp_lane_rx_needs_windows_inside_half_the_numbers u_stop ();
+    end
+  endgenerate
+
   // STATE ENCODING
   localparam [2:0] ST_DISABLED = 3'd0;  // outside the lane mask
   localparam [2:0] ST_DISCARD = 3'd1;  // drop words through the next tlast
@@ -99,69 +117,123 @@ module avp_lane_rx (
   localparam [2:0] ST_DONE = 3'd4;  // trailer delivered, held to T0
   localparam [2:0] ST_HOLD = 3'd5;  // header held for the next region, held to T0
 
-  reg  [       2:0] state_q;
-  reg               running_q;
-  reg               pass_q;  // takes every word, outside the mask or discarding
-  reg               idle_q;
-  reg               body_q;
-  reg               delivered_q;  // in ST_DONE or ST_HOLD
-  reg               clean_q;
-  reg               crc_err_q;
-  reg               held_q;
-  reg               held_once_q;  // the header at the head was held once
-  reg  [LATE_W-1:0] late_q;  // lateness count m
+  reg  [         2:0] state_q;
+  reg                 running_q;
+  reg                 pass_q;  // takes every word, outside the mask or discarding
+  reg                 idle_q;
+  reg                 body_q;
+  reg                 delivered_q;  // in ST_DONE or ST_HOLD
+  reg                 clean_q;
+  reg                 crc_err_q;
+  reg                 held_q;
+  reg                 held_once_q;  // the header at the head was held, of either kind
+  reg                 held_confirmed_q;  // the header at the head is held by confirmation
+  reg  [  LATE_W-1:0] late_q;  // lateness count m
+  reg  [REGNUM_W-1:0] behind_q;  // m + BEHIND_MAX - 1
+  reg                 record_valid_q;  // recorded distance a
+  reg  [REGNUM_W-1:0] record_step_q;  // a + 1
+  reg  [REGNUM_W-1:0] confirm_q;  // E + a against the R in force one cycle before
 
   // Effective state, because a mask change takes effect in its first cycle
-  wire [       2:0] state;
+  wire [         2:0] state;
 
   assign state = !ln_enable ? ST_DISABLED : (state_q == ST_DISABLED) ? ST_DISCARD : state_q;
 
   // HEADER CLASS
   // Every rule on the header number sits here. A header is behind when its
-  // number lies in [R - m, R], and one ahead when it is R + 2 and was not
-  // held before. When the window wraps past zero (m > R) its complement is
-  // [E, R - m - 1], so the header is then behind below E or from R - m up.
-  // Every bound is compared with the word directly.
+  // number lies in [R - m - BEHIND_MAX + 1, R]. When that window wraps past
+  // zero its complement is [E, start - 1], so the header is then behind below
+  // E or from the start up. A header is in the loss window when its number
+  // lies in [R + 2, R + 1 + LOSS_MAX], which wraps in the same way. Every
+  // bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
   // feeds ln_done and ln_first_settled, which decide the region end. It
   // differs from the other only in the cycle after T0, where the interval
   // rule keeps every delivery and the region end low. In that cycle R is
-  // selected from several options, so R - m is formed for each option and the
-  // window is selected after the subtracts.
-  wire    [REGNUM_W-1:0] late_num;
-  wire    [  REGNUM_W:0] settled_window;  // borrow and R - m
-  reg     [  REGNUM_W:0] window;
+  // selected from several options, so the window start and E + a are formed
+  // for each option and selected after the adders.
+  function behind_test;
+    input [REGNUM_W-1:0] number;
+    input [REGNUM_W:0] start;  // borrow and window start
+    input [REGNUM_W-1:0] ref_num;
+    input [REGNUM_W-1:0] exp_num;
+    begin
+      if (start[REGNUM_W]) begin
+        behind_test = (number < exp_num) || (number >= start[REGNUM_W-1:0]);
+      end else begin
+        behind_test = (number <= ref_num) && (number >= start[REGNUM_W-1:0]);
+      end
+    end
+  endfunction
+
+  function loss_test;
+    input [REGNUM_W-1:0] number;
+    input [REGNUM_W-1:0] hold_num;  // R + 2, the window start
+    input [REGNUM_W:0] loss_end;  // wrap flag and window end
+    begin
+      if (loss_end[REGNUM_W]) begin
+        loss_test = (number >= hold_num) || (number <= loss_end[REGNUM_W-1:0]);
+      end else begin
+        loss_test = (number >= hold_num) && (number <= loss_end[REGNUM_W-1:0]);
+      end
+    end
+  endfunction
+
+  // A header is held at its first judgement one ahead (R + 2) or at the
+  // recorded distance (E + a), and again while it is held by confirmation
+  // and stays in the loss window
+  function ahead_test;
+    input [REGNUM_W-1:0] number;
+    input [REGNUM_W-1:0] hold_num;
+    input [REGNUM_W:0] loss_end;
+    input [REGNUM_W-1:0] confirm_num;  // E + a
+    input recorded;
+    input first;
+    input confirmed;
+    begin
+      ahead_test = (confirmed && loss_test(number, hold_num, loss_end)) ||
+        (first && ((number == hold_num) || (recorded && (number == confirm_num))));
+    end
+  endfunction
+
   wire    [REGNUM_W-1:0] number;
+  wire    [  REGNUM_W:0] settled_start;
+  reg     [  REGNUM_W:0] start;
+  reg     [REGNUM_W-1:0] confirm_num;
   wire                   behind;
-  wire                   ahead_one;
+  wire                   ahead;
+  wire                   in_loss;
+  wire                   confirm;
   wire                   settled_behind;
-  wire                   settled_ahead_one;
+  wire                   settled_ahead;
   integer                option;
 
-  assign late_num       = {{(REGNUM_W - LATE_W) {1'b0}}, late_q};
-  assign settled_window = {1'b0, ln_settled_num} - {1'b0, late_num};
+  assign number        = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+  assign settled_start = {1'b0, ln_settled_num} - {1'b0, behind_q};
 
   always @(*) begin
-    window = ln_region_end_s1 ? {(REGNUM_W + 1) {1'b0}} : settled_window;
+    start       = ln_region_end_s1 ? {(REGNUM_W + 1) {1'b0}} : settled_start;
+    confirm_num = ln_region_end_s1 ? {REGNUM_W{1'b0}} : confirm_q;
     for (option = 0; option < OPTIONS; option = option + 1) begin
       if (ln_option_pick[option]) begin
-        window = window | ({1'b0, ln_option_num[option*REGNUM_W+:REGNUM_W]} - {1'b0, late_num});
+        start       = start | ({1'b0, ln_option_num[option*REGNUM_W+:REGNUM_W]} - {1'b0, behind_q});
+        confirm_num = confirm_num | (ln_option_num[option*REGNUM_W+:REGNUM_W] + record_step_q);
       end
     end
   end
 
-  assign number = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+  assign behind = ln_ref_valid && behind_test(number, start, ln_ref_num, ln_exp_num);
+  assign ahead = ln_ref_valid && ahead_test(
+    number, ln_hold_num, ln_loss_end, confirm_num, record_valid_q, !held_once_q, held_confirmed_q
+  );
+  assign in_loss = ln_ref_valid && loss_test(number, ln_hold_num, ln_loss_end);
+  assign confirm = record_valid_q && (number == confirm_num);
 
-  assign behind = ln_ref_valid && (window[REGNUM_W] ?
-    (number < ln_exp_num) || (number >= window[REGNUM_W-1:0]) :
-    (number <= ln_ref_num) && (number >= window[REGNUM_W-1:0]));
-  assign ahead_one = ln_ref_valid && !held_once_q && (number == ln_hold_num);
-
-  assign settled_behind = ln_settled_valid && (settled_window[REGNUM_W] ?
-    (number < ln_settled_exp) || (number >= settled_window[REGNUM_W-1:0]) :
-    (number <= ln_settled_num) && (number >= settled_window[REGNUM_W-1:0]));
-  assign settled_ahead_one = ln_settled_valid && !held_once_q && (number == ln_settled_hold);
+  assign settled_behind = ln_settled_valid && behind_test(number, settled_start, ln_settled_num, ln_settled_exp);
+  assign settled_ahead = ln_settled_valid && ahead_test(
+    number, ln_settled_hold, ln_settled_loss_end, confirm_q, record_valid_q, !held_once_q, held_confirmed_q
+  );
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
@@ -182,18 +254,18 @@ module avp_lane_rx (
   wire discard_last;
 
   assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
-    (idle_q && !ahead_one && (behind || !ln_tlast || ln_trailer_ok));
+    (idle_q && !ahead && (behind || !ln_tlast || ln_trailer_ok));
 
   assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
   assign in_idle = ln_tvalid && (state == ST_IDLE);
   assign in_body = ln_tvalid && (state == ST_BODY);
 
-  assign judged = in_idle && !behind && !ahead_one;
+  assign judged = in_idle && !behind && !ahead;
   assign header = judged && !ln_tlast;
   assign single_word = judged && ln_tlast && ln_trailer_ok;
   assign stale_header = in_idle && behind && !ln_tlast;
   assign stale_single = in_idle && behind && ln_tlast;
-  assign hold = in_idle && ahead_one && ln_trailer_ok;
+  assign hold = in_idle && ahead && ln_trailer_ok;
   assign candidate = in_body && !ln_tlast;
   assign trailer = in_body && ln_tlast && ln_trailer_ok;
   assign discard_last = in_discard && ln_tlast;
@@ -227,15 +299,14 @@ module avp_lane_rx (
   // ln_done comes from the state registers alone, so that the receiver applies
   // the lane mask after it. ln_done can take the settled judgement because a
   // lane delivers only with ln_trailer_ok, which is low in the cycle after T0.
-  assign ln_first = in_idle && !behind && (ln_trailer_ok || (!ahead_one && !ln_tlast));
-  assign ln_first_settled = in_idle && !settled_behind && (ln_trailer_ok || (!settled_ahead_one && !ln_tlast));
+  assign ln_first = in_idle && !behind && (ln_trailer_ok || (!ahead && !ln_tlast));
+  assign ln_first_settled = in_idle && !settled_behind && (ln_trailer_ok || (!settled_ahead && !ln_tlast));
   assign deliver = single_word || trailer;
   assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
-    (idle_q && (settled_ahead_one || (ln_tlast && !settled_behind)))));
+    (idle_q && (settled_ahead || (ln_tlast && !settled_behind)))));
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 
-  assign ln_frame_clean = clean_q;
   assign ln_frame_crc_err = crc_err_q;
   assign ln_frame_held = held_q;
 
@@ -277,42 +348,72 @@ module avp_lane_rx (
   // one that took its header in the closing cycle. An enabled lane that is
   // not done keeps the region from completing, so the watchdog term is used
   // without the completion of the other lanes.
-  reg  [LATE_W-1:0] late_next;
+  //
+  // The window start offset m + BEHIND_MAX - 1 is kept in a register of its
+  // own, so that the cycle after T0 subtracts only registers.
+  localparam integer LATE_FIRST = (LATE_LIMIT > 0) ? 1 : 0;  // m after a close in the cycle of a first word
+  localparam integer BEHIND_FIRST = BEHIND_SPAN + LATE_FIRST;
+  localparam [LATE_W-1:0] LATE_ONE = LATE_FIRST[LATE_W-1:0];
+  localparam [REGNUM_W-1:0] BEHIND_ONE = BEHIND_FIRST[REGNUM_W-1:0];
 
-  reg  [LATE_W-1:0] late_step;
-  wire              late_close;
+  reg  [  LATE_W-1:0] late_next;
+  reg  [REGNUM_W-1:0] behind_next;
+  wire                late_full;
+  wire                late_close;
 
+  assign late_full  = (late_q == LATE_MAX);
   assign late_close = ln_watchdog_close && !ln_done;
 
   always @(*) begin
-    late_step = (late_q == LATE_MAX) ? LATE_MAX : late_q + 1'b1;
     if (state == ST_DISABLED) begin
-      late_next = {LATE_W{1'b0}};
+      late_next   = {LATE_W{1'b0}};
+      behind_next = BEHIND_BASE;
     end else if (ln_first) begin
-      late_next = {{(LATE_W - 1) {1'b0}}, late_close};
-    end else if (late_close) begin
-      late_next = late_step;
+      late_next   = late_close ? LATE_ONE : {LATE_W{1'b0}};
+      behind_next = late_close ? BEHIND_ONE : BEHIND_BASE;
+    end else if (late_close && !late_full) begin
+      late_next   = late_q + 1'b1;
+      behind_next = behind_q + 1'b1;
     end else begin
-      late_next = late_q;
+      late_next   = late_q;
+      behind_next = behind_q;
     end
   end
 
+  // RECORDED DISTANCE
+  // A frame taken in the loss window records a + 1 = n - R. The first
+  // judgement of the next header clears it, a hold included, so only that
+  // judgement can use it. The settled E + a is formed from the R in force one
+  // cycle late. It differs from the current value only in the cycle after a
+  // record, and the lane judges no header in that cycle, because it is then
+  // inside a frame or has delivered it.
+  wire record;
+  wire judgement;
+
+  assign record    = (header || single_word) && in_loss;
+  assign judgement = header || single_word || stale_header || stale_single || hold;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q   <= 1'b0;
-      state_q     <= ST_DISCARD;
-      pass_q      <= 1'b0;
-      idle_q      <= 1'b0;
-      body_q      <= 1'b0;
-      delivered_q <= 1'b0;
-      clean_q     <= 1'b0;
-      crc_err_q   <= 1'b0;
-      held_q      <= 1'b0;
-      held_once_q <= 1'b0;
-      late_q      <= {LATE_W{1'b0}};
-      ln_hdr_seen <= 1'b0;
-      ln_hdr_num  <= {REGNUM_W{1'b0}};
-      ln_hdr_exp  <= 1'b0;
+      running_q        <= 1'b0;
+      state_q          <= ST_DISCARD;
+      pass_q           <= 1'b0;
+      idle_q           <= 1'b0;
+      body_q           <= 1'b0;
+      delivered_q      <= 1'b0;
+      clean_q          <= 1'b0;
+      crc_err_q        <= 1'b0;
+      held_q           <= 1'b0;
+      held_once_q      <= 1'b0;
+      held_confirmed_q <= 1'b0;
+      late_q           <= {LATE_W{1'b0}};
+      behind_q         <= BEHIND_BASE;
+      record_valid_q   <= 1'b0;
+      record_step_q    <= {REGNUM_W{1'b0}};
+      confirm_q        <= {REGNUM_W{1'b0}};
+      ln_hdr_seen      <= 1'b0;
+      ln_hdr_num       <= {REGNUM_W{1'b0}};
+      ln_hdr_exp       <= 1'b0;
     end else begin
       running_q   <= 1'b1;
       state_q     <= state_next;
@@ -321,6 +422,8 @@ module avp_lane_rx (
       body_q      <= (state_next == ST_BODY);
       delivered_q <= (state_next == ST_DONE) || (state_next == ST_HOLD);
       late_q      <= late_next;
+      behind_q    <= behind_next;
+      confirm_q   <= ln_ref_num + record_step_q;
 
       // The frame results and header flag of a region are read by the receiver
       // in the cycle after T0 and cleared then, which keeps them off the T0
@@ -344,11 +447,23 @@ module avp_lane_rx (
       end
 
       // A held header stays at the head of the buffer until a later judgement
-      // takes or discards it
+      // takes or discards it. A first judgement at d = a that is also one
+      // ahead holds by confirmation.
       if (hold) begin
-        held_once_q <= 1'b1;
+        held_once_q      <= 1'b1;
+        held_confirmed_q <= held_confirmed_q || confirm;
       end else if (ln_tvalid && ln_tready) begin
-        held_once_q <= 1'b0;
+        held_once_q      <= 1'b0;
+        held_confirmed_q <= 1'b0;
+      end
+
+      if (state == ST_DISABLED) begin
+        record_valid_q <= 1'b0;
+      end else if (record) begin
+        record_valid_q <= 1'b1;
+        record_step_q  <= number - ln_ref_num;
+      end else if (judgement) begin
+        record_valid_q <= 1'b0;
       end
 
       if (ln_first) begin

@@ -50,6 +50,8 @@ module avp_link_rx (
   parameter integer BINS = AVP_BINS;
   parameter integer BIN_W = AVP_BIN_W;
   parameter integer WD_W = 16;  // WATCHDOG register field
+  parameter integer BEHIND_MAX = AVP_BEHIND_MAX;
+  parameter integer LOSS_MAX = AVP_LOSS_MAX;
   parameter integer STAT_W = AVP_RST_W;
 
   localparam integer BIN_IDX_W = $clog2(BINS);
@@ -58,10 +60,12 @@ module avp_link_rx (
   localparam [GAP_W:0] GAP_END = INTERVAL[GAP_W:0];
   localparam integer CNT_W = IDX_W;
   localparam [LANES-1:0] ONE_LANE = 1;
-  localparam integer OPTIONS = LANES + 2;  // values of R in the cycle after T0
+  localparam integer OPTIONS = LANES + 1;  // values of R in the cycle after T0
   localparam integer OPTION_EXP = LANES;  // E stays R + 1
-  localparam integer OPTION_ZERO = LANES + 1;  // no frame to pick from
+  localparam integer ITEM_W = 4 * REGNUM_W + 1;  // R, R + 1, R + 2 and the loss window end of an option
   localparam [REGNUM_W-1:0] HOLD_STEP = 2;  // a header at R + 2 is one ahead of E
+  localparam integer LOSS_SPAN = LOSS_MAX + 1;
+  localparam [REGNUM_W:0] LOSS_STEP = LOSS_SPAN[REGNUM_W:0];  // R + 1 + LOSS_MAX ends the loss window
   localparam [WD_W:0] WD_AHEAD = 2;  // this cycle and the next one
   localparam [CNT_W-1:0] NCH_MAX = NCH[CNT_W-1:0];
   localparam [CNT_W-1:0] NNE_MAX = NNE[CNT_W-1:0];
@@ -109,92 +113,96 @@ module avp_link_rx (
   output reg [LANE_CNT_W-1:0] rx_ev_ne_drop;
 
   // REGION STATE
-  reg                         region_open_q;
-  reg  [           TAG_W-1:0] region_tag_q;
-  reg  [           TAG_W-1:0] next_tag_q;
-  reg  [           GAP_W-1:0] gap_q;
-  reg                         interval_ok_q;
-  reg  [            WD_W-1:0] wd_limit_q;
-  reg  [            WD_W-1:0] wd_count_q;
-  reg                         wd_hit_q;
-  reg                         end_s1;  // cycle after T0
+  reg                           region_open_q;
+  reg  [             TAG_W-1:0] region_tag_q;
+  reg  [             TAG_W-1:0] next_tag_q;
+  reg  [             GAP_W-1:0] gap_q;
+  reg                           interval_ok_q;
+  reg  [              WD_W-1:0] wd_limit_q;
+  reg  [              WD_W-1:0] wd_count_q;
+  reg                           wd_hit_q;
+  reg                           end_s1;  // cycle after T0
 
-  wire                        region_end;
-  wire                        timeout;
-  wire                        watchdog_close;
+  wire                          region_end;
+  wire                          timeout;
+  wire                          watchdog_close;
 
   // REFERENCE
   // R is formed in the cycle after T0 and used from that cycle on
-  reg                         ref_valid_q;
-  reg  [        REGNUM_W-1:0] ref_q;
-  reg  [        REGNUM_W-1:0] exp_q;  // R + 1
-  reg  [        REGNUM_W-1:0] hold_q;  // R + 2
-  wire                        ref_valid;
-  reg  [  LANES*REGNUM_W-1:0] lane_ref_num;
-  reg  [  LANES*REGNUM_W-1:0] lane_exp_num;
-  reg  [  LANES*REGNUM_W-1:0] lane_hold_num;
-  reg  [   LANES*OPTIONS-1:0] lane_options;
-  reg  [OPTIONS*REGNUM_W-1:0] option_num;
-  reg  [         OPTIONS-1:0] option_pick;
+  reg                           ref_valid_q;
+  reg  [          REGNUM_W-1:0] ref_q;
+  reg  [          REGNUM_W-1:0] exp_q;  // R + 1
+  reg  [          REGNUM_W-1:0] hold_q;  // R + 2
+  reg  [            REGNUM_W:0] loss_q;  // wrap flag and R + 1 + LOSS_MAX
+  wire                          ref_valid;
+  reg  [    LANES*REGNUM_W-1:0] lane_ref_num;
+  reg  [    LANES*REGNUM_W-1:0] lane_exp_num;
+  reg  [    LANES*REGNUM_W-1:0] lane_hold_num;
+  reg  [LANES*(REGNUM_W+1)-1:0] lane_loss_end;
+  reg  [     LANES*OPTIONS-1:0] lane_options;
+  reg  [  OPTIONS*REGNUM_W-1:0] option_num;
+  reg  [           OPTIONS-1:0] option_pick;
 
   // LANES
-  wire [           LANES-1:0] first;
-  wire [           LANES-1:0] first_settled;
-  wire [           LANES-1:0] done;
-  wire [           LANES-1:0] clean;
-  wire [           LANES-1:0] frame_clean;
-  wire [           LANES-1:0] frame_crc_err;
-  wire [           LANES-1:0] frame_held;
-  wire [           LANES-1:0] hdr_seen;
-  wire [  LANES*REGNUM_W-1:0] hdr_num;
-  wire [           LANES-1:0] hdr_exp;
-  wire [           LANES-1:0] cand_valid_s1;
-  wire [    LANES*DATA_W-1:0] cand_data_s1;
+  wire [             LANES-1:0] first;
+  wire [             LANES-1:0] first_settled;
+  wire [             LANES-1:0] done;
+  wire [             LANES-1:0] clean;
+  wire [             LANES-1:0] frame_crc_err;
+  wire [             LANES-1:0] frame_held;
+  wire [             LANES-1:0] hdr_seen;
+  wire [    LANES*REGNUM_W-1:0] hdr_num;
+  wire [             LANES-1:0] hdr_exp;
+  wire [             LANES-1:0] cand_valid_s1;
+  wire [      LANES*DATA_W-1:0] cand_data_s1;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       avp_lane_rx #(
-        .WORD_W  (WORD_W),
-        .DATA_W  (DATA_W),
-        .REGNUM_W(REGNUM_W),
-        .OPTIONS (OPTIONS)
+        .WORD_W    (WORD_W),
+        .DATA_W    (DATA_W),
+        .REGNUM_W  (REGNUM_W),
+        .BEHIND_MAX(BEHIND_MAX),
+        .LOSS_MAX  (LOSS_MAX),
+        .OPTIONS   (OPTIONS)
       ) u_lane (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .ln_test_en       (rx_test_en),
-        .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tvalid        (rx_tvalid[lane]),
-        .ln_tlast         (rx_tlast[lane]),
-        .ln_tready        (rx_tready[lane]),
-        .ln_enable        (cfg_lane_mask[lane]),
-        .ln_trailer_ok    (interval_ok_q),
-        .ln_ref_valid     (ref_valid),
-        .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hold_num      (lane_hold_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_settled_valid (ref_valid_q),
-        .ln_settled_num   (ref_q),
-        .ln_settled_exp   (exp_q),
-        .ln_settled_hold  (hold_q),
-        .ln_option_num    (option_num),
-        .ln_option_pick   (lane_options[lane*OPTIONS+:OPTIONS]),
-        .ln_region_end    (region_end),
-        .ln_region_end_s1 (end_s1),
-        .ln_watchdog_close(watchdog_close),
-        .ln_first         (first[lane]),
-        .ln_first_settled (first_settled[lane]),
-        .ln_done          (done[lane]),
-        .ln_clean         (clean[lane]),
-        .ln_frame_clean   (frame_clean[lane]),
-        .ln_frame_crc_err (frame_crc_err[lane]),
-        .ln_frame_held    (frame_held[lane]),
-        .ln_hdr_seen      (hdr_seen[lane]),
-        .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hdr_exp       (hdr_exp[lane]),
-        .ln_cand_valid_s1 (cand_valid_s1[lane]),
-        .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_discard    (rx_ev_discard[lane])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .ln_test_en         (rx_test_en),
+        .ln_tdata           (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tvalid          (rx_tvalid[lane]),
+        .ln_tlast           (rx_tlast[lane]),
+        .ln_tready          (rx_tready[lane]),
+        .ln_enable          (cfg_lane_mask[lane]),
+        .ln_trailer_ok      (interval_ok_q),
+        .ln_ref_valid       (ref_valid),
+        .ln_ref_num         (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_exp_num         (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hold_num        (lane_hold_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_loss_end        (lane_loss_end[lane*(REGNUM_W+1)+:REGNUM_W+1]),
+        .ln_settled_valid   (ref_valid_q),
+        .ln_settled_num     (ref_q),
+        .ln_settled_exp     (exp_q),
+        .ln_settled_hold    (hold_q),
+        .ln_settled_loss_end(loss_q),
+        .ln_option_num      (option_num),
+        .ln_option_pick     (lane_options[lane*OPTIONS+:OPTIONS]),
+        .ln_region_end      (region_end),
+        .ln_region_end_s1   (end_s1),
+        .ln_watchdog_close  (watchdog_close),
+        .ln_first           (first[lane]),
+        .ln_first_settled   (first_settled[lane]),
+        .ln_done            (done[lane]),
+        .ln_clean           (clean[lane]),
+        .ln_frame_crc_err   (frame_crc_err[lane]),
+        .ln_frame_held      (frame_held[lane]),
+        .ln_hdr_seen        (hdr_seen[lane]),
+        .ln_hdr_num         (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp         (hdr_exp[lane]),
+        .ln_cand_valid_s1   (cand_valid_s1[lane]),
+        .ln_cand_data_s1    (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_discard      (rx_ev_discard[lane])
       );
     end
   endgenerate
@@ -364,7 +372,13 @@ module avp_link_rx (
   // their headers were taken before T0 and their relations hold. Each lane
   // has its own kept copy of the pick, to keep the fan-out into the lane
   // judgements off the pick.
+  //
+  // The clean frames that voted are registered with the pick, and the region
+  // number reads them in place of the frame results of the lanes. Both are
+  // then taken with the lane mask of the T0 cycle, so a commit at T0 cannot
+  // leave a clean frame without a pick.
   reg [LANES-1:0] pick_q;
+  reg [LANES-1:0] voted_q;
 
   always @(*) begin
     for (p = 0; p < LANES; p = p + 1) begin
@@ -384,78 +398,109 @@ module avp_link_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_q <= {LANES{1'b0}};
+      pick_q  <= {LANES{1'b0}};
+      voted_q <= {LANES{1'b0}};
     end else if (region_end) begin
-      pick_q <= pick;
+      pick_q  <= pick;
+      voted_q <= clean;
     end
   end
 
   // REGION NUMBER
   // In the cycle after T0. The lanes still hold the region's frame results.
-  // R, R + 1 and R + 2 are selected from one-hot options, the lanes' numbers
-  // and E, so that the lanes can select their windows with the same bits.
-  reg     [OPTIONS*REGNUM_W-1:0] option_exp;
-  reg     [OPTIONS*REGNUM_W-1:0] option_hold;
-  reg     [        REGNUM_W-1:0] next_num;
-  reg     [        REGNUM_W-1:0] next_exp;
-  reg     [        REGNUM_W-1:0] next_hold;
-  reg     [           LANES-1:0] known;
-  reg     [           LANES-1:0] known_first;
-  reg     [           LANES-1:0] seen_first;
-  reg     [        REGNUM_W-1:0] known_num;
-  reg     [           LANES-1:0] mismatch;
-  integer                        r;
+  // R, R + 1, R + 2 and the loss window end are selected from one-hot
+  // options, the lanes' numbers and E, so that the lanes can select their
+  // windows with the same bits. The shared select and the copy of each lane
+  // use the same two functions.
+  function [OPTIONS-1:0] option_vector;
+    input [LANES-1:0] lanes;  // one-hot pick
+    input keep;  // E stays
+    input active;  // cycle after T0
+    begin
+      option_vector = {OPTIONS{1'b0}};
+      if (active) begin
+        if (keep) begin
+          option_vector[OPTION_EXP] = 1'b1;
+        end else begin
+          option_vector[LANES-1:0] = lanes;
+        end
+      end
+    end
+  endfunction
 
-  wire                           any_clean;
-  wire                           any_exp;
-  wire                           next_valid;
-  wire                           keep_exp;
+  function [ITEM_W-1:0] option_select;
+    input [OPTIONS-1:0] options;
+    input [OPTIONS*ITEM_W-1:0] items;
+    integer option;
+    begin
+      option_select = {ITEM_W{1'b0}};
+      for (option = 0; option < OPTIONS; option = option + 1) begin
+        if (options[option]) begin
+          option_select = option_select | items[option*ITEM_W+:ITEM_W];
+        end
+      end
+    end
+  endfunction
 
-  assign any_clean  = |frame_clean;
-  assign any_exp    = ref_valid_q && |(frame_clean & hdr_exp);
-  assign next_valid = ref_valid_q || any_clean;
-  assign keep_exp   = any_exp || !any_clean;
+  // The loss window [R + 2, R + 1 + LOSS_MAX] wraps when its end passes zero
+  // and its start does not
+  function [REGNUM_W:0] loss_end;
+    input [REGNUM_W-1:0] ref_num;
+    reg [REGNUM_W:0] end_sum;
+    reg [REGNUM_W:0] start_sum;
+    begin
+      end_sum   = {1'b0, ref_num} + LOSS_STEP;
+      start_sum = {1'b0, ref_num} + {1'b0, HOLD_STEP};
+      loss_end  = {end_sum[REGNUM_W] && !start_sum[REGNUM_W], end_sum[REGNUM_W-1:0]};
+    end
+  endfunction
+
+  reg     [OPTIONS*ITEM_W-1:0] option_items;
+  reg     [        ITEM_W-1:0] next_item;
+  wire    [        ITEM_W-1:0] settled_item;
+  wire                         next_valid;
+  wire    [      REGNUM_W-1:0] next_num;
+  wire    [      REGNUM_W-1:0] next_exp;
+  wire    [      REGNUM_W-1:0] next_hold;
+  wire    [        REGNUM_W:0] next_loss;
+  reg     [         LANES-1:0] known;
+  reg     [         LANES-1:0] known_first;
+  reg     [         LANES-1:0] seen_first;
+  reg     [      REGNUM_W-1:0] known_num;
+  reg     [         LANES-1:0] mismatch;
+  integer                      r;
+
+  wire                         any_clean;
+  wire                         any_exp;
+  wire                         keep_exp;
+
+  assign any_clean    = |voted_q;
+  assign any_exp      = ref_valid_q && |(voted_q & hdr_exp);
+  assign next_valid   = ref_valid_q || any_clean;
+  assign keep_exp     = any_exp || !any_clean;
+  assign settled_item = {loss_q, hold_q, exp_q, ref_q};
 
   always @(*) begin
     for (r = 0; r < LANES; r = r + 1) begin
-      option_num[r*REGNUM_W+:REGNUM_W]  = hdr_num[r*REGNUM_W+:REGNUM_W];
-      option_exp[r*REGNUM_W+:REGNUM_W]  = hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1;
-      option_hold[r*REGNUM_W+:REGNUM_W] = hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP;
+      option_num[r*REGNUM_W+:REGNUM_W] = hdr_num[r*REGNUM_W+:REGNUM_W];
+      option_items[r*ITEM_W+:ITEM_W] = {
+        loss_end(hdr_num[r*REGNUM_W+:REGNUM_W]),
+        hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP,
+        hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1,
+        hdr_num[r*REGNUM_W+:REGNUM_W]
+      };
     end
-    option_num[OPTION_EXP*REGNUM_W+:REGNUM_W]   = exp_q;
-    option_exp[OPTION_EXP*REGNUM_W+:REGNUM_W]   = hold_q;
-    option_hold[OPTION_EXP*REGNUM_W+:REGNUM_W]  = hold_q + 1'b1;
-    option_num[OPTION_ZERO*REGNUM_W+:REGNUM_W]  = {REGNUM_W{1'b0}};
-    option_exp[OPTION_ZERO*REGNUM_W+:REGNUM_W]  = {REGNUM_W{1'b0}};
-    option_hold[OPTION_ZERO*REGNUM_W+:REGNUM_W] = {REGNUM_W{1'b0}};
+    option_num[OPTION_EXP*REGNUM_W+:REGNUM_W] = exp_q;
+    option_items[OPTION_EXP*ITEM_W+:ITEM_W]   = {loss_end(exp_q), hold_q + 1'b1, hold_q, exp_q};
 
-    option_pick                                 = {OPTIONS{1'b0}};
-    if (end_s1) begin
-      if (keep_exp) begin
-        option_pick[OPTION_EXP] = 1'b1;
-      end else if (pick_q == {LANES{1'b0}}) begin
-        option_pick[OPTION_ZERO] = 1'b1;
-      end else begin
-        option_pick[LANES-1:0] = pick_q;
-      end
-    end
-
-    next_num  = {REGNUM_W{1'b0}};
-    next_exp  = {REGNUM_W{1'b0}};
-    next_hold = {REGNUM_W{1'b0}};
-    for (r = 0; r < OPTIONS; r = r + 1) begin
-      if (option_pick[r]) begin
-        next_num  = next_num | option_num[r*REGNUM_W+:REGNUM_W];
-        next_exp  = next_exp | option_exp[r*REGNUM_W+:REGNUM_W];
-        next_hold = next_hold | option_hold[r*REGNUM_W+:REGNUM_W];
-      end
-    end
+    option_pick                               = option_vector(pick_q, keep_exp, end_s1);
+    next_item                                 = option_select(option_pick, option_items);
 
     // Without a clean frame and without R, the region takes the number of the
     // lowest lane that delivered or holds a header, else of the lowest header
-    known       = frame_clean | frame_crc_err | frame_held;
-    known_first = known & ~(known - ONE_LANE);
-    seen_first  = hdr_seen & ~(hdr_seen - ONE_LANE);
+    known                                     = voted_q | frame_crc_err | frame_held;
+    known_first                               = known & ~(known - ONE_LANE);
+    seen_first                                = hdr_seen & ~(hdr_seen - ONE_LANE);
     if (known == {LANES{1'b0}}) begin
       known_first = seen_first;
     end
@@ -467,39 +512,43 @@ module avp_link_rx (
     end
 
     for (r = 0; r < LANES; r = r + 1) begin
-      mismatch[r] = frame_clean[r] && !(any_exp ? hdr_exp[r] : |(pick_q & same[r*LANES+:LANES]));
+      mismatch[r] = voted_q[r] && !(any_exp ? hdr_exp[r] : |(pick_q & same[r*LANES+:LANES]));
     end
   end
 
-  // R, R + 1 AND R + 2
+  assign next_num  = next_item[0+:REGNUM_W];
+  assign next_exp  = next_item[REGNUM_W+:REGNUM_W];
+  assign next_hold = next_item[2*REGNUM_W+:REGNUM_W];
+  assign next_loss = next_item[3*REGNUM_W+:REGNUM_W+1];
+
+  // R, R + 1, R + 2 AND THE LOSS WINDOW END
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_valid_q <= 1'b0;
       ref_q       <= {REGNUM_W{1'b0}};
       exp_q       <= {{(REGNUM_W - 1) {1'b0}}, 1'b1};
       hold_q      <= HOLD_STEP;
+      loss_q      <= loss_end({REGNUM_W{1'b0}});
     end else if (end_s1) begin
       ref_valid_q <= next_valid;
       ref_q       <= next_num;
       exp_q       <= next_exp;
       hold_q      <= next_hold;
+      loss_q      <= next_loss;
     end
   end
 
   assign ref_valid = end_s1 ? next_valid : ref_valid_q;
 
   // LANE REFERENCES
-  // Each lane selects R, R + 1 and R + 2 from the options with its own copy of
-  // the pick. The options are all clear outside the cycle after T0.
+  // Each lane selects its values from the options with its own copy of the
+  // pick. The options are all clear outside the cycle after T0.
   genvar copy;
   generate
     for (copy = 0; copy < LANES; copy = copy + 1) begin : g_pick
-      (* keep *)reg     [   LANES-1:0] pick_copy_q;
-      reg     [ OPTIONS-1:0] options;
-      reg     [REGNUM_W-1:0] ref_sel;
-      reg     [REGNUM_W-1:0] exp_sel;
-      reg     [REGNUM_W-1:0] hold_sel;
-      integer                option;
+      (* keep *)reg  [  LANES-1:0] pick_copy_q;
+      wire [OPTIONS-1:0] options;
+      wire [ ITEM_W-1:0] item;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -509,35 +558,15 @@ module avp_link_rx (
         end
       end
 
-      always @(*) begin
-        options = {OPTIONS{1'b0}};
-        if (end_s1) begin
-          if (keep_exp) begin
-            options[OPTION_EXP] = 1'b1;
-          end else if (pick_copy_q == {LANES{1'b0}}) begin
-            options[OPTION_ZERO] = 1'b1;
-          end else begin
-            options[LANES-1:0] = pick_copy_q;
-          end
-        end
-
-        ref_sel  = ref_q & {REGNUM_W{!end_s1}};
-        exp_sel  = exp_q & {REGNUM_W{!end_s1}};
-        hold_sel = hold_q & {REGNUM_W{!end_s1}};
-        for (option = 0; option < OPTIONS; option = option + 1) begin
-          if (options[option]) begin
-            ref_sel  = ref_sel | option_num[option*REGNUM_W+:REGNUM_W];
-            exp_sel  = exp_sel | option_exp[option*REGNUM_W+:REGNUM_W];
-            hold_sel = hold_sel | option_hold[option*REGNUM_W+:REGNUM_W];
-          end
-        end
-      end
+      assign options = option_vector(pick_copy_q, keep_exp, end_s1);
+      assign item    = (settled_item & {ITEM_W{!end_s1}}) | option_select(options, option_items);
 
       always @(*) begin
-        lane_options[copy*OPTIONS+:OPTIONS]    = options;
-        lane_ref_num[copy*REGNUM_W+:REGNUM_W]  = ref_sel;
-        lane_exp_num[copy*REGNUM_W+:REGNUM_W]  = exp_sel;
-        lane_hold_num[copy*REGNUM_W+:REGNUM_W] = hold_sel;
+        lane_options[copy*OPTIONS+:OPTIONS]          = options;
+        lane_ref_num[copy*REGNUM_W+:REGNUM_W]        = item[0+:REGNUM_W];
+        lane_exp_num[copy*REGNUM_W+:REGNUM_W]        = item[REGNUM_W+:REGNUM_W];
+        lane_hold_num[copy*REGNUM_W+:REGNUM_W]       = item[2*REGNUM_W+:REGNUM_W];
+        lane_loss_end[copy*(REGNUM_W+1)+:REGNUM_W+1] = item[3*REGNUM_W+:REGNUM_W+1];
       end
     end
   endgenerate

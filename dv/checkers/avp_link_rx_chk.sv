@@ -28,6 +28,11 @@ module avp_link_rx_chk (
   end_s1,
   ref_valid_q,
   ref_q,
+  exp_q,
+  hold_q,
+  loss_q,
+  pick_q,
+  voted_q,
   interval_ok_q,
   first,
   first_settled
@@ -45,6 +50,8 @@ module avp_link_rx_chk (
   parameter int NNE = AVP_NNE;
   parameter int INTERVAL = AVP_INTERVAL;
   parameter int D_RX = AVP_D_RX;
+  parameter int REGNUM_W = AVP_REGNUM_W;
+  parameter int LOSS_MAX = 8;
 
   input logic clk;
   input logic rst_n;
@@ -73,7 +80,12 @@ module avp_link_rx_chk (
   input logic [LANES-1:0] cand_valid_s1;  // candidate taken in the previous cycle
   input logic end_s1;  // cycle after T0
   input logic ref_valid_q;  // reference R
-  input logic [AVP_REGNUM_W-1:0] ref_q;
+  input logic [REGNUM_W-1:0] ref_q;
+  input logic [REGNUM_W-1:0] exp_q;
+  input logic [REGNUM_W-1:0] hold_q;
+  input logic [REGNUM_W:0] loss_q;  // wrap flag and R + 1 + LOSS_MAX
+  input logic [LANES-1:0] pick_q;  // lane that gives the region number, registered at T0
+  input logic [LANES-1:0] voted_q;  // clean frames that voted at T0
   input logic interval_ok_q;  // interval since the last T0 is over
   input logic [LANES-1:0] first;  // first words judged against R in force
   input logic [LANES-1:0] first_settled;  // the same against R from registers
@@ -205,8 +217,29 @@ module avp_link_rx_chk (
 
   a_ref_is_region_number :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid && ref_valid_q |-> rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W] == ref_q)
-  else $error("region number %0d at H differs from R %0d", rx_stat[AVP_RST_REGNUM+:AVP_REGNUM_W], ref_q);
+    rx_stat_valid && ref_valid_q |-> rx_stat[AVP_RST_REGNUM+:REGNUM_W] == ref_q)
+  else $error("region number %0d at H differs from R %0d", rx_stat[AVP_RST_REGNUM+:REGNUM_W], ref_q);
+
+  // The pick and the clean frames are taken together at T0, so a region with
+  // a clean frame always has a lane to take its number from
+  a_pick_from_votes :
+  assert property (@(posedge clk) disable iff (!rst_n) end_s1 |-> $onehot0(
+    pick_q
+  ) && (pick_q & ~voted_q) == '0 && (pick_q == '0) == (voted_q == '0))
+  else $error("pick %b for the clean frames %b", pick_q, voted_q);
+
+  // E, R + 2 and the loss window [R + 2, R + 1 + LOSS_MAX] follow R
+  logic [REGNUM_W:0] loss_last;
+  logic [REGNUM_W:0] loss_first;
+
+  assign loss_last  = {1'b0, ref_q} + (REGNUM_W + 1)'(LOSS_MAX + 1);
+  assign loss_first = {1'b0, ref_q} + (REGNUM_W + 1)'(2);
+
+  a_ref_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exp_q == REGNUM_W'(ref_q + 1'b1) && hold_q == REGNUM_W'(ref_q + 2'd2) &&
+      loss_q == {loss_last[REGNUM_W] && !loss_first[REGNUM_W], loss_last[REGNUM_W-1:0]})
+  else $error("R %0d with E %0d, R + 2 %0d and loss window end %0d", ref_q, exp_q, hold_q, loss_q);
 
   // SETTLED JUDGEMENT
   // The region end reads the first words judged against R from registers,
@@ -423,5 +456,7 @@ bind avp_link_rx avp_link_rx_chk #(
   .TAG_W   (TAG_W),
   .NCH     (NCH),
   .NNE     (NNE),
-  .INTERVAL(INTERVAL)
+  .INTERVAL(INTERVAL),
+  .REGNUM_W(REGNUM_W),
+  .LOSS_MAX(LOSS_MAX)
 ) u_chk (.*);
