@@ -1031,3 +1031,177 @@ async def test_mask_leaves_at_t0_only_clean(dut):
     assert regions_of(bench)[3:] == [(90, True), (91, False), (92, False), (100, True), (101, False)]
 
 
+
+# RECOVERY WINDOWS
+# Expected regions here are written from the interface note (section Errors
+# and recovery), so this bench follows the receiver without the unit model.
+
+
+def status_from_word(word):
+    import link_rx_model as fields
+
+    return fields.Status(
+        regnum=(word >> fields.RST_REGNUM) & 0xFF,
+        nch=(word >> fields.RST_NCH) & 0x7F,
+        nne=(word >> fields.RST_NNE) & 0x3F,
+        ch_trunc=bool((word >> fields.RST_CH_TRUNC) & 1),
+        ne_trunc=bool((word >> fields.RST_NE_TRUNC) & 1),
+        crc=bool((word >> fields.RST_CRC) & 1),
+        regnum_err=bool((word >> fields.RST_REGNUM_ERR) & 1),
+        timeout=bool((word >> fields.RST_TIMEOUT) & 1),
+    )
+
+
+class HandBench(Bench):
+    """Bench that records the receiver's regions and events without comparing them with the model."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.hand_statuses = []
+        self.waiting = 0
+        self.open_now = False
+
+    async def reset(self, cycles):
+        await super().reset(cycles)
+        self.waiting = 0
+        self.open_now = False
+
+    def check_control(self, tvalid, tlast, words, tready):
+        dut = self.dut
+        t0 = int(dut.rx_t0.value)
+        if int(dut.rx_open.value):
+            self.open_cycles.append(self.cycle)
+        if t0:
+            self.t0_cycles.append(self.cycle)
+            self.waiting += 1
+        self.open_now = bool(int(dut.rx_region_open.value)) and not t0
+
+    def check_outputs(self):
+        dut = self.dut
+        if int(dut.rx_stat_valid.value) and not self.in_reset:
+            self.hand_statuses.append(status_from_word(dut.rx_stat.value.to_unsigned()))
+            self.waiting -= 1
+        self.check_events()
+
+    @property
+    def idle(self):
+        return all(source.empty for source in self.sources) and not self.open_now and self.waiting <= 0
+
+    def region_results(self):
+        return list(self.hand_statuses)
+
+
+async def hand_phase(bench, numbers):
+    """Reset, end the discard after it, and send the listed frames."""
+    await bench.reset(3)
+    await bench.sync()
+    bench.dut_events["regnum"] = [0] * LANES
+    bench.hand_statuses = []
+    push_numbers(bench, numbers)
+    await bench.drain()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_loss_confirmed(dut):
+    """Three lost frames: the first header after them is taken and recorded, the next one is held for three regions."""
+    bench = HandBench(dut, seed=51, mask=0b000111, idle=0.1)
+    await bench.start()
+    numbers = {lane: list(range(10, 20)) for lane in (0, 2)}
+    numbers[1] = [10, 11, 15, 16, 17, 18, 19]
+    push_numbers(bench, numbers)
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number, 12 <= number <= 15) for number in range(10, 20)]
+    assert all(status.regnum_err and not status.crc and not status.timeout for status in statuses[2:6])
+    assert bench.dut_events["regnum"] == [0, 4, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_loss_window_edges(dut):
+    """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more is never realigned."""
+    bench = HandBench(dut, seed=52, mask=0b000011)
+    await bench.start()
+    numbers = {0: list(range(10, 22)), 1: [10, 19, 20, 21]}
+    push_numbers(bench, numbers, charged=1, neutral=0)
+    await bench.drain()
+    assert regions_of(bench) == [(number, 11 <= number <= 19) for number in range(10, 22)]
+    assert bench.dut_events["regnum"][:2] == [0, 9]
+
+    await hand_phase(bench, {0: list(range(30, 38)), 1: [30] + list(range(40, 47))})
+    bench.finish()
+    assert regions_of(bench) == [(30, False)] + [(number, True) for number in range(31, 38)]
+    assert bench.region_results()[1].regnum_err
+    assert bench.dut_events["regnum"][:2] == [0, 7]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_behind_window_edges(dut):
+    """A replay of BEHIND_MAX frames is discarded, and a replay of one more is taken into bad regions."""
+    bench = HandBench(dut, seed=53, mask=0b000011)
+    await bench.start()
+    numbers = {0: list(range(10, 21)), 1: list(range(10, 18)) + list(range(10, 21))}
+    push_numbers(bench, numbers, charged=1, neutral=0)
+    await bench.drain()
+    assert regions_of(bench) == [(number, False) for number in range(10, 21)]
+    assert bench.dut_events["discard"][:2] == [0, 8]
+
+    await hand_phase(bench, {0: list(range(50, 57)), 1: list(range(50, 55)) + [46, 47]})
+    bench.finish()
+    assert regions_of(bench) == [(number, number >= 55) for number in range(50, 57)]
+    assert bench.dut_events["regnum"][:2] == [0, 2]
+    assert bench.dut_events["discard"][:2] == [0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_confirmed_jump(dut):
+    """A header held by confirmation is judged as one held once when the region number jumps out of 0..LOSS_MAX."""
+    bench = HandBench(dut, seed=54, mask=0b000011)
+    await bench.start()
+
+    # The jump leaves the held header behind, so it and the frames up to R are discarded
+    push_numbers(bench, {0: [10, 11, 12, 13, 20, 21, 22], 1: [10, 11] + list(range(14, 23))}, charged=1, neutral=0)
+    await bench.drain()
+    assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, True), (20, True), (21, False), (22, False)]
+    assert bench.dut_events["regnum"][:2] == [0, 3]
+    assert bench.dut_events["discard"][:2] == [0, 6]
+
+    # The jump puts the held header nine ahead, so it is taken
+    await hand_phase(bench, {0: [10, 11, 12, 13, 5, 6, 7], 1: [10, 11, 14, 15, 16]})
+    bench.finish()
+    assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, True), (5, True), (6, True), (7, True)]
+    assert bench.dut_events["regnum"][:2] == [0, 5]
+    assert bench.dut_events["discard"][:2] == [0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_record_without_crc(dut):
+    """A frame taken ahead records its distance also when it fails its CRC, and a wrong number costs only its region."""
+    bench = HandBench(dut, seed=55, mask=0b000011)
+    await bench.start()
+
+    # Frame 14 follows two lost frames and fails its CRC, and 15 confirms the distance
+    bench.sources[0].push(sum((frame(bench.rng, number, [candidate(bench.rng)]) for number in range(10, 17)), []))
+    for number in (10, 11, 14, 15, 16):
+        bench.sources[1].push(frame(bench.rng, number, [candidate(bench.rng)], bad_crc=number == 14))
+    await bench.drain()
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number, 12 <= number <= 14) for number in range(10, 17)]
+    assert statuses[2].crc and statuses[3].regnum_err and statuses[4].regnum_err
+
+    # A corrupted header reads E + 3, and the correct next header is not held
+    await bench.reset(3)
+    await bench.sync()
+    bench.hand_statuses = []
+    for lane in (0, 1):
+        for number in range(20, 25):
+            shown = 25 if (lane == 1 and number == 22) else None
+            bench.sources[lane].push(frame(bench.rng, number, [candidate(bench.rng)], shown_number=shown))
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number, number == 22) for number in range(20, 25)]
+    assert statuses[2].crc and not statuses[2].regnum_err
