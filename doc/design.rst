@@ -441,49 +441,81 @@ Receiver
 --------
 
 Each input lane has its own parser (``avp_lane_rx``) with a frame state, a
-running CRC and the lateness count m of the recovery rules. ``avp_link_rx``
-holds the region state, the watchdog, the interval rule and the reference R,
-and forms the region number. Every cycle named here is a receiver cycle, as in
-the rest of this note.
+running CRC and the per-lane state of the recovery rules: the lateness count
+m, the recorded distance a and the hold flags of the header at its input.
+``avp_link_rx`` holds the region state, the watchdog, the interval rule and
+the reference R, and forms the region number. Every cycle named here is a
+receiver cycle, as in the rest of this note.
 
 Header judgement
 ~~~~~~~~~~~~~~~~
 
 A lane in its idle state judges the word at its input against R in the cycle
-the word arrives. The window of a behind header, [R - m, R], is tested by
-comparing the 8-bit number with R - m and with R, which are formed from
-registers. When the window wraps past zero (m > R) the header is behind when
-it lies below E or at R - m and above. A header one ahead (R + 2) that was not
-held before keeps tready low.
-Once the interval rule allows it, the lane counts as delivered and stays in its
-hold state until T0, and the header is judged again after that. Behind and
-one-ahead are exclusive because m is at most 126.
+the word arrives. Three tests are made, each written once as a function:
+
+- Behind, for d in [-BEHIND_MAX - m, -1]. The number is compared with the
+  window start R - (m + BEHIND_MAX - 1) and with R. When the window wraps past
+  zero the header is behind when it lies below E or at the start and above.
+- Loss window, for d in [1, LOSS_MAX]. The number is compared with R + 2 and
+  with the window end R + 1 + LOSS_MAX, which carries a wrap flag, and the
+  two compares are combined the same way.
+- Ahead, which holds the header. At its first judgement a header is held at
+  R + 2 or, with a valid recorded distance, at E + a. A header held by
+  confirmation is held again while it stays in the loss window. A header held
+  once is never held again.
+
+Each test is an equality or magnitude compare of the 8-bit number against a
+value that comes from registers. The windows do not overlap, because m is at
+most 128 - BEHIND_MAX and LOSS_MAX is below 128. The lane refuses to
+elaborate when a window does not fit in its half of the number space. The
+saturation of m is the smaller of its field maximum and
+2^(REGNUM_W - 1) - BEHIND_MAX, so the formal runs at small sizes get a legal
+count from the same parameters.
+
+A hold of either kind keeps tready low. Once the interval rule allows it, the
+lane counts as delivered and stays in its hold state until T0, and the header
+is judged again after that. A held header that is then out of the loss window
+goes to the behind test or is taken, like a header held once.
+
+A frame taken in the loss window records a. The lane keeps a + 1 = n - R,
+which is the subtract of the number and the R in force, and it sets the valid
+bit. The first judgement of the next header clears it, whatever its outcome,
+and so do reset and any cycle outside the mask.
 
 The header class reaches ``rx_tready``, ``rx_open``, ``rx_region_open`` and
 ``rx_t0`` in the cycle the word arrives. The lanes therefore give the region
 control their done and first-word terms with the class in the last term, and
 the lane mask is applied after ``ln_done``.
 
-Each lane makes two judgements of the same word. The settled one uses R,
-R + 1 and R + 2 from their registers. It drives ``ln_done`` and a copy of the
-first-word term, and through them the completion, the watchdog close and
-``rx_t0``. The other one uses R as selected in the cycle after T0 and drives
-``ln_first``, tready, the frame state, the lateness count and the header
-registers. The two differ only in the cycle after T0. In that cycle the
-interval rule holds ``interval_ok_q`` low, because INTERVAL is at least 2
+Each lane makes two judgements of the same word with the same functions. The
+settled one uses R, E, R + 2, the loss window end and E + a from registers. It
+drives ``ln_done`` and a copy of the first-word term, and through them the
+completion, the watchdog close and ``rx_t0``. The other one uses these values
+as selected in the cycle after T0 and drives ``ln_first``, tready, the frame
+state, the lateness count, the recorded distance, the hold flags and the
+header registers. The two differ only in the cycle after T0. In that cycle
+the interval rule holds ``interval_ok_q`` low, because INTERVAL is at least 2
 (the receiver refuses to elaborate otherwise), so no lane delivers and no
 region ends, and the settled judgement gives the region end exactly. A bound
 checker asserts both facts.
 
+The settled E + a (``confirm_q``) is loaded every cycle from the R in force
+plus a + 1, so it lags by one cycle. It is wrong only in the cycle after a
+frame records a, and the lane judges no header in that cycle because it is
+then inside the frame or has delivered it. The checker compares the two
+judgements in every cycle but the one after T0.
+
 In the cycle after T0, R is one of several options: the number register of
-each lane, E, or zero when the vote left no lane to pick. The options come
-from registers, so every lane forms R - m for each of them and selects its
-window with the one-hot pick, and the subtract is not in series with the
-pick. The pick itself is registered at T0, and each lane selects R, R + 1 and
-R + 2 with its own kept copy of it, so the fan-out into six judgements does
-not load one register. The watchdog term reaches the lateness count and the loss of a frame in
-flight without the completion of the other lanes, because a lane that is
-enabled and not done keeps the region from completing.
+each lane, or E. The options come from registers, so every lane forms the
+window start and E + a for each of them and selects them with its one-hot
+option vector, and the adders are not in series with the pick. The pick is
+registered at T0, and each lane selects R, E, R + 2 and the loss window end
+with its own kept copy of it, so the fan-out into six judgements does not load
+one register. The option vector and the AND-OR select are two functions, used
+by the shared select that loads the registers and by each lane's copy. The
+watchdog term reaches the lateness count and the loss of a frame in flight
+without the completion of the other lanes, because a lane that is enabled and
+not done keeps the region from completing.
 
 Region number stages
 ~~~~~~~~~~~~~~~~~~~~
@@ -497,16 +529,17 @@ Region number stages
      - Each clean frame (its trailer may arrive in this cycle) votes for the
        lanes that carry its number. The votes of a lane are a thermometer from
        a sorting network of AND and OR pairs. Among the lanes whose number has
-       the most votes, the tie rule picks one, and the pick is registered
-       (``pick_q`` and a copy per lane).
+       the most votes, the tie rule picks one. The pick and the lanes that
+       voted are registered (``pick_q``, ``voted_q`` and a copy of the pick
+       per lane).
    * - T0 + 1
-     - R, R + 1 and R + 2 are selected with the pick
-       from the header number registers (or from R + 1 when a clean frame
+     - R, E, R + 2 and the loss window end are selected with the pick from
+       the options of the header number registers (or of E when a clean frame
        carries it, or when no frame is clean). The region number, bit 36 and
        the number error lanes are registered. The headers of the next region
        are judged against these selected values in this cycle.
    * - T0 + 2
-     - R, R + 1 and R + 2 are registers again.
+     - R and the values that follow it are registers again.
    * - T0 + 4
      - Status and region events at H.
 
@@ -520,6 +553,13 @@ header was taken before T0 and its number register does not change at the T0
 edge. One-word frames and held headers, which can load the number register at
 T0, never pass the CRC and are never tied.
 
+The cycle after T0 reads the clean frames from ``voted_q`` and not from the
+lanes' frame results. A commit at T0 changes the lane mask from that cycle on,
+and with ``voted_q`` the number is formed from the lanes of the T0 cycle by
+construction, so a region with a clean frame always has a pick. An earlier
+version read the lanes' registers there and kept a zero option for an empty
+pick. That case was not reached in the unit tests, and the option is gone.
+
 .. list-table::
    :header-rows: 1
 
@@ -532,15 +572,30 @@ T0, never pass the CRC and are never tied.
    * - ``exp_q``, ``hold_q``
      - 8 each
      - R + 1 (E) and R + 2, the number of a header one ahead
+   * - ``loss_q``
+     - 9
+     - Wrap flag and R + 1 + LOSS_MAX, the end of the loss window
    * - ``pick_q``, ``pick_copy_q`` per lane
      - 6 each
      - The tied lane that gives R, one-hot, loaded at T0
+   * - ``voted_q``
+     - 6
+     - The lanes whose frame passed its CRC at T0
    * - ``late_q`` per lane
      - 7
-     - Lateness count m, saturating at 126
-   * - ``held_once_q`` per lane
-     - 1
-     - The header at the lane input was held once
+     - Lateness count m, saturating at 120
+   * - ``behind_q`` per lane
+     - 8
+     - m + BEHIND_MAX - 1, the offset of the behind window start from R
+   * - ``record_valid_q``, ``record_step_q`` per lane
+     - 1, 8
+     - The recorded distance a, kept as a + 1
+   * - ``confirm_q`` per lane
+     - 8
+     - E + a from the R in force one cycle before
+   * - ``held_once_q``, ``held_confirmed_q`` per lane
+     - 1 each
+     - The header at the lane input was held, and it is held by confirmation
    * - ``held_q``, ``ln_hdr_exp`` per lane
      - 1 each
      - The lane holds a header in this region, and its last header number was
@@ -550,7 +605,8 @@ The CRC of a lane folds each word into its state register in the cycle the
 word is taken, from the input buffer register, so the trailer compare starts
 from the state register. The clock gates of the lane input word, the CRC state
 and the store operands take enables that are low in reset, so they have no
-reset of their own.
+reset of their own. Their test enable is the receiver's ``rx_test_en``, which
+the top level drives from ``dft_test_en``.
 
 Vertex finder
 -------------

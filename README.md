@@ -182,10 +182,6 @@ Each line is an open item with its reason. None of them fails `make ci`.
   different lanes recover (``LockstepDuplicateFrameTwoLanes``). Taking a
   delivered lane's next frame into the next region, with a second candidate
   store, would end it. That change has not been made.
-- Read by review and not yet tested: after a lane that delivered a clean frame
-  leaves the mask by a commit and the region then completes with no other
-  clean frame, the region number pick is empty and R, E and R + 2 load zero,
-  which the region number rule of the interface note does not give.
 - Stated in the interface note and not confirmed by a test: the bound of
   S + 125 on the shadow bank becoming free after a swap, the outcomes of a
   reset during an APB transfer or a pending commit, and the list of discard
