@@ -67,6 +67,7 @@ module avp_link_rx_fv #(
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
+    .rx_test_en    (1'b0),
     .rx_tdata      (rx_tdata),
     .rx_tvalid     (rx_tvalid),
     .rx_tlast      (rx_tlast),
@@ -325,6 +326,15 @@ module avp_link_rx_fv #(
   logic [LANES-1:0] lane_body;
   logic [LANES-1:0] lane_delivered;
   logic [LANES*7-1:0] lane_late;
+  logic [LANES*8-1:0] lane_behind;
+  logic [LANES-1:0] lane_clean;
+  logic [LANES-1:0] lane_held_once;
+  logic [LANES-1:0] lane_held_confirmed;
+  logic [LANES-1:0] lane_recorded;
+  logic [LANES*8-1:0] lane_step;
+  logic [LANES*8-1:0] lane_confirm;
+  logic [8:0]       loss_last;
+  logic [8:0]       loss_first;
 
   initial settled = 1'b0;
 
@@ -340,7 +350,17 @@ module avp_link_rx_fv #(
     assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
     assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
     assign lane_late[lane*7+:7]  = dut.g_lane[lane].u_lane.late_q;
+    assign lane_behind[lane*8+:8] = dut.g_lane[lane].u_lane.behind_q;
+    assign lane_clean[lane]      = dut.g_lane[lane].u_lane.clean_q;
+    assign lane_held_once[lane]  = dut.g_lane[lane].u_lane.held_once_q;
+    assign lane_held_confirmed[lane] = dut.g_lane[lane].u_lane.held_confirmed_q;
+    assign lane_recorded[lane]   = dut.g_lane[lane].u_lane.record_valid_q;
+    assign lane_step[lane*8+:8]  = dut.g_lane[lane].u_lane.record_step_q;
+    assign lane_confirm[lane*8+:8] = dut.g_lane[lane].u_lane.confirm_q;
   end
+
+  assign loss_last  = {1'b0, dut.ref_q} + 9'd9;
+  assign loss_first = {1'b0, dut.ref_q} + 9'd2;
 
   always @(*) begin
     if (rst_n) begin
@@ -359,9 +379,10 @@ module avp_link_rx_fv #(
       assert (dut.cand_valid_s1 == cand_q1);
       assert (dut.exp_q == dut.ref_q + 8'd1);
       assert (dut.hold_q == dut.ref_q + 8'd2);
+      assert (dut.loss_q == {loss_last[8] && !loss_first[8], loss_last[7:0]});
       if (dut.end_s1) begin
-        assert ((dut.pick_q & ~dut.frame_clean) == '0);
-        assert ((dut.pick_q != '0) == (dut.frame_clean != '0));
+        assert ((dut.pick_q & ~dut.voted_q) == '0);
+        assert ((dut.pick_q != '0) == (dut.voted_q != '0));
       end
       assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
       assert (dut.g_pick[1].pick_copy_q == dut.pick_q);
@@ -372,9 +393,15 @@ module avp_link_rx_fv #(
         assert (lane_idle[lane] == (lane_state[lane*3+:3] == 3'd2));
         assert (lane_body[lane] == (lane_state[lane*3+:3] == 3'd3));
         assert (lane_delivered[lane] == (lane_state[lane*3+:3] >= 3'd4));
-        assert (lane_late[lane*7+:7] <= 7'd126);
+        assert (lane_late[lane*7+:7] <= 7'd120);
+        assert (lane_behind[lane*8+:8] == {1'b0, lane_late[lane*7+:7]} + 8'd7);
+        if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
+        if (lane_recorded[lane]) assert (lane_step[lane*8+:8] >= 8'd2 && lane_step[lane*8+:8] <= 8'd9);
+        if (lane_recorded[lane] && lane_state[lane*3+:3] == 3'd2 && !dut.end_s1) begin
+          assert (lane_confirm[lane*8+:8] == dut.ref_q + lane_step[lane*8+:8]);
+        end
         if (!dut.end_s1) begin
-          if (dut.frame_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (lane_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
           if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
         end
         if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
