@@ -13,12 +13,10 @@ module avp_lane_rx (
   ln_ref_num,
   ln_exp_num,
   ln_hold_num,
-  ln_loss_end,
   ln_settled_valid,
   ln_settled_num,
   ln_settled_exp,
   ln_settled_hold,
-  ln_settled_loss_end,
   ln_option_num,
   ln_option_pick,
   ln_region_end,
@@ -59,6 +57,9 @@ module avp_lane_rx (
   localparam [LATE_W-1:0] LATE_MAX = LATE_LIMIT[LATE_W-1:0];
   localparam integer BEHIND_SPAN = BEHIND_MAX - 1;
   localparam [REGNUM_W-1:0] BEHIND_BASE = BEHIND_SPAN[REGNUM_W-1:0];  // window start R - BEHIND_BASE at m = 0
+  localparam integer LOSS_SPAN = LOSS_MAX + 1;
+  localparam [REGNUM_W-1:0] LOSS_FIRST = 2;  // n - R at d = 1
+  localparam [REGNUM_W-1:0] LOSS_LAST = LOSS_SPAN[REGNUM_W-1:0];  // n - R at d = LOSS_MAX
 
   input wire clk;
   input wire rst_n;
@@ -75,12 +76,10 @@ module avp_lane_rx (
   input wire [REGNUM_W-1:0] ln_ref_num;
   input wire [REGNUM_W-1:0] ln_exp_num;  // R + 1
   input wire [REGNUM_W-1:0] ln_hold_num;  // R + 2
-  input wire [REGNUM_W:0] ln_loss_end;  // wrap flag and R + 1 + LOSS_MAX
   input wire ln_settled_valid;  // R, R + 1 and R + 2 from registers
   input wire [REGNUM_W-1:0] ln_settled_num;
   input wire [REGNUM_W-1:0] ln_settled_exp;
   input wire [REGNUM_W-1:0] ln_settled_hold;
-  input wire [REGNUM_W:0] ln_settled_loss_end;
   input wire [OPTIONS*REGNUM_W-1:0] ln_option_num;
   input wire [OPTIONS-1:0] ln_option_pick;  // one-hot in the cycle after T0, else zero
   input wire ln_region_end;  // T0 of the open region
@@ -133,6 +132,8 @@ module avp_lane_rx (
   reg                 record_valid_q;  // recorded distance a
   reg  [REGNUM_W-1:0] record_step_q;  // a + 1
   reg  [REGNUM_W-1:0] confirm_q;  // E + a against the R in force one cycle before
+  reg  [REGNUM_W-1:0] number_q;  // header number of the word at the input one cycle before
+  reg                 confirmed_loss_q;  // the header held by confirmation lies in the loss window
 
   // Effective state, because a mask change takes effect in its first cycle
   wire [         2:0] state;
@@ -143,9 +144,7 @@ module avp_lane_rx (
   // Every rule on the header number sits here. A header is behind when its
   // number lies in [R - m - BEHIND_MAX + 1, R]. When that window wraps past
   // zero its complement is [E, start - 1], so the header is then behind below
-  // E or from the start up. A header is in the loss window when its number
-  // lies in [R + 2, R + 1 + LOSS_MAX], which wraps in the same way. Every
-  // bound is compared with the word directly.
+  // E or from the start up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
   // feeds ln_done and ln_first_settled, which decide the region end. It
@@ -167,16 +166,11 @@ module avp_lane_rx (
     end
   endfunction
 
+  // The loss window 1 <= d <= LOSS_MAX, from the step n - R = d + 1
   function loss_test;
-    input [REGNUM_W-1:0] number;
-    input [REGNUM_W-1:0] hold_num;  // R + 2, the window start
-    input [REGNUM_W:0] loss_end;  // wrap flag and window end
+    input [REGNUM_W-1:0] step;
     begin
-      if (loss_end[REGNUM_W]) begin
-        loss_test = (number >= hold_num) || (number <= loss_end[REGNUM_W-1:0]);
-      end else begin
-        loss_test = (number >= hold_num) && (number <= loss_end[REGNUM_W-1:0]);
-      end
+      loss_test = (step >= LOSS_FIRST) && (step <= LOSS_LAST);
     end
   endfunction
 
@@ -186,14 +180,12 @@ module avp_lane_rx (
   function ahead_test;
     input [REGNUM_W-1:0] number;
     input [REGNUM_W-1:0] hold_num;
-    input [REGNUM_W:0] loss_end;
     input [REGNUM_W-1:0] confirm_num;  // E + a
     input recorded;
     input first;
-    input confirmed;
+    input confirmed_in_loss;
     begin
-      ahead_test = (confirmed && loss_test(number, hold_num, loss_end)) ||
-        (first && ((number == hold_num) || (recorded && (number == confirm_num))));
+      ahead_test = confirmed_in_loss || (first && ((number == hold_num) || (recorded && (number == confirm_num))));
     end
   endfunction
 
@@ -205,6 +197,9 @@ module avp_lane_rx (
   wire                   ahead;
   wire                   in_loss;
   wire                   confirm;
+  wire    [REGNUM_W-1:0] step;
+  reg     [ OPTIONS-1:0] option_loss;
+  wire                   confirmed_in_loss;
   wire                   settled_behind;
   wire                   settled_ahead;
   integer                option;
@@ -223,23 +218,44 @@ module avp_lane_rx (
     end
   end
 
+  // A header held by confirmation waits at the input from its hold, at T0 at
+  // the latest, to its next judgement after T0. Its loss window test in the
+  // cycle after T0 is therefore made on the registered number against every
+  // option and selected with the pick, and the result holds to the next T0,
+  // because neither R nor the header changes in between. The window compares
+  // are then off every path from the header word to the region control.
+  always @(*) begin
+    for (option = 0; option < OPTIONS; option = option + 1) begin
+      option_loss[option] = loss_test(number_q - ln_option_num[option*REGNUM_W+:REGNUM_W]);
+    end
+  end
+
+  assign confirmed_in_loss = held_confirmed_q &&
+    (ln_region_end_s1 ? |(ln_option_pick & option_loss) : confirmed_loss_q);
+
+  assign step = number - ln_ref_num;
+  assign in_loss = ln_ref_valid && loss_test(step);
+  assign confirm = record_valid_q && (number == confirm_num);
   assign behind = ln_ref_valid && behind_test(number, start, ln_ref_num, ln_exp_num);
   assign ahead = ln_ref_valid && ahead_test(
-    number, ln_hold_num, ln_loss_end, confirm_num, record_valid_q, !held_once_q, held_confirmed_q
+    number, ln_hold_num, confirm_num, record_valid_q, !held_once_q, confirmed_in_loss
   );
-  assign in_loss = ln_ref_valid && loss_test(number, ln_hold_num, ln_loss_end);
-  assign confirm = record_valid_q && (number == confirm_num);
 
   assign settled_behind = ln_settled_valid && behind_test(number, settled_start, ln_settled_num, ln_settled_exp);
   assign settled_ahead = ln_settled_valid && ahead_test(
-    number, ln_settled_hold, ln_settled_loss_end, confirm_q, record_valid_q, !held_once_q, held_confirmed_q
+    number, ln_settled_hold, confirm_q, record_valid_q, !held_once_q, held_confirmed_q && confirmed_loss_q
   );
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
-  // waits, and a header one ahead waits in the buffer, held or not. The word
-  // kinds repeat the terms of tready per state, which keeps the header class
-  // off the trailer and candidate paths.
+  // waits, and a header that passes the ahead test waits in the buffer, held
+  // or not. The word kinds repeat the terms of tready per state, which keeps
+  // the header class off the trailer and candidate paths.
+  //
+  // Behind takes precedence over ahead in every term. The two never hold
+  // together for one header, but the registered loss window result of a
+  // header held by confirmation is not formed from the word at the input, so
+  // the precedence keeps every term consistent without that fact.
   wire in_discard;
   wire in_idle;
   wire in_body;
@@ -254,7 +270,7 @@ module avp_lane_rx (
   wire discard_last;
 
   assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
-    (idle_q && !ahead && (behind || !ln_tlast || ln_trailer_ok));
+    (idle_q && (behind || (!ahead && (!ln_tlast || ln_trailer_ok))));
 
   assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
   assign in_idle = ln_tvalid && (state == ST_IDLE);
@@ -265,7 +281,7 @@ module avp_lane_rx (
   assign single_word = judged && ln_tlast && ln_trailer_ok;
   assign stale_header = in_idle && behind && !ln_tlast;
   assign stale_single = in_idle && behind && ln_tlast;
-  assign hold = in_idle && ahead && ln_trailer_ok;
+  assign hold = in_idle && !behind && ahead && ln_trailer_ok;
   assign candidate = in_body && !ln_tlast;
   assign trailer = in_body && ln_tlast && ln_trailer_ok;
   assign discard_last = in_discard && ln_tlast;
@@ -303,7 +319,7 @@ module avp_lane_rx (
   assign ln_first_settled = in_idle && !settled_behind && (ln_trailer_ok || (!settled_ahead && !ln_tlast));
   assign deliver = single_word || trailer;
   assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
-    (idle_q && (settled_ahead || (ln_tlast && !settled_behind)))));
+    (idle_q && !settled_behind && (settled_ahead || ln_tlast))));
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 
@@ -411,19 +427,23 @@ module avp_lane_rx (
       record_valid_q   <= 1'b0;
       record_step_q    <= {REGNUM_W{1'b0}};
       confirm_q        <= {REGNUM_W{1'b0}};
+      number_q         <= {REGNUM_W{1'b0}};
+      confirmed_loss_q <= 1'b0;
       ln_hdr_seen      <= 1'b0;
       ln_hdr_num       <= {REGNUM_W{1'b0}};
       ln_hdr_exp       <= 1'b0;
     end else begin
-      running_q   <= 1'b1;
-      state_q     <= state_next;
-      pass_q      <= (state_next == ST_DISABLED) || (state_next == ST_DISCARD);
-      idle_q      <= (state_next == ST_IDLE);
-      body_q      <= (state_next == ST_BODY);
-      delivered_q <= (state_next == ST_DONE) || (state_next == ST_HOLD);
-      late_q      <= late_next;
-      behind_q    <= behind_next;
-      confirm_q   <= ln_ref_num + record_step_q;
+      running_q        <= 1'b1;
+      state_q          <= state_next;
+      pass_q           <= (state_next == ST_DISABLED) || (state_next == ST_DISCARD);
+      idle_q           <= (state_next == ST_IDLE);
+      body_q           <= (state_next == ST_BODY);
+      delivered_q      <= (state_next == ST_DONE) || (state_next == ST_HOLD);
+      late_q           <= late_next;
+      behind_q         <= behind_next;
+      confirm_q        <= ln_ref_num + record_step_q;
+      number_q         <= number;
+      confirmed_loss_q <= confirmed_in_loss;
 
       // The frame results and header flag of a region are read by the receiver
       // in the cycle after T0 and cleared then, which keeps them off the T0
@@ -461,7 +481,7 @@ module avp_lane_rx (
         record_valid_q <= 1'b0;
       end else if (record) begin
         record_valid_q <= 1'b1;
-        record_step_q  <= number - ln_ref_num;
+        record_step_q  <= step;
       end else if (judgement) begin
         record_valid_q <= 1'b0;
       end

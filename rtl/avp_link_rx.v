@@ -62,10 +62,8 @@ module avp_link_rx (
   localparam [LANES-1:0] ONE_LANE = 1;
   localparam integer OPTIONS = LANES + 1;  // values of R in the cycle after T0
   localparam integer OPTION_EXP = LANES;  // E stays R + 1
-  localparam integer ITEM_W = 4 * REGNUM_W + 1;  // R, R + 1, R + 2 and the loss window end of an option
+  localparam integer ITEM_W = 3 * REGNUM_W;  // R, R + 1 and R + 2 of an option
   localparam [REGNUM_W-1:0] HOLD_STEP = 2;  // a header at R + 2 is one ahead of E
-  localparam integer LOSS_SPAN = LOSS_MAX + 1;
-  localparam [REGNUM_W:0] LOSS_STEP = LOSS_SPAN[REGNUM_W:0];  // R + 1 + LOSS_MAX ends the loss window
   localparam [WD_W:0] WD_AHEAD = 2;  // this cycle and the next one
   localparam [CNT_W-1:0] NCH_MAX = NCH[CNT_W-1:0];
   localparam [CNT_W-1:0] NNE_MAX = NNE[CNT_W-1:0];
@@ -113,48 +111,46 @@ module avp_link_rx (
   output reg [LANE_CNT_W-1:0] rx_ev_ne_drop;
 
   // REGION STATE
-  reg                           region_open_q;
-  reg  [             TAG_W-1:0] region_tag_q;
-  reg  [             TAG_W-1:0] next_tag_q;
-  reg  [             GAP_W-1:0] gap_q;
-  reg                           interval_ok_q;
-  reg  [              WD_W-1:0] wd_limit_q;
-  reg  [              WD_W-1:0] wd_count_q;
-  reg                           wd_hit_q;
-  reg                           end_s1;  // cycle after T0
+  reg                         region_open_q;
+  reg  [           TAG_W-1:0] region_tag_q;
+  reg  [           TAG_W-1:0] next_tag_q;
+  reg  [           GAP_W-1:0] gap_q;
+  reg                         interval_ok_q;
+  reg  [            WD_W-1:0] wd_limit_q;
+  reg  [            WD_W-1:0] wd_count_q;
+  reg                         wd_hit_q;
+  reg                         end_s1;  // cycle after T0
 
-  wire                          region_end;
-  wire                          timeout;
-  wire                          watchdog_close;
+  wire                        region_end;
+  wire                        timeout;
+  wire                        watchdog_close;
 
   // REFERENCE
   // R is formed in the cycle after T0 and used from that cycle on
-  reg                           ref_valid_q;
-  reg  [          REGNUM_W-1:0] ref_q;
-  reg  [          REGNUM_W-1:0] exp_q;  // R + 1
-  reg  [          REGNUM_W-1:0] hold_q;  // R + 2
-  reg  [            REGNUM_W:0] loss_q;  // wrap flag and R + 1 + LOSS_MAX
-  wire                          ref_valid;
-  reg  [    LANES*REGNUM_W-1:0] lane_ref_num;
-  reg  [    LANES*REGNUM_W-1:0] lane_exp_num;
-  reg  [    LANES*REGNUM_W-1:0] lane_hold_num;
-  reg  [LANES*(REGNUM_W+1)-1:0] lane_loss_end;
-  reg  [     LANES*OPTIONS-1:0] lane_options;
-  reg  [  OPTIONS*REGNUM_W-1:0] option_num;
-  reg  [           OPTIONS-1:0] option_pick;
+  reg                         ref_valid_q;
+  reg  [        REGNUM_W-1:0] ref_q;
+  reg  [        REGNUM_W-1:0] exp_q;  // R + 1
+  reg  [        REGNUM_W-1:0] hold_q;  // R + 2
+  wire                        ref_valid;
+  reg  [  LANES*REGNUM_W-1:0] lane_ref_num;
+  reg  [  LANES*REGNUM_W-1:0] lane_exp_num;
+  reg  [  LANES*REGNUM_W-1:0] lane_hold_num;
+  reg  [   LANES*OPTIONS-1:0] lane_options;
+  reg  [OPTIONS*REGNUM_W-1:0] option_num;
+  reg  [         OPTIONS-1:0] option_pick;
 
   // LANES
-  wire [             LANES-1:0] first;
-  wire [             LANES-1:0] first_settled;
-  wire [             LANES-1:0] done;
-  wire [             LANES-1:0] clean;
-  wire [             LANES-1:0] frame_crc_err;
-  wire [             LANES-1:0] frame_held;
-  wire [             LANES-1:0] hdr_seen;
-  wire [    LANES*REGNUM_W-1:0] hdr_num;
-  wire [             LANES-1:0] hdr_exp;
-  wire [             LANES-1:0] cand_valid_s1;
-  wire [      LANES*DATA_W-1:0] cand_data_s1;
+  wire [           LANES-1:0] first;
+  wire [           LANES-1:0] first_settled;
+  wire [           LANES-1:0] done;
+  wire [           LANES-1:0] clean;
+  wire [           LANES-1:0] frame_crc_err;
+  wire [           LANES-1:0] frame_held;
+  wire [           LANES-1:0] hdr_seen;
+  wire [  LANES*REGNUM_W-1:0] hdr_num;
+  wire [           LANES-1:0] hdr_exp;
+  wire [           LANES-1:0] cand_valid_s1;
+  wire [    LANES*DATA_W-1:0] cand_data_s1;
 
   genvar lane;
   generate
@@ -167,42 +163,40 @@ module avp_link_rx (
         .LOSS_MAX  (LOSS_MAX),
         .OPTIONS   (OPTIONS)
       ) u_lane (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .ln_test_en         (rx_test_en),
-        .ln_tdata           (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tvalid          (rx_tvalid[lane]),
-        .ln_tlast           (rx_tlast[lane]),
-        .ln_tready          (rx_tready[lane]),
-        .ln_enable          (cfg_lane_mask[lane]),
-        .ln_trailer_ok      (interval_ok_q),
-        .ln_ref_valid       (ref_valid),
-        .ln_ref_num         (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_exp_num         (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hold_num        (lane_hold_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_loss_end        (lane_loss_end[lane*(REGNUM_W+1)+:REGNUM_W+1]),
-        .ln_settled_valid   (ref_valid_q),
-        .ln_settled_num     (ref_q),
-        .ln_settled_exp     (exp_q),
-        .ln_settled_hold    (hold_q),
-        .ln_settled_loss_end(loss_q),
-        .ln_option_num      (option_num),
-        .ln_option_pick     (lane_options[lane*OPTIONS+:OPTIONS]),
-        .ln_region_end      (region_end),
-        .ln_region_end_s1   (end_s1),
-        .ln_watchdog_close  (watchdog_close),
-        .ln_first           (first[lane]),
-        .ln_first_settled   (first_settled[lane]),
-        .ln_done            (done[lane]),
-        .ln_clean           (clean[lane]),
-        .ln_frame_crc_err   (frame_crc_err[lane]),
-        .ln_frame_held      (frame_held[lane]),
-        .ln_hdr_seen        (hdr_seen[lane]),
-        .ln_hdr_num         (hdr_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hdr_exp         (hdr_exp[lane]),
-        .ln_cand_valid_s1   (cand_valid_s1[lane]),
-        .ln_cand_data_s1    (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_discard      (rx_ev_discard[lane])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ln_test_en       (rx_test_en),
+        .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tvalid        (rx_tvalid[lane]),
+        .ln_tlast         (rx_tlast[lane]),
+        .ln_tready        (rx_tready[lane]),
+        .ln_enable        (cfg_lane_mask[lane]),
+        .ln_trailer_ok    (interval_ok_q),
+        .ln_ref_valid     (ref_valid),
+        .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hold_num      (lane_hold_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_settled_valid (ref_valid_q),
+        .ln_settled_num   (ref_q),
+        .ln_settled_exp   (exp_q),
+        .ln_settled_hold  (hold_q),
+        .ln_option_num    (option_num),
+        .ln_option_pick   (lane_options[lane*OPTIONS+:OPTIONS]),
+        .ln_region_end    (region_end),
+        .ln_region_end_s1 (end_s1),
+        .ln_watchdog_close(watchdog_close),
+        .ln_first         (first[lane]),
+        .ln_first_settled (first_settled[lane]),
+        .ln_done          (done[lane]),
+        .ln_clean         (clean[lane]),
+        .ln_frame_crc_err (frame_crc_err[lane]),
+        .ln_frame_held    (frame_held[lane]),
+        .ln_hdr_seen      (hdr_seen[lane]),
+        .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp       (hdr_exp[lane]),
+        .ln_cand_valid_s1 (cand_valid_s1[lane]),
+        .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_discard    (rx_ev_discard[lane])
       );
     end
   endgenerate
@@ -408,8 +402,7 @@ module avp_link_rx (
 
   // REGION NUMBER
   // In the cycle after T0. The lanes still hold the region's frame results.
-  // R, R + 1, R + 2 and the loss window end are selected from one-hot
-  // options, the lanes' numbers and E, so that the lanes can select their
+  // R, R + 1 and R + 2 are selected from one-hot options, the lanes' numbers and E, so that the lanes can select their
   // windows with the same bits. The shared select and the copy of each lane
   // use the same two functions.
   function [OPTIONS-1:0] option_vector;
@@ -442,19 +435,6 @@ module avp_link_rx (
     end
   endfunction
 
-  // The loss window [R + 2, R + 1 + LOSS_MAX] wraps when its end passes zero
-  // and its start does not
-  function [REGNUM_W:0] loss_end;
-    input [REGNUM_W-1:0] ref_num;
-    reg [REGNUM_W:0] end_sum;
-    reg [REGNUM_W:0] start_sum;
-    begin
-      end_sum   = {1'b0, ref_num} + LOSS_STEP;
-      start_sum = {1'b0, ref_num} + {1'b0, HOLD_STEP};
-      loss_end  = {end_sum[REGNUM_W] && !start_sum[REGNUM_W], end_sum[REGNUM_W-1:0]};
-    end
-  endfunction
-
   reg     [OPTIONS*ITEM_W-1:0] option_items;
   reg     [        ITEM_W-1:0] next_item;
   wire    [        ITEM_W-1:0] settled_item;
@@ -462,7 +442,6 @@ module avp_link_rx (
   wire    [      REGNUM_W-1:0] next_num;
   wire    [      REGNUM_W-1:0] next_exp;
   wire    [      REGNUM_W-1:0] next_hold;
-  wire    [        REGNUM_W:0] next_loss;
   reg     [         LANES-1:0] known;
   reg     [         LANES-1:0] known_first;
   reg     [         LANES-1:0] seen_first;
@@ -478,20 +457,17 @@ module avp_link_rx (
   assign any_exp      = ref_valid_q && |(voted_q & hdr_exp);
   assign next_valid   = ref_valid_q || any_clean;
   assign keep_exp     = any_exp || !any_clean;
-  assign settled_item = {loss_q, hold_q, exp_q, ref_q};
+  assign settled_item = {hold_q, exp_q, ref_q};
 
   always @(*) begin
     for (r = 0; r < LANES; r = r + 1) begin
       option_num[r*REGNUM_W+:REGNUM_W] = hdr_num[r*REGNUM_W+:REGNUM_W];
       option_items[r*ITEM_W+:ITEM_W] = {
-        loss_end(hdr_num[r*REGNUM_W+:REGNUM_W]),
-        hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP,
-        hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1,
-        hdr_num[r*REGNUM_W+:REGNUM_W]
+        hdr_num[r*REGNUM_W+:REGNUM_W] + HOLD_STEP, hdr_num[r*REGNUM_W+:REGNUM_W] + 1'b1, hdr_num[r*REGNUM_W+:REGNUM_W]
       };
     end
     option_num[OPTION_EXP*REGNUM_W+:REGNUM_W] = exp_q;
-    option_items[OPTION_EXP*ITEM_W+:ITEM_W]   = {loss_end(exp_q), hold_q + 1'b1, hold_q, exp_q};
+    option_items[OPTION_EXP*ITEM_W+:ITEM_W]   = {hold_q + 1'b1, hold_q, exp_q};
 
     option_pick                               = option_vector(pick_q, keep_exp, end_s1);
     next_item                                 = option_select(option_pick, option_items);
@@ -519,22 +495,19 @@ module avp_link_rx (
   assign next_num  = next_item[0+:REGNUM_W];
   assign next_exp  = next_item[REGNUM_W+:REGNUM_W];
   assign next_hold = next_item[2*REGNUM_W+:REGNUM_W];
-  assign next_loss = next_item[3*REGNUM_W+:REGNUM_W+1];
 
-  // R, R + 1, R + 2 AND THE LOSS WINDOW END
+  // R, R + 1 AND R + 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_valid_q <= 1'b0;
       ref_q       <= {REGNUM_W{1'b0}};
       exp_q       <= {{(REGNUM_W - 1) {1'b0}}, 1'b1};
       hold_q      <= HOLD_STEP;
-      loss_q      <= loss_end({REGNUM_W{1'b0}});
     end else if (end_s1) begin
       ref_valid_q <= next_valid;
       ref_q       <= next_num;
       exp_q       <= next_exp;
       hold_q      <= next_hold;
-      loss_q      <= next_loss;
     end
   end
 
@@ -562,11 +535,10 @@ module avp_link_rx (
       assign item    = (settled_item & {ITEM_W{!end_s1}}) | option_select(options, option_items);
 
       always @(*) begin
-        lane_options[copy*OPTIONS+:OPTIONS]          = options;
-        lane_ref_num[copy*REGNUM_W+:REGNUM_W]        = item[0+:REGNUM_W];
-        lane_exp_num[copy*REGNUM_W+:REGNUM_W]        = item[REGNUM_W+:REGNUM_W];
-        lane_hold_num[copy*REGNUM_W+:REGNUM_W]       = item[2*REGNUM_W+:REGNUM_W];
-        lane_loss_end[copy*(REGNUM_W+1)+:REGNUM_W+1] = item[3*REGNUM_W+:REGNUM_W+1];
+        lane_options[copy*OPTIONS+:OPTIONS]    = options;
+        lane_ref_num[copy*REGNUM_W+:REGNUM_W]  = item[0+:REGNUM_W];
+        lane_exp_num[copy*REGNUM_W+:REGNUM_W]  = item[REGNUM_W+:REGNUM_W];
+        lane_hold_num[copy*REGNUM_W+:REGNUM_W] = item[2*REGNUM_W+:REGNUM_W];
       end
     end
   endgenerate

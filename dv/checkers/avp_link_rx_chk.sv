@@ -30,7 +30,6 @@ module avp_link_rx_chk (
   ref_q,
   exp_q,
   hold_q,
-  loss_q,
   pick_q,
   voted_q,
   interval_ok_q,
@@ -51,7 +50,6 @@ module avp_link_rx_chk (
   parameter int INTERVAL = AVP_INTERVAL;
   parameter int D_RX = AVP_D_RX;
   parameter int REGNUM_W = AVP_REGNUM_W;
-  parameter int LOSS_MAX = 8;
 
   input logic clk;
   input logic rst_n;
@@ -83,7 +81,6 @@ module avp_link_rx_chk (
   input logic [REGNUM_W-1:0] ref_q;
   input logic [REGNUM_W-1:0] exp_q;
   input logic [REGNUM_W-1:0] hold_q;
-  input logic [REGNUM_W:0] loss_q;  // wrap flag and R + 1 + LOSS_MAX
   input logic [LANES-1:0] pick_q;  // lane that gives the region number, registered at T0
   input logic [LANES-1:0] voted_q;  // clean frames that voted at T0
   input logic interval_ok_q;  // interval since the last T0 is over
@@ -228,18 +225,10 @@ module avp_link_rx_chk (
   ) && (pick_q & ~voted_q) == '0 && (pick_q == '0) == (voted_q == '0))
   else $error("pick %b for the clean frames %b", pick_q, voted_q);
 
-  // E, R + 2 and the loss window [R + 2, R + 1 + LOSS_MAX] follow R
-  logic [REGNUM_W:0] loss_last;
-  logic [REGNUM_W:0] loss_first;
-
-  assign loss_last  = {1'b0, ref_q} + (REGNUM_W + 1)'(LOSS_MAX + 1);
-  assign loss_first = {1'b0, ref_q} + (REGNUM_W + 1)'(2);
-
+  // E and R + 2 follow R
   a_ref_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    exp_q == REGNUM_W'(ref_q + 1'b1) && hold_q == REGNUM_W'(ref_q + 2'd2) &&
-      loss_q == {loss_last[REGNUM_W] && !loss_first[REGNUM_W], loss_last[REGNUM_W-1:0]})
-  else $error("R %0d with E %0d, R + 2 %0d and loss window end %0d", ref_q, exp_q, hold_q, loss_q);
+  assert property (@(posedge clk) disable iff (!rst_n) exp_q == REGNUM_W'(ref_q + 1'b1) && hold_q == REGNUM_W'(ref_q + 2'd2))
+  else $error("R %0d with E %0d and R + 2 %0d", ref_q, exp_q, hold_q);
 
   // SETTLED JUDGEMENT
   // The region end reads the first words judged against R from registers,
@@ -457,6 +446,5 @@ bind avp_link_rx avp_link_rx_chk #(
   .NCH     (NCH),
   .NNE     (NNE),
   .INTERVAL(INTERVAL),
-  .REGNUM_W(REGNUM_W),
-  .LOSS_MAX(LOSS_MAX)
+  .REGNUM_W(REGNUM_W)
 ) u_chk (.*);

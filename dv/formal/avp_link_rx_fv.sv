@@ -333,8 +333,6 @@ module avp_link_rx_fv #(
   logic [LANES-1:0] lane_recorded;
   logic [LANES*8-1:0] lane_step;
   logic [LANES*8-1:0] lane_confirm;
-  logic [8:0]       loss_last;
-  logic [8:0]       loss_first;
 
   initial settled = 1'b0;
 
@@ -359,9 +357,6 @@ module avp_link_rx_fv #(
     assign lane_confirm[lane*8+:8] = dut.g_lane[lane].u_lane.confirm_q;
   end
 
-  assign loss_last  = {1'b0, dut.ref_q} + 9'd9;
-  assign loss_first = {1'b0, dut.ref_q} + 9'd2;
-
   always @(*) begin
     if (rst_n) begin
       assert (dut.next_tag_q == (seen_open ? open_tag_q + 1'b1 : '0));
@@ -379,7 +374,6 @@ module avp_link_rx_fv #(
       assert (dut.cand_valid_s1 == cand_q1);
       assert (dut.exp_q == dut.ref_q + 8'd1);
       assert (dut.hold_q == dut.ref_q + 8'd2);
-      assert (dut.loss_q == {loss_last[8] && !loss_first[8], loss_last[7:0]});
       if (dut.end_s1) begin
         assert ((dut.pick_q & ~dut.voted_q) == '0);
         assert ((dut.pick_q != '0) == (dut.voted_q != '0));
@@ -396,6 +390,7 @@ module avp_link_rx_fv #(
         assert (lane_late[lane*7+:7] <= 7'd120);
         assert (lane_behind[lane*8+:8] == {1'b0, lane_late[lane*7+:7]} + 8'd7);
         if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
+        if (lane_held_once[lane]) assert (stall_q[lane]);
         if (lane_recorded[lane]) assert (lane_step[lane*8+:8] >= 8'd2 && lane_step[lane*8+:8] <= 8'd9);
         if (lane_recorded[lane] && lane_state[lane*3+:3] == 3'd2 && !dut.end_s1) begin
           assert (lane_confirm[lane*8+:8] == dut.ref_q + lane_step[lane*8+:8]);
