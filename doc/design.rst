@@ -456,21 +456,20 @@ the word arrives. Three tests are made, each written once as a function:
 - Behind, for d in [-BEHIND_MAX - m, -1]. The number is compared with the
   window start R - (m + BEHIND_MAX - 1) and with R. When the window wraps past
   zero the header is behind when it lies below E or at the start and above.
-- Loss window, for d in [1, LOSS_MAX]. The number is compared with R + 2 and
-  with the window end R + 1 + LOSS_MAX, which carries a wrap flag, and the
-  two compares are combined the same way.
+- Loss window, for d in [1, LOSS_MAX], which is a range test of n - R.
 - Ahead, which holds the header. At its first judgement a header is held at
   R + 2 or, with a valid recorded distance, at E + a. A header held by
   confirmation is held again while it stays in the loss window. A header held
-  once is never held again.
+  once is never held again. Behind takes precedence in every term, as in the
+  interface note.
 
-Each test is an equality or magnitude compare of the 8-bit number against a
-value that comes from registers. The windows do not overlap, because m is at
-most 128 - BEHIND_MAX and LOSS_MAX is below 128. The lane refuses to
-elaborate when a window does not fit in its half of the number space. The
-saturation of m is the smaller of its field maximum and
-2^(REGNUM_W - 1) - BEHIND_MAX, so the formal runs at small sizes get a legal
-count from the same parameters.
+The behind and ahead tests compare the 8-bit number with values that come
+from registers, and the ahead test has only equality compares on the number.
+The windows do not overlap, because m is at most 128 - BEHIND_MAX and
+LOSS_MAX is below 128. The lane refuses to elaborate when a window does not
+fit in its half of the number space. The saturation of m is the smaller of
+its field maximum and 2^(REGNUM_W - 1) - BEHIND_MAX, so the formal runs at
+small sizes get a legal count from the same parameters.
 
 A hold of either kind keeps tready low. Once the interval rule allows it, the
 lane counts as delivered and stays in its hold state until T0, and the header
@@ -478,9 +477,20 @@ is judged again after that. A held header that is then out of the loss window
 goes to the behind test or is taken, like a header held once.
 
 A frame taken in the loss window records a. The lane keeps a + 1 = n - R,
-which is the subtract of the number and the R in force, and it sets the valid
-bit. The first judgement of the next header clears it, whatever its outcome,
-and so do reset and any cycle outside the mask.
+the same subtract that the loss window test of a taken frame reads, and it
+sets the valid bit. The first judgement of the next header clears it,
+whatever its outcome, and so do reset and any cycle outside the mask. The
+record loads registers only, so this subtract is not on a path to the region
+control.
+
+A header held by confirmation waits at the input from its hold, at T0 at the
+latest, to its next judgement after T0. In the cycle after T0 each lane
+therefore tests the number registered from its input (``number_q``) against
+the loss window of every option and selects the result with its option
+vector. The result is kept in ``confirmed_loss_q`` until the next T0, because
+R and the waiting header do not change in between. The window compares start
+from registers and are off every path from the header word to the region
+control.
 
 The header class reaches ``rx_tready``, ``rx_open``, ``rx_region_open`` and
 ``rx_t0`` in the cycle the word arrives. The lanes therefore give the region
@@ -488,10 +498,10 @@ control their done and first-word terms with the class in the last term, and
 the lane mask is applied after ``ln_done``.
 
 Each lane makes two judgements of the same word with the same functions. The
-settled one uses R, E, R + 2, the loss window end and E + a from registers. It
-drives ``ln_done`` and a copy of the first-word term, and through them the
-completion, the watchdog close and ``rx_t0``. The other one uses these values
-as selected in the cycle after T0 and drives ``ln_first``, tready, the frame
+settled one uses R, E, R + 2 and E + a from registers, and the kept loss
+window result. It drives ``ln_done`` and a copy of the first-word term,
+and through them the completion, the watchdog close and ``rx_t0``. The other
+one uses these values as selected in the cycle after T0 and drives ``ln_first``, tready, the frame
 state, the lateness count, the recorded distance, the hold flags and the
 header registers. The two differ only in the cycle after T0. In that cycle
 the interval rule holds ``interval_ok_q`` low, because INTERVAL is at least 2
@@ -509,9 +519,8 @@ In the cycle after T0, R is one of several options: the number register of
 each lane, or E. The options come from registers, so every lane forms the
 window start and E + a for each of them and selects them with its one-hot
 option vector, and the adders are not in series with the pick. The pick is
-registered at T0, and each lane selects R, E, R + 2 and the loss window end
-with its own kept copy of it, so the fan-out into six judgements does not load
-one register. The option vector and the AND-OR select are two functions, used
+registered at T0, and each lane selects R, E and R + 2 with its own kept copy
+of it, so the fan-out into six judgements does not load one register. The option vector and the AND-OR select are two functions, used
 by the shared select that loads the registers and by each lane's copy. The
 watchdog term reaches the lateness count and the loss of a frame in flight
 without the completion of the other lanes, because a lane that is enabled and
@@ -533,8 +542,8 @@ Region number stages
        voted are registered (``pick_q``, ``voted_q`` and a copy of the pick
        per lane).
    * - T0 + 1
-     - R, E, R + 2 and the loss window end are selected with the pick from
-       the options of the header number registers (or of E when a clean frame
+     - R, E and R + 2 are selected with the pick from the options of the
+       header number registers (or of E when a clean frame
        carries it, or when no frame is clean). The region number, bit 36 and
        the number error lanes are registered. The headers of the next region
        are judged against these selected values in this cycle.
@@ -572,9 +581,6 @@ pick. That case was not reached in the unit tests, and the option is gone.
    * - ``exp_q``, ``hold_q``
      - 8 each
      - R + 1 (E) and R + 2, the number of a header one ahead
-   * - ``loss_q``
-     - 9
-     - Wrap flag and R + 1 + LOSS_MAX, the end of the loss window
    * - ``pick_q``, ``pick_copy_q`` per lane
      - 6 each
      - The tied lane that gives R, one-hot, loaded at T0
@@ -593,6 +599,12 @@ pick. That case was not reached in the unit tests, and the option is gone.
    * - ``confirm_q`` per lane
      - 8
      - E + a from the R in force one cycle before
+   * - ``number_q`` per lane
+     - 8
+     - Header number field of the word at the input one cycle before
+   * - ``confirmed_loss_q`` per lane
+     - 1
+     - The header held by confirmation lies in the loss window of R
    * - ``held_once_q``, ``held_confirmed_q`` per lane
      - 1 each
      - The header at the lane input was held, and it is held by confirmation
