@@ -153,6 +153,13 @@ Each line is an open item with its reason. None of them fails `make ci`.
   enable comes through logic from a unit input borrow time and report 0.0 ps.
 - The full design meets 450 MHz with +43.2 ps at the worst register endpoint
   (seed 1), which is below the run-to-run spread of about 100 ps seen before.
+- The receiver timing figures in this README were measured before the
+  recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold) were added,
+  and ``make pnr`` and the full synthesis have not been run on the new
+  receiver. A synthesis estimate of the receiver alone, seed 0, put its
+  input-to-``rx_t0`` path at both 889 ps port budgets about 17 ps later than
+  before the change (-43.5 ps against -25.8 ps). With 80 ps input delays, as
+  from the input buffer registers, every path met the clock in both runs.
 - Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
   as quiet while they are unknown for part of the window: registers behind
   clock gates that no region of the workload opened since reset (vertex bin
