@@ -1205,3 +1205,68 @@ async def test_record_without_crc(dut):
     statuses = bench.region_results()
     assert regions_of(bench) == [(number, number == 22) for number in range(20, 25)]
     assert statuses[2].crc and not statuses[2].regnum_err
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_record_mask_change(dut):
+    """A lane that recorded a distance and leaves the mask at T0 clears it, and the other lane goes on alone."""
+    bench = HandBench(dut, seed=56, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {0: [10, 11], 1: [10, 11]}, charged=1, neutral=0)
+    await bench.drain()
+    bench.sources[0].push(frame(bench.rng, 12, [candidate(bench.rng)]))
+    bench.sources[1].push(frame(bench.rng, 14, [candidate(bench.rng)]))
+    opened = len(bench.open_cycles)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.open_cycles) > opened:
+            break
+        await bench.step()
+    bench.request_mask(0b000001)
+    await bench.drain()
+    push_numbers(bench, {0: [13, 14]}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, False), (14, False)]
+
+
+async def late_lane(bench, closes, catch_up):
+    """Close regions by the watchdog while lane 1 sends nothing, then send lane 1 a frame 128 behind E."""
+    await bench.reset(3)
+    await bench.sync()
+    bench.hand_statuses = []
+    bench.dut_events["discard"] = [0] * LANES
+    push_numbers(bench, {0: list(range(10, 10 + closes))}, charged=1, neutral=0)
+    await bench.drain()
+    expected = 10 + closes
+    lane_numbers = [expected - 128] + ([expected] if catch_up else []) + [expected + 1]
+    push_numbers(bench, {0: [expected, expected + 1], 1: lane_numbers}, charged=1, neutral=0)
+    await bench.drain()
+    return expected
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 5, timeout_unit="us")
+async def test_lateness_limit(dut):
+    """The lateness count stops at 128 - BEHIND_MAX = 120, where the behind window reaches d = -128."""
+    bench = HandBench(dut, seed=57, mask=0b000011, wd_limit=40)
+    await bench.start()
+
+    # After 119 closes d = -128 is outside the window, so the frame is taken
+    expected = await late_lane(bench, 119, catch_up=False)
+    statuses = bench.region_results()
+    assert all(status.timeout for status in statuses[:119])
+    assert [(s.regnum, s.bad, s.timeout) for s in statuses[119:]] == [
+        (expected % 256, True, False),
+        ((expected + 1) % 256, False, False),
+    ]
+    assert bench.dut_events["discard"][1] == 0
+
+    # After 125 closes the count has stopped at 120 and the frame is behind
+    expected = await late_lane(bench, 125, catch_up=True)
+    bench.finish()
+    statuses = bench.region_results()
+    assert all(status.timeout for status in statuses[:125])
+    assert [(s.regnum, s.bad, s.timeout) for s in statuses[125:]] == [
+        (expected % 256, False, False),
+        ((expected + 1) % 256, False, False),
+    ]
+    assert bench.dut_events["discard"][1] == 1
