@@ -43,7 +43,8 @@ word. The target clock is 450 MHz on ASAP7.
   output lanes and APB port, and no path from an input to an output
 - Six input lanes with CRC-32 check, region framing, truncation at 96 charged
   and 48 neutral, a watchdog, and recovery by an expected region number that
-  discards a repeated frame, holds a header one ahead for a lost frame and
+  discards a replay of up to 8 frames, holds a header one ahead for a lost
+  frame, realigns a lane after up to 8 lost frames by a confirmed hold and
   takes the region number by plurality
 - Vertex finder with six banked 256-bin pT-weighted z0 histograms, a
   three-bin window and an argmax tree
