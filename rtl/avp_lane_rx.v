@@ -221,9 +221,10 @@ module avp_lane_rx (
   // A header held by confirmation waits at the input from its hold, at T0 at
   // the latest, to its next judgement after T0. Its loss window test in the
   // cycle after T0 is therefore made on the registered number against every
-  // option and selected with the pick, and the result holds to the next T0,
-  // because neither R nor the header changes in between. The window compares
-  // are then off every path from the header word to the region control.
+  // option and selected with the option vector. The result holds to the next
+  // T0, because neither R nor the header changes in between. The window
+  // compares are then off every path from the header word to the region
+  // control.
   always @(*) begin
     for (option = 0; option < OPTIONS; option = option + 1) begin
       option_loss[option] = loss_test(number_q - ln_option_num[option*REGNUM_W+:REGNUM_W]);
@@ -253,9 +254,9 @@ module avp_lane_rx (
   // the header class off the trailer and candidate paths.
   //
   // Behind takes precedence over ahead in every term. The two never hold
-  // together for one header, but the registered loss window result of a
-  // header held by confirmation is not formed from the word at the input, so
-  // the precedence keeps every term consistent without that fact.
+  // together for one header, but the loss window result of a header held by
+  // confirmation comes from the word of an earlier cycle, so the precedence
+  // keeps every term consistent without relying on that.
   wire in_discard;
   wire in_idle;
   wire in_body;
