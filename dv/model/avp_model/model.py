@@ -61,11 +61,9 @@ class AvpModel:
 
         # COMMIT AT THE END OF AN IDLE CYCLE OR T0
         if not self.receiver.open and not self.receiver.opened_now:
-            entering = self.config.try_commit()
-            for index in range(F.LANES):
-                if (entering >> index) & 1:
-                    self.receiver.lanes[index].discarding = True
-                    self.receiver.lanes[index].lateness = 0
+            old_mask = self.config.lane_mask
+            self.config.try_commit()
+            self.receiver.change_mask(old_mask, self.config.lane_mask)
 
         transfers = [lane.step(cycle, out_ready[i]) for i, lane in enumerate(self.outputs)]
 

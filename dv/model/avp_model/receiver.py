@@ -14,7 +14,14 @@ COUNT_DISCARD_DELAY = 2
 
 BUFFER_WORDS = 2
 READY_ERRORS_SHOWN = 3
-LATENESS_MAX = 126
+
+# RECOVERY WINDOWS
+BEHIND_MAX = 8
+LOSS_MAX = 8
+LATENESS_MAX = 128 - BEHIND_MAX
+
+# HEADER OUTCOMES
+TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
 
 
 def ahead(number, reference):
@@ -51,6 +58,8 @@ class LaneState:
         self.after_reset = True
         self.holding = None
         self.held_once = False
+        self.confirmed = False
+        self.recorded = None
         self.lateness = 0
         self.delivered = False
         self.reset_frame()
@@ -64,6 +73,7 @@ class LaneState:
     def pop(self):
         self.taken += 1
         self.held_once = False
+        self.confirmed = False
         return self.buffer.popleft()
 
 
@@ -251,8 +261,13 @@ class Receiver:
 
         # HEADER, judged against the expected number
         number = word & 0xFF
-        step = None if self.reference is None else distance(number, self.expected)
-        if step is not None and -1 - lane.lateness <= step <= -1:
+        outcome, step = self._judge(lane, number)
+        # A hold or a one-word frame that the interval rule delays is judged again in a later cycle
+        if outcome in (HOLD_ONCE, HOLD_CONFIRMED) or (outcome == TAKE and last):
+            if self._too_early(cycle):
+                return
+        lane.recorded = None
+        if outcome == BEHIND:
             lane.pop()
             self.discarded_frames += 1
             if last:
@@ -260,20 +275,19 @@ class Receiver:
             else:
                 lane.discarding = True
             return
-        if step == 1 and not lane.held_once:
-            if self._too_early(cycle):
-                return
+        if outcome in (HOLD_ONCE, HOLD_CONFIRMED):
             lane.holding = number
-            lane.held_once = True
+            lane.held_once = outcome == HOLD_ONCE
+            lane.confirmed = outcome == HOLD_CONFIRMED
             lane.lateness = 0
             lane.delivered = True
             if not self.open:
                 self._open(cycle)
             return
+        if step is not None and 1 <= step <= LOSS_MAX:
+            lane.recorded = step
         if last:
             # A one-word frame counts as the lane's trailer, with a CRC error
-            if self._too_early(cycle):
-                return
             lane.pop()
             lane.header = number
             lane.lateness = 0
@@ -289,6 +303,32 @@ class Receiver:
         lane.crc.add(word)
         if not self.open:
             self._open(cycle)
+
+    def _judge(self, lane, number):
+        """Outcome of a header at the head of its buffer, and its distance from E."""
+        if self.reference is None:
+            return TAKE, None
+        step = distance(number, self.expected)
+        first = not (lane.held_once or lane.confirmed)
+        if step == 0:
+            return TAKE, step
+        if -BEHIND_MAX - lane.lateness <= step <= -1:
+            return BEHIND, step
+        if 1 <= step <= LOSS_MAX and (lane.confirmed or (first and step == lane.recorded)):
+            return HOLD_CONFIRMED, step
+        if step == 1 and first:
+            return HOLD_ONCE, step
+        return TAKE, step
+
+    def change_mask(self, old_mask, new_mask):
+        """Lane state at a commit that changes LANE_MASK."""
+        for index, lane in enumerate(self.lanes):
+            bit = 1 << index
+            if (old_mask ^ new_mask) & bit:
+                lane.recorded = None
+            if new_mask & ~old_mask & bit:
+                lane.discarding = True
+                lane.lateness = 0
 
     def _region_number(self, clean, mask):
         expected = self.expected

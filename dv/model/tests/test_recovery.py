@@ -51,10 +51,10 @@ def test_duplicate_frame_is_skipped(base):
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1
 
 
-def test_frame_two_behind_is_taken_and_costs_its_region():
+def test_frame_two_behind_is_discarded():
     regions = lane_numbers(range(20, 25), [20, 21, 20, 22, 23])
     runner = run_lanes(regions, extra=[(2, frame(24, []))])
-    assert summary(runner) == [(20, []), (21, []), (22, [F.FLG_REGNUM]), (23, []), (24, [])]
+    assert summary(runner) == [(n, []) for n in range(20, 25)]
     assert runner.model.config.counters[C.CNT_DISCARD] == 7
 
 
@@ -67,13 +67,6 @@ def test_lost_frame_costs_one_region(base):
     assert summary(runner) == [(n, [F.FLG_REGNUM] if k == 1 else []) for k, n in enumerate(numbers)]
     assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
     assert runner.model.regions[1].count == 0
-
-
-def test_two_lost_frames_leave_the_lane_two_ahead():
-    regions = lane_numbers(range(60, 67), [60, None, None, 63, 64, 65, 66])
-    runner = run_lanes(regions, extra=[(2, frame(67, [])), (2, frame(68, []))])
-    assert summary(runner) == [(60, [])] + [(n, [F.FLG_REGNUM]) for n in range(61, 67)]
-    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 6
 
 
 def test_held_header_opens_the_region():
@@ -250,3 +243,4 @@ def test_tie_that_wraps_gives_the_lowest_lane():
     assert plurality([0, 0, 100, 100, 200, 200]) == 0
     assert plurality([200, 200, 0, 0, 100, 100]) == 200
     assert plurality([5, 6, 6, 5]) == 6
+
