@@ -244,3 +244,228 @@ def test_tie_that_wraps_gives_the_lowest_lane():
     assert plurality([200, 200, 0, 0, 100, 100]) == 200
     assert plurality([5, 6, 6, 5]) == 6
 
+
+# RECOVERY TABLE
+REGNUM = [F.FLG_REGNUM]
+CRC = [F.FLG_CRC]
+
+
+def lane_frames(numbers, pt=12):
+    return [frame(number % 256, [charged_word(pt)]) for number in numbers]
+
+
+def run_streams(numbers, faulty, lane=2):
+    """Every lane streams the frames of the given numbers, the faulty lane its own frames."""
+    runner = fresh_runner()
+    for index in range(F.LANES):
+        frames = faulty if index == lane else lane_frames(numbers, 10 + index)
+        for words in frames:
+            runner.send(index, words)
+    runner.run_until_idle()
+    return runner
+
+
+def expect(numbers, bad):
+    return [(number % 256, bad.get(number % 256, [])) for number in numbers]
+
+
+def lane_candidates(result, lane):
+    return [cand.pt for cand in result.closed.charged if cand.lane == lane]
+
+
+def test_lost_frame_is_held_once():
+    numbers = range(100, 108)
+    runner = run_streams(numbers, lane_frames([100, 101, 103, 104, 105, 106, 107]))
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
+    assert lane_candidates(runner.model.regions[3], 2) == [12]
+
+
+@pytest.mark.parametrize("lost", [2, 3, 8])
+def test_lost_burst_is_confirmed_and_held(lost):
+    # The first header after the burst is taken with a = k, the next one is held k times
+    numbers = range(100, 116)
+    runner = run_streams(numbers, lane_frames([100, 101] + list(range(102 + lost, 116))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(102, 103 + lost)})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == lost + 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+    rejoined = runner.model.regions[3 + lost]
+    assert rejoined.number == 103 + lost and lane_candidates(rejoined, 2) == [12]
+
+
+def test_lost_burst_beyond_loss_max_is_never_realigned():
+    numbers = range(100, 116)
+    runner = run_streams(numbers, lane_frames([100, 101] + list(range(111, 125))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(102, 116)})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 14
+    assert not any(lane.confirmed for lane in runner.model.receiver.lanes)
+
+
+def test_lost_burst_across_the_wrap():
+    numbers = range(252, 262)
+    runner = run_streams(numbers, lane_frames([252, 253, 1, 2, 3, 4, 5]))
+    assert summary(runner) == expect(numbers, {254: REGNUM, 255: REGNUM, 0: REGNUM, 1: REGNUM})
+
+
+@pytest.mark.parametrize("replayed", [1, 2, 8])
+def test_replay_within_behind_max_is_discarded(replayed):
+    numbers = range(100, 112)
+    faulty = list(range(100, 106)) + list(range(106 - replayed, 112))
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, {})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + replayed
+
+
+def test_replay_beyond_behind_max_is_taken():
+    numbers = range(100, 112)
+    runner = run_streams(numbers, lane_frames(list(range(100, 106)) + list(range(97, 103))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(106, 112)})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+
+
+def test_wrong_number_one_ahead_is_taken_as_a_lost_frame():
+    numbers = range(100, 108)
+    faulty = lane_frames([100, 101]) + lane_frames([103], pt=99) + lane_frames(range(103, 108))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert lane_candidates(runner.model.regions[3], 2) == [99]
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1
+
+
+@pytest.mark.parametrize("wrong, discarded", [(104, 0), (152, 0), (99, 1)])
+def test_single_wrong_number_costs_its_own_region(wrong, discarded):
+    # Two ahead, far ahead, and behind, where the lane then holds its next header once
+    numbers = range(100, 108)
+    runner = run_streams(numbers, lane_frames([100, 101, wrong] + list(range(103, 108))))
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+@pytest.mark.parametrize("shown, bad, discarded", [
+    (103, {102: REGNUM, 103: CRC}, 1),
+    (104, {102: CRC}, 0),
+    (102 ^ 0x40, {102: CRC}, 0),
+])
+def test_corrupted_header(shown, bad, discarded):
+    numbers = range(100, 108)
+    faulty = lane_frames([100, 101]) + [frame(shown, [charged_word(12)], corrupt=True)] + lane_frames(range(103, 108))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, bad)
+    assert runner.model.config.counters[C.CNT_CRC0 + 2] == 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+def test_all_lanes_restart():
+    runner = run_lanes(lane_numbers([100, 101, 102, 0, 1, 2], [100, 101, 102, 0, 1, 2]))
+    assert summary(runner) == [(100, []), (101, []), (102, []), (0, REGNUM), (1, []), (2, [])]
+
+
+def test_all_lanes_skip_two():
+    runner = run_lanes(lane_numbers([100, 101, 102, 105, 106, 107], [100, 101, 102, 105, 106, 107]))
+    assert summary(runner) == [(100, []), (101, []), (102, []), (105, REGNUM), (106, []), (107, [])]
+    assert not any(lane.recorded is not None for lane in runner.model.receiver.lanes)
+
+
+def test_tie_after_reset_leaves_three_lanes_two_behind():
+    runner = fresh_runner()
+    for lane in range(F.LANES):
+        for words in lane_frames(range(10, 15) if lane < 3 else range(12, 15)):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    assert summary(runner) == [(12, REGNUM), (13, []), (14, [])]
+    counters = runner.model.config.counters
+    assert counters[C.CNT_DISCARD] == 6 + 6
+    assert counters[C.CNT_REGNUM0:C.CNT_REGNUM0 + F.LANES] == [1, 1, 1, 0, 0, 0]
+
+
+def test_no_clean_frame_after_reset_takes_the_lowest_enabled_lane():
+    runner = fresh_runner()
+    runner.write(C.LANE_MASK, 0x3E)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    runner.send_frames([[]] + [frame(20 + lane, [charged_word(5)], corrupt=True) for lane in range(1, F.LANES)])
+    runner.send_frames([[]] + [frame(60, [charged_word(5)]) for _ in range(1, F.LANES)])
+    runner.run_until_idle()
+    # R stays invalid, so 60 is taken and its region is good
+    assert summary(runner) == [(21, CRC), (60, [])]
+
+
+def test_commit_at_t0_keeps_the_region_number_of_the_leaving_lane():
+    runner = fresh_runner()
+    words = [charged_word(5)] * 20
+    runner.send_frames([frame(40, words) if lane == 1 else frame(90, words, corrupt=True) for lane in range(F.LANES)])
+    receiver = runner.model.receiver
+    while not receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, 0x3D)
+    runner.write(C.COMMIT, 1)
+    while not runner.model.regions:
+        runner.step()
+    assert runner.model.config.lane_mask == 0x3D
+    assert runner.model.config.pending
+    for number in (45, 46):
+        runner.send_frames([frame(number, []) if lane != 1 else [] for lane in range(F.LANES)])
+    runner.run_until_idle()
+    # Lane 1 carried the only clean frame, so R becomes 40 and 45 is four ahead of E
+    assert summary(runner) == [(40, CRC), (45, REGNUM), (46, [])]
+
+
+# RULE ROWS
+@pytest.mark.parametrize("faulty, bad", [
+    ([90, 91, 94, 93, 96, 95, 96, 97], {92: REGNUM, 94: REGNUM}),
+    ([90, 91, 94, 91, 95, 94, 95, 96, 97], {92: REGNUM, 93: REGNUM}),
+])
+def test_recorded_distance_is_cleared_by_the_next_header(faulty, bad):
+    # 93 is taken and 91 is behind, and either clears a = 2, so the next header two ahead is taken again
+    numbers = range(90, 98)
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, bad)
+
+
+def test_crc_failed_frame_records_its_distance():
+    # 104 fails its CRC and records a = 2, which confirms 105 two ahead of 103
+    numbers = range(100, 110)
+    faulty = lane_frames([100, 101]) + [frame(104, [charged_word(12)], corrupt=True)] + lane_frames(range(105, 110))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, {102: CRC, 103: REGNUM, 104: REGNUM})
+
+
+@pytest.mark.parametrize("jump, faulty, bad, discarded", [
+    (110, [100, 101, 105, 106, 107, 108, 109, 110, 111, 112], {102: REGNUM, 103: REGNUM, 110: REGNUM}, 5),
+    (95, [100, 101, 105, 106, 107], {102: REGNUM, 103: REGNUM, 95: REGNUM, 96: REGNUM, 97: REGNUM}, 0),
+])
+def test_confirmed_header_leaves_the_window(jump, faulty, bad, discarded):
+    # 106 is held by confirmation until the region number jumps, then it is behind (-5) or taken (+10)
+    numbers = [100, 101, 102, 103, jump, jump + 1, jump + 2]
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, bad)
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+@pytest.mark.parametrize("closes", [119, 130])
+def test_lateness_saturates_and_widens_the_behind_window(closes):
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 40)
+    runner.write(C.COMMIT, 1)
+    runner.run(8)
+    for number in range(closes + 1):
+        runner.send_frames([frame(number % 256, []) if lane != 3 or number == 0 else [] for lane in range(F.LANES)])
+    while len(runner.model.regions) < closes + 1:
+        runner.step()
+    lane = runner.model.receiver.lanes[3]
+    assert lane.lateness == min(closes, 120)
+
+    # E - 127 is behind either way, E - 128 only once m reaches 120
+    expected = (closes + 1) % 256
+    runner.send_frames([frame((expected - 127) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
+    runner.send_frames([frame((expected - 128) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
+    for number in (expected, expected + 1):
+        runner.send_frames([frame(number % 256, []) for _ in range(F.LANES)])
+    runner.run_until_idle()
+    tail = summary(runner)[closes + 1:]
+    if closes == 119:
+        assert tail == [(expected, REGNUM), (expected + 1, [])]
+    else:
+        assert tail == [(expected, []), (expected + 1, [])]
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 2
