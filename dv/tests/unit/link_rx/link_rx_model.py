@@ -21,9 +21,13 @@ RST_CRC = 23
 RST_REGNUM_ERR = 24
 RST_TIMEOUT = 25
 
-LATE_MAX = 126
+BEHIND_MAX = 8
+LOSS_MAX = 8
+LATE_MAX = 128 - BEHIND_MAX
 
 DISABLED, DISCARD, IDLE, BODY, DONE, HOLD = "disabled", "discard", "idle", "body", "done", "hold"
+TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
+HOLDS = (HOLD_ONCE, HOLD_CONFIRMED)
 
 
 def frame_crc(words):
@@ -134,6 +138,8 @@ class LaneState:
     crc_err: bool = False
     held: bool = False
     held_once: bool = False
+    confirmed: bool = False
+    recorded: int = None
     late: int = 0
 
 
@@ -167,6 +173,7 @@ class LinkRxModel:
         self.next_tag = 0
         self.last_t0 = None
         self.reference = None
+        self.last_mask = None
 
     def _effective(self, lane, mask):
         if not (mask >> lane) & 1:
@@ -179,15 +186,22 @@ class LinkRxModel:
         return None if self.reference is None else (self.reference + 1) % REGNUM_MOD
 
     def judge(self, lane, number):
-        """Header class against R: behind, ahead (held once), or None to take."""
+        """Outcome of a header against E, and its distance."""
         info = self.lanes[lane]
         if self.reference is None:
-            return None
-        if (self.reference - number) % REGNUM_MOD <= info.late:
-            return "behind"
-        if number == (self.reference + 2) % REGNUM_MOD and not info.held_once:
-            return "ahead"
-        return None
+            return TAKE, None
+        step = (number - self.expected) % REGNUM_MOD
+        step = step - REGNUM_MOD if step >= REGNUM_MOD // 2 else step
+        first = not (info.held_once or info.confirmed)
+        if step == 0:
+            return TAKE, step
+        if -BEHIND_MAX - info.late <= step <= -1:
+            return BEHIND, step
+        if 1 <= step <= LOSS_MAX and (info.confirmed or (first and step == info.recorded)):
+            return HOLD_CONFIRMED, step
+        if step == 1 and first:
+            return HOLD_ONCE, step
+        return TAKE, step
 
     def step(self, cycle, tvalid, tdata, tlast, mask, wd_limit):
         """Advance one cycle. tvalid and tlast are bit masks, tdata a list."""
@@ -195,9 +209,17 @@ class LinkRxModel:
             self.running = True
             return CycleResult(tready=[0] * LANES, accept=[0] * LANES)
 
+        # A change of a lane's mask bit drops its recorded distance
+        if self.last_mask is not None:
+            for lane in range(LANES):
+                if ((mask ^ self.last_mask) >> lane) & 1:
+                    self.lanes[lane].recorded = None
+        self.last_mask = mask
+
         states = [self._effective(lane, mask) for lane in range(LANES)]
         interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
-        classes = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
+        judged = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
+        classes = [outcome for outcome, _ in judged]
         tready = []
         for lane in range(LANES):
             last = (tlast >> lane) & 1
@@ -207,10 +229,10 @@ class LinkRxModel:
                 tready.append(0)
             elif states[lane] == BODY:
                 tready.append(1 if (not last or interval_ok) else 0)
-            elif classes[lane] == "ahead":
+            elif classes[lane] in HOLDS:
                 tready.append(0)
             else:
-                tready.append(1 if (classes[lane] == "behind" or not last or interval_ok) else 0)
+                tready.append(1 if (classes[lane] == BEHIND or not last or interval_ok) else 0)
         accept = [((tvalid >> lane) & 1) and tready[lane] for lane in range(LANES)]
         result = CycleResult(tready=tready, accept=accept)
 
@@ -228,10 +250,13 @@ class LinkRxModel:
             if state == DISABLED:
                 info.late = 0
             if accept[lane]:
-                info.held_once = False
-            if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == "ahead" and interval_ok:
+                info.held_once = info.confirmed = False
+            if state == IDLE and (tvalid >> lane) & 1 and classes[lane] in HOLDS and interval_ok:
                 # Held: delivered to the open region, the header stays at the port
-                info.held = info.held_once = True
+                info.held = True
+                info.held_once = classes[lane] == HOLD_ONCE
+                info.confirmed = classes[lane] == HOLD_CONFIRMED
+                info.recorded = None
                 info.number = word & 0xFF
                 delivered_now[lane] = opened = first_now[lane] = True
                 next_states[lane] = HOLD
@@ -243,7 +268,9 @@ class LinkRxModel:
                     next_states[lane] = IDLE
                     result.ev_discard |= 1 << lane
             elif state == IDLE:
-                if classes[lane] == "behind":
+                step = judged[lane][1]
+                info.recorded = step if classes[lane] == TAKE and step is not None and 1 <= step <= LOSS_MAX else None
+                if classes[lane] == BEHIND:
                     if last:
                         result.ev_discard |= 1 << lane
                     else:
