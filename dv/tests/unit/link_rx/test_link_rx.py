@@ -975,3 +975,208 @@ async def test_random_b(dut):
     """Random traffic on a second seed."""
     bench = await random_traffic(dut, 202, 40)
     assert len(bench.statuses) >= 30
+
+
+# RECOVERY WINDOWS
+
+
+def expect_regions(numbers, bad):
+    return [(number % 256, number % 256 in bad) for number in numbers]
+
+
+def stream_lane(bench, numbers, lane, faulty):
+    push_numbers(bench, {index: faulty if index == lane else list(numbers) for index in range(LANES)})
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_replay_of_eight_discarded(dut):
+    """A replay of BEHIND_MAX frames is behind and discarded, and no region is bad."""
+    bench = Bench(dut, seed=41)
+    await bench.start()
+    numbers = range(50, 60)
+    stream_lane(bench, numbers, 1, list(range(50, 56)) + list(range(48, 60)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, ())
+    assert bench.dut_events["discard"] == [0, 8, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_replay_of_nine_taken(dut):
+    """A replay of nine frames is taken, and every region it reaches is bad."""
+    bench = Bench(dut, seed=42)
+    await bench.start()
+    numbers = range(50, 60)
+    stream_lane(bench, numbers, 1, list(range(50, 56)) + list(range(47, 51)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, range(56, 60))
+    assert bench.dut_events["discard"] == [0] * LANES
+    assert bench.dut_events["regnum"] == [0, 4, 0, 0, 0, 0]
+
+
+async def late_lane(bench, closes):
+    """Close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
+    bench.wd_limit = 40
+    push_numbers(bench, {lane: list(range(closes)) for lane in range(5)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.wd_limit = 0x400
+    return closes % 256
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_lateness_saturates(dut):
+    """After 119 closes E - 128 is taken, after 130 closes m has saturated at 120 and it is behind."""
+    bench = Bench(dut, seed=43)
+    await bench.start()
+    expected = await late_lane(bench, 119)
+    assert all(status.timeout for status in bench.region_results())
+    push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
+    push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
+    await bench.drain()
+    # E - 128 is taken into region E, so the lane's own frame E is one behind
+    assert regions_of(bench)[-2:] == [(expected, True), (expected + 1, False)]
+    assert bench.dut_events["discard"][5] == 2
+
+    await bench.reset(3)
+    await bench.sync()
+    first = len(bench.statuses)
+    expected = await late_lane(bench, 130)
+    assert len(bench.statuses) - first == 130
+    push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
+    push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench)[-2:] == [(expected, False), (expected + 1, False)]
+    assert bench.dut_events["discard"][5] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_confirmed_hold_after_two_lost(dut):
+    """Two lost frames: 104 is taken with a = 2, 105 confirms it and is held twice, so three regions are bad."""
+    bench = Bench(dut, seed=44, idle=0.1)
+    await bench.start()
+    numbers = range(100, 110)
+    stream_lane(bench, numbers, 1, [100, 101] + list(range(104, 110)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, (102, 103, 104))
+    assert bench.dut_events["regnum"] == [0, 3, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_confirmed_hold_after_eight_lost(dut):
+    """LOSS_MAX lost frames: the lane is held for eight regions and takes part again in region 111."""
+    bench = Bench(dut, seed=45)
+    await bench.start()
+    numbers = range(100, 116)
+    stream_lane(bench, numbers, 1, [100, 101] + list(range(110, 116)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, range(102, 111))
+    assert bench.dut_events["regnum"] == [0, 9, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_no_hold_beyond_loss_max(dut):
+    """Nine lost frames: no header is held by confirmation, and every later region is bad."""
+    bench = Bench(dut, seed=46)
+    await bench.start()
+    numbers = range(100, 108)
+    stream_lane(bench, numbers, 1, [100, 101] + list(range(111, 117)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, range(102, 108))
+    assert bench.dut_events["regnum"] == [0, 6, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_recorded_distance_cleared(dut):
+    """The header after a frame taken two ahead clears a, whether it is taken (93) or behind (91)."""
+    bench = Bench(dut, seed=47)
+    await bench.start()
+    numbers = range(90, 98)
+    stream_lane(bench, numbers, 1, [90, 91, 94, 93, 96, 95, 96, 97])
+    await bench.drain()
+    assert regions_of(bench) == expect_regions(numbers, (92, 94))
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    await bench.reset(3)
+    await bench.sync()
+    first = len(bench.statuses)
+    stream_lane(bench, numbers, 1, [90, 91, 94, 91, 95, 94, 95, 96, 97])
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench)[first:] == expect_regions(numbers, (92, 93))
+    assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_confirmed_header_leaves_window(dut):
+    """A header held by confirmation is behind once the region number jumps past it, and is discarded."""
+    bench = Bench(dut, seed=48, idle=0.1)
+    await bench.start()
+    numbers = [100, 101, 102, 103, 110, 111, 112]
+    stream_lane(bench, numbers, 1, list(range(100, 102)) + list(range(105, 113)))
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == expect_regions(numbers, (102, 103, 110))
+    assert bench.dut_events["discard"] == [0, 5, 0, 0, 0, 0]
+    assert bench.dut_events["regnum"] == [0, 3, 0, 0, 0, 0]
+
+
+async def commit_at_t0(bench, frames, mask):
+    """Send one frame per lane and change the mask at the T0 of the region they fill."""
+    for lane, words in frames.items():
+        bench.sources[lane].push(words)
+    opened = len(bench.open_cycles)
+    while len(bench.open_cycles) == opened:
+        await bench.step()
+    bench.request_mask(mask)
+    t0 = len(bench.t0_cycles)
+    while len(bench.t0_cycles) == t0:
+        await bench.step()
+    assert bench.mask == mask and bench.model.region is None
+    await bench.drain()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_region_number_at_commit(dut):
+    """The region number and R come from the mask at T0, also when the lane leaving then had the only clean frame."""
+    bench = Bench(dut, seed=49)
+    await bench.start()
+    cands = {lane: candidates(bench.rng, 16, 4) for lane in range(LANES)}
+    frames = {lane: frame(bench.rng, 40 if lane == 1 else 90, cands[lane], bad_crc=lane != 1) for lane in range(LANES)}
+    await commit_at_t0(bench, frames, ALL_LANES & ~(1 << 1))
+    push_numbers(bench, {lane: [45, 46] for lane in range(LANES) if lane != 1})
+    await bench.drain()
+
+    # R is 40, so 45 is four ahead of E and its region is bad
+    statuses = bench.region_results()
+    assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [
+        (40, True, False),
+        (45, False, True),
+        (46, False, False),
+    ]
+
+    # With no clean frame the number is lane 0's, and R stays invalid
+    await bench.reset(3)
+    bench.mask = ALL_LANES
+    await bench.sync()
+    frames = {lane: frame(bench.rng, 20 + lane, cands[lane], bad_crc=True) for lane in range(LANES)}
+    await commit_at_t0(bench, frames, ALL_LANES & ~1)
+    push_numbers(bench, {lane: [60] for lane in range(1, LANES)})
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()[3:]
+    assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [(20, True, False), (60, False, False)]
