@@ -1032,10 +1032,12 @@ async def test_lateness_saturates(dut):
     bench = Bench(dut, seed=43)
     await bench.start()
     expected = await late_lane(bench, 119)
+    bench.finish()
     assert all(status.timeout for status in bench.region_results())
     push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
     push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
     await bench.drain()
+    bench.finish()
     # E - 128 is taken into region E, so the lane's own frame E is one behind
     assert regions_of(bench)[-2:] == [(expected, True), (expected + 1, False)]
     assert bench.dut_events["discard"][5] == 2
@@ -1105,6 +1107,7 @@ async def test_recorded_distance_cleared(dut):
     numbers = range(90, 98)
     stream_lane(bench, numbers, 1, [90, 91, 94, 93, 96, 95, 96, 97])
     await bench.drain()
+    bench.finish()
     assert regions_of(bench) == expect_regions(numbers, (92, 94))
     assert bench.dut_events["discard"] == [0] * LANES
 
@@ -1159,6 +1162,7 @@ async def test_region_number_at_commit(dut):
     await commit_at_t0(bench, frames, ALL_LANES & ~(1 << 1))
     push_numbers(bench, {lane: [45, 46] for lane in range(LANES) if lane != 1})
     await bench.drain()
+    bench.finish()
 
     # R is 40, so 45 is four ahead of E and its region is bad
     statuses = bench.region_results()
