@@ -469,3 +469,28 @@ def test_lateness_saturates_and_widens_the_behind_window(closes):
     else:
         assert tail == [(expected, []), (expected + 1, [])]
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 2
+
+
+def test_mask_change_clears_the_recorded_distance():
+    # Lane 2 records a = 2 with 104 and leaves the mask at that region's T0. Back in the mask, its 107 is two
+    # ahead again and is taken, where a kept a = 2 would hold it for two regions.
+    runner = fresh_runner()
+    for lane in range(F.LANES):
+        for words in lane_frames([100, 101, 104] if lane == 2 else range(100, 105), 10 + lane):
+            runner.send(lane, words)
+    receiver = runner.model.receiver
+    while len(runner.model.regions) < 2 or not receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, 0x3B)
+    runner.write(C.COMMIT, 1)
+    runner.run_until_idle()
+    runner.write(C.LANE_MASK, 0x3F)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    runner.send(2, [0])
+    for lane in range(F.LANES):
+        for words in lane_frames([107, 106, 107] if lane == 2 else range(105, 108), 10 + lane):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    assert summary(runner) == expect(range(100, 108), {102: REGNUM, 105: REGNUM})
+    assert runner.model.regions[2].closed.regnum_lanes == [2]
