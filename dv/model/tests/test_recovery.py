@@ -494,3 +494,24 @@ def test_mask_change_clears_the_recorded_distance():
     runner.run_until_idle()
     assert summary(runner) == expect(range(100, 108), {102: REGNUM, 105: REGNUM})
     assert runner.model.regions[2].closed.regnum_lanes == [2]
+
+
+@pytest.mark.parametrize("lost", [2, 9])
+def test_region_held_source_loses_k_regions(lost):
+    # The source sends a frame of region n + 1 only once every lane took its frame of region n. The region after
+    # the burst waits for lane 2 and is closed k - 1 times, then lane 2's header is one ahead and held once.
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 200)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    numbers = range(100, 114)
+    for position, number in enumerate(numbers):
+        for lane in range(F.LANES):
+            if lane != 2 or not 2 <= position < 2 + lost:
+                runner.send(lane, frame(number, [charged_word(10 + lane)] * 4))
+        while any(runner.queues):
+            runner.step()
+    runner.run_until_idle()
+    closed = {n: [F.FLG_TIMEOUT] for n in range(102, 101 + lost)}
+    assert summary(runner) == expect(numbers, {**closed, 101 + lost: REGNUM})
+    assert runner.model.config.counters[C.CNT_WATCHDOG] == lost - 1
