@@ -978,7 +978,7 @@ async def test_random_b(dut):
     assert len(bench.statuses) >= 30
 
 
-# RECOVERY WINDOWS
+# RECOVERY WINDOWS AGAINST THE MODEL
 
 
 def expect_regions(numbers, bad):
