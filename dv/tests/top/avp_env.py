@@ -222,6 +222,8 @@ class Scoreboard(uvm_component):
         self.first_access = []
         self.in_frame = [False] * F.LANES
         self.first_accepts = [None] * F.LANES
+        self.output_frames = [[] for _ in range(F.OUT_LANES)]  # (candidate words, trailer) as seen at the port
+        self.output_words = [[] for _ in range(F.OUT_LANES)]
         self.invariants = Invariants(self.error)
         self.plan_coverage = PlanCoverage()
 
@@ -250,6 +252,7 @@ class Scoreboard(uvm_component):
         self.plan_coverage.reset()
         self.in_frame = [False] * F.LANES
         self.first_accepts = [None] * F.LANES
+        self.output_words = [[] for _ in range(F.OUT_LANES)]
 
     def quiet_check(self):
         bench = self.bench
@@ -384,6 +387,7 @@ class Scoreboard(uvm_component):
             if transfers[lane] is not None:
                 self.observed[lane].append(transfers[lane])
                 self.invariants.output(lane, *transfers[lane])
+                self._output_frame(lane, *transfers[lane])
             self._compare(lane)
 
     def _port_log(self, accepted):
@@ -397,6 +401,13 @@ class Scoreboard(uvm_component):
             self.in_frame[lane] = not item[1]
             if item[1]:
                 self.trailer_accepts[lane].append(self.cycle)
+
+    def _output_frame(self, lane, word, last):
+        if last:
+            self.output_frames[lane].append((self.output_words[lane], word))
+            self.output_words[lane] = []
+        else:
+            self.output_words[lane].append(word)
 
     def _region(self, result):
         spacing = None if self.last_t0 is None else result.t0 - self.last_t0
