@@ -148,19 +148,40 @@ Test plan
      - Each case runs twice, with lanes that stream on their own
        (``Independent...``) and with sources that hold each lane's next frame
        until every lane has finished the current one (``Lockstep...``): a lost
-       frame and a repeated frame at region 245 and across the wrap at 255 (the
-       repeated frames with lock-step sources, ``LockstepDuplicateFrame``, are
-       listed as a known failure); a CRC-clean number 100 ahead, then right
-       numbers; wrong numbers E + 1, E - 1 and E - 2, also across the wrap; a
-       number two ahead; a source that restarts at 0 alone for four regions; a
-       header accepted in the closing cycle of a watchdog close; a stopped lane
-       that the lane mask drops after three watchdog closes; a reset with lanes
-       in different phases, then the lane dropped from and returned to the mask
-       (``IndependentResetAndMask`` and ``LockstepResetAndMask``, both listed
-       as known failures). Every region is compared with the model. A test also
-       fails when a region of the other lanes is missing, when a region is bad
-       outside the two regions that follow a fault, or when the watchdog closes
-       a region that the note does not close.
+       frame and a repeated frame at region 245 and across the wrap at 255; a
+       CRC-clean number 100 ahead, then right numbers; wrong numbers E + 1,
+       E - 1 and E - 2, also across the wrap; a number two ahead; a source that
+       restarts at 0 alone for four regions; a header accepted in the closing
+       cycle of a watchdog close; a stopped lane that the lane mask drops after
+       three watchdog closes; a reset with lanes in different phases, then the
+       lane dropped from and returned to the mask. Every region is compared
+       with the model. A test also fails when a region of the other lanes is
+       missing, when the bad regions differ from those that the interface note
+       gives for its faults, or when the watchdog closes a region that the note
+       does not close. With repeats on one lane the lock-step source falls two
+       frames behind and breaks the source rule of the note, so
+       ``LockstepDuplicateFrame`` checks only what the note states for such a
+       source: a region closed by the watchdog sends no candidate, and a good
+       region carries only candidates sent under its number and none of a
+       closed region.
+   * - Recovery windows
+     - Each case runs with streaming sources (``Streaming...``) and with
+       region-held sources (``RegionHeld...``), which send every lane's frame
+       of region n, a lost frame being simply not sent, before any frame of
+       region n + 1. Faults on one lane in mid-traffic: lost bursts of 1, 2, 3
+       (across the wrap), 8 and 9 frames; a frame repeated 1, 2 and 3 times,
+       and replays of 2 (across the wrap) and 8 frames; CRC-clean numbers
+       E + 1, E + 2, E + 100 and E - 2; corrupted headers that fail the CRC
+       with E + 1, E + 2 and 100 off either way; a lone restart at 0 where 200
+       was due, until the lane mask drops the lane. Faults on all lanes: a
+       common restart and a common skip of two regions. Then a reset while a
+       lane recovers from a lost burst, with three lanes inside their frame,
+       which ends on a tie of three lanes against three, and faults on two
+       lanes in nearby regions. The test works out the region numbers, the bad
+       regions and the watchdog closes from its faults and the recovery tables
+       of the interface note, reads them from the output trailers, and checks
+       that every good region carries only candidates that it sent under that
+       region's number. ``WATCHDOG`` keeps its reset value of 1,024 cycles.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the

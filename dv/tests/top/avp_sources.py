@@ -252,7 +252,7 @@ class OutputRegion:
         return F.FLG_TIMEOUT in self.flags
 
 
-def output_regions(board, start=0):
+def output_regions(board, start=0, quiet=False):
     """Regions from the output trailers of both lanes, from the start-th frame of each lane on."""
     frames = [board.output_frames[lane][start:] for lane in range(F.OUT_LANES)]
     regions = []
@@ -261,7 +261,7 @@ def output_regions(board, start=0):
         trailers = [trailer for _, trailer in filter(None, pair)]
         numbers = {trailer & 0xFF for trailer in trailers}
         flags = {bit for trailer in trailers for bit in BAD_FLAGS if (trailer >> bit) & 1}
-        if None in pair or len(numbers) != 1:
+        if (None in pair or len(numbers) != 1) and not quiet:
             board.error(f"output frame {start + index} differs between the lanes: "
                         f"{[None if item is None else hex(item[1]) for item in pair]}")
         words = [word for item in filter(None, pair) for word in item[0]]

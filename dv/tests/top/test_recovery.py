@@ -8,8 +8,8 @@ from cocotbext.axi import AxiStreamFrame
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
-from avp_sources import (bad_numbers, cycle_after, lane_frames, lane_steps, play, renumber, set_lane, source_done,
-                         timeouts, wait_until)
+from avp_sources import (CANDIDATE_MASK, bad_numbers, cycle_after, lane_frames, lane_steps, output_regions, play,
+                         renumber, set_lane, source_done, timeouts, wait_until)
 
 TIMEOUT_US = 2000
 FAULTY = 2
@@ -29,6 +29,7 @@ class RecoveryTest(AvpTest):
     lockstep = False
     gaps = 0.05
     count = STEPS
+    bad = frozenset()  # bad regions by the recovery table of the interface note
 
     async def body(self):
         await self.registers.write(C.WATCHDOG, WATCHDOG)
@@ -40,6 +41,7 @@ class RecoveryTest(AvpTest):
         self.start = len(self.scoreboard.results)
         steps = lane_steps(self, FIRST, self.count)
         self.faults = self.inject(steps)
+        self.steps = steps
         await self.traffic(steps)
         await self.drain()
         self.judge(self.scoreboard.results[self.start:])
@@ -71,10 +73,9 @@ class RecoveryTest(AvpTest):
         self.logger.info(f"regions {numbers}, bad {bad}, closed by the watchdog {timeouts(results)}")
         if numbers != expected:
             board.error(f"region numbers {numbers}, expected one region for each of {expected}")
-        allowed = {(number + offset) % 256 for number in self.faults for offset in range(2)}
-        outside = [number for number in bad if number not in allowed]
-        if outside:
-            board.error(f"bad regions {outside} outside the two regions after a fault at {self.faults}")
+        expected_bad = [number for number in expected if number in self.bad]
+        if bad != expected_bad:
+            board.error(f"bad regions {bad}, expected {expected_bad} for the faults at {self.faults}")
         late = [number for number in timeouts(results) if number not in watchdog_numbers]
         if late:
             board.error(f"regions {late} were closed by the watchdog")
@@ -82,6 +83,9 @@ class RecoveryTest(AvpTest):
 
 # LOST FRAME
 class LostFrame(RecoveryTest):
+    # The lane's next header is one ahead and is held once
+    bad = {245, 255}
+
     def inject(self, steps):
         return self.replace(steps, {245: None, 255: None})
 
@@ -99,6 +103,7 @@ class LockstepLostFrame(LostFrame):
 
 # DUPLICATE FRAME
 class DuplicateFrame(RecoveryTest):
+    # Every repeated header is behind and discarded
     repeats = {245: FAULTY, 255: FAULTY}
 
     def inject(self, steps):
@@ -117,8 +122,38 @@ class IndependentDuplicateFrame(DuplicateFrame):
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class LockstepDuplicateFrame(DuplicateFrame):
+    # After the second repeat the lock-step source keeps the lane two frames behind, which breaks the source
+    # rule of the interface note. The open region then waits for a frame that the source sends only after the
+    # other lanes' next frames, and the watchdog closes it. The note promises only that a closed region is
+    # bad and that its candidates never reach a good region.
     seed = 304
     lockstep = True
+
+    def judge(self, results, watchdog_numbers=()):
+        board = self.scoreboard
+        regions = output_regions(board, self.start)
+        sent = {}
+        for frames in self.steps:
+            for words in filter(None, frames):
+                sent.setdefault(words[0] & 0xFF, set()).update(word & CANDIDATE_MASK for word in words[1:-1])
+        closed = [region.number for region in regions if region.closed]
+        good = [region.number for region in regions if not region.bad]
+        self.logger.info(f"regions {[region.number for region in regions]}, closed by the watchdog {closed}")
+        if not closed:
+            board.error("no region was closed by the watchdog after the second repeat")
+        for region in regions:
+            if region.closed and region.candidates:
+                board.error(f"region {region.number}, closed by the watchdog, sent {len(region.candidates)} "
+                            f"candidates")
+        leaked = set().union(*(sent.get(number, set()) for number in closed if number not in good))
+        for region in regions:
+            if region.bad:
+                continue
+            words = set(region.candidates)
+            if words - sent.get(region.number, set()):
+                board.error(f"good region {region.number} carries candidates that no lane sent for it")
+            if words & leaked:
+                board.error(f"good region {region.number} carries candidates of a region closed by the watchdog")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -132,6 +167,9 @@ class LockstepDuplicateFrameTwoLanes(DuplicateFrame):
 
 # FAR-AHEAD NUMBER, THEN RIGHT NUMBERS
 class FarAheadNumber(RecoveryTest):
+    # 100 ahead is beyond LOSS_MAX, so the frame is taken and only its own region is bad
+    bad = {245, 255}
+
     def inject(self, steps):
         return self.replace(steps, {245: 345, 255: 355})
 
@@ -149,6 +187,10 @@ class LockstepFarAheadNumber(FarAheadNumber):
 
 # WRONG NUMBER NEAR THE EXPECTED ONE, THEN RIGHT NUMBERS
 class WrongNumber(RecoveryTest):
+    # E + 1 is held once and then taken by the next region, whose own frame on the lane is then behind.
+    # E - 1 and E - 2 are behind and discarded, and the lane's next header is held once.
+    bad = {245, 249, 252, 255, 1}
+
     def inject(self, steps):
         return self.replace(steps, {245: 246, 249: 248, 252: 250, 255: 256, 1: 255})
 
@@ -165,6 +207,9 @@ class LockstepWrongNumber(WrongNumber):
 
 
 class TwoAheadNumber(RecoveryTest):
+    # The frame is taken and records a = 2, and the lane's next header, with the right number, clears it
+    bad = {245, 254}
+
     def inject(self, steps):
         return self.replace(steps, {245: 247, 254: 256})
 
@@ -182,17 +227,13 @@ class LockstepTwoAheadNumber(TwoAheadNumber):
 
 # SOURCE THAT ALONE RESTARTS ITS NUMBERING
 class RestartedNumbering(RecoveryTest):
+    # Each wrong number is 12 ahead, beyond LOSS_MAX, so each frame is taken into its own region, which is bad
+    bad = {244, 245, 246, 247}
+
     def inject(self, steps):
         wrong = {244 + offset: offset for offset in range(4)}
         self.replace(steps, wrong)
         return list(wrong)
-
-    def judge(self, results, watchdog_numbers=()):
-        super().judge(results, watchdog_numbers)
-        bad = set(bad_numbers(results))
-        missing = [number for number in self.faults if number not in bad]
-        if missing:
-            self.scoreboard.error(f"regions {missing} are good while the lane's numbers were wrong")
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -208,8 +249,11 @@ class LockstepRestartedNumbering(RestartedNumbering):
 
 # WATCHDOG CLOSE WITH A HEADER IN THE CLOSING CYCLE
 class HeaderAtWatchdogClose(RecoveryTest):
+    # The header taken in the closing cycle belongs to the closed region, so the lane discards that frame
+    # and takes part again in the next region
     gaps = 0
     late = 245
+    bad = {late}
 
     def inject(self, steps):
         return [self.late]
