@@ -166,12 +166,12 @@ class Traffic:
     def renumber(self, lane, number, sent_as, corrupt=False):
         """Give the lane's frame another header number, keeping the CRC of the original header when corrupt."""
         sent = self.lanes[lane][self.position(lane, number)]
-        words = sent.words
-        header = (words[0] & ~0xFF) | (sent_as % 256)
-        sent.words = [header] + words[1:-1] + [words[-1]] if corrupt else frame(sent_as % 256, words[1:-1],
-                                                                                upper=words[0] >> 8)
         sent.number = sent_as % 256
         sent.clean = not corrupt
+        if corrupt:
+            sent.words[0] = (sent.words[0] & ~0xFF) | sent.number
+        else:
+            sent.words = frame(sent.number, sent.words[1:-1], upper=sent.words[0] >> 8)
 
     def jump(self, number, sent_as, lanes=range(F.LANES)):
         """Renumber the lanes' frames from the step of number on, counting up from sent_as."""
@@ -192,8 +192,8 @@ class Traffic:
 
     # RECORD
     def candidates(self, number):
-        """Every candidate word sent on any lane in a frame numbered number, with bits 63:58 cleared."""
-        return {word for frames in self.lanes for sent in frames if sent.number == number % 256
+        """Candidate words of every frame numbered number that passes its CRC, with bits 63:58 cleared."""
+        return {word for frames in self.lanes for sent in frames if sent.number == number % 256 and sent.clean
                 for word in sent.candidates}
 
 
