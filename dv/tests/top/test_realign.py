@@ -81,6 +81,7 @@ class RealignTest(AvpTest):
         self.traffic.replay(lane, number, count)
 
     def wrong_number(self, number, sent_as, lane=FAULTY, corrupt=False):
+        # A corrupted header numbered E + 1 is held once and then fails its CRC in the next region
         self.traffic.renumber(lane, number, sent_as, corrupt)
         self.bad.add(number % 256)
         if corrupt and (sent_as - number) % 256 == 1:
@@ -176,7 +177,9 @@ class LostBeyondMax(RealignTest):
         lost = LOSS_MAX + 1
         last = self.first + self.count - 1 - lost
         if self.held:
-            # The watchdog closes let the lane fall back to one ahead, so it realigns like a shorter burst
+            # Each watchdog close moves E on while the lane is silent, so its first header after the burst is
+            # one ahead and is held once, as after any shorter burst. The row of the recovery table for more
+            # than LOSS_MAX lost frames applies to streaming sources only.
             self.traffic.trim(range(F.LANES), last)
         else:
             # The source goes on after the burst, so the lane has frames numbered past the others' last one
@@ -222,6 +225,7 @@ class RegionHeldRepeatsAndReplays(RepeatsAndReplays):
 
 # WRONG NUMBERS THAT PASS THE CRC
 class WrongNumbers(RealignTest):
+    # E + 1, E + 2, 100 ahead and E - 2
     def inject(self):
         self.wrong_number(244, 245)
         self.wrong_number(248, 250)
@@ -242,6 +246,7 @@ class RegionHeldWrongNumbers(WrongNumbers):
 
 # CORRUPTED HEADERS THAT FAIL THE CRC
 class CorruptedHeaders(RealignTest):
+    # E + 1, E + 2, 100 ahead and 100 behind
     def inject(self):
         self.wrong_number(244, 245, corrupt=True)
         self.wrong_number(249, 251, corrupt=True)
