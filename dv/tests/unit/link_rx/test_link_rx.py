@@ -978,7 +978,7 @@ async def test_random_b(dut):
     assert len(bench.statuses) >= 30
 
 
-# RECOVERY WINDOWS
+# RECOVERY WINDOWS AGAINST THE MODEL
 
 
 def expect_regions(numbers, bad):
@@ -1238,7 +1238,6 @@ async def test_mask_leaves_at_t0_only_clean(dut):
     await bench.drain()
     bench.finish()
     assert regions_of(bench)[3:] == [(90, True), (91, False), (92, False), (100, True), (101, False)]
-
 
 
 # RECOVERY WINDOWS
