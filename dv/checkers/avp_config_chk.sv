@@ -103,12 +103,17 @@ module avp_config_chk #(
   a_write_first_wait :
   assert property (@(posedge clk) disable iff (!rst_n) register_write |=> !apb_pready);
 
+  // A table write is refused when the commit is pending in its first access cycle, not its setup cycle
   a_write_second_ready :
   assert property (@(posedge clk) disable iff (!rst_n) access && $past(
     access
   ) && $past(
-    register_write, 2
-  ) && $past(
+    setup && apb_pwrite, 2
+  ) && ($past(
+    !table_address, 2
+  ) || $past(
+    cfg_pending
+  )) && $past(
     rst_n, 2
   ) |-> apb_pready);
 
