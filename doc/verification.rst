@@ -114,7 +114,10 @@ Test plan
        commits and LAST_OCC read at T0 + 47 and T0 + 48
        (``StatusWhileRegionsFlow``) and with output
        backpressure (``StatusBackpressureFlag``), and the running estimate
-       read across fold slot ends (``EstimateReadAtFoldEnd``)
+       read across fold slot ends (``EstimateReadAtFoldEnd``); a table write
+       after a swap at the T0 of the last of four back-to-back full regions,
+       with its first access cycle in S + 1, S + 124 and S + 125, checked
+       against the bank being free from S + 125 (``ShadowBankFreeAfterSwap``)
    * - Output
      - Sustained backpressure with drops and lost frames (DR-13), K below the
        count
@@ -140,7 +143,13 @@ Test plan
        (``OutputThrottling``); reset in mid-traffic followed by a word on every
        input lane with both output ``tready`` low, an APB read and an APB
        write, each in the first cycle after reset (``FirstCycleOnEveryPort``,
-       listed as a known failure).
+       listed as a known failure); a register write that its master drops in
+       reset, and a write and a counter read held through reset, whose
+       completion is checked against a transfer set up in the first cycle
+       after reset (``ResetDuringTransfer``, listed as a known failure); a
+       reset with a commit pending over an open region, then a STATUS read set
+       up in the first cycle after reset, the shadow registers read back and a
+       region run with the reset configuration (``ResetWithCommitPending``).
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
@@ -160,12 +169,25 @@ Test plan
        as known failures). Every region is compared with the model. A test also
        fails when a region of the other lanes is missing, when a region is bad
        outside the two regions that follow a fault, or when the watchdog closes
-       a region that the note does not close.
+       a region that the note does not close. A further test gives a region
+       whose only clean frame comes from a lane that leaves the mask by a
+       commit at that region's T0, once with R invalid and that lane
+       delivering last, and once with R valid and that lane delivering first a
+       number two ahead of E. The trailers of that region and of the two after
+       it are checked against the note (``RegionNumberAtMaskCommit``).
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the
        counters counted in T0 + 5, T0 + 47 and in the broadcast beats
-       (``CountersAtTheirCycle``)
+       (``CountersAtTheirCycle``). Each cause of counter 9 (the discard after
+       reset, a behind one-word frame and a repeated frame, the rest of a frame
+       cut by a watchdog close, the discard after mask entry), read with its
+       data taken in K + 1 or K + 2 of the model's count cycle K, and both
+       non-causes, checked against a count kept from the note
+       (``DiscardCounterCauses``). Behind headers at d = -8 and -2, at -9 after
+       a watchdog close, and a header at -9 that is taken
+       (``DiscardCounterBehindWindow``, listed as a known failure until the
+       receiver has the BEHIND_MAX window)
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
