@@ -51,10 +51,10 @@ def test_duplicate_frame_is_skipped(base):
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1
 
 
-def test_frame_two_behind_is_taken_and_costs_its_region():
+def test_frame_two_behind_is_discarded():
     regions = lane_numbers(range(20, 25), [20, 21, 20, 22, 23])
     runner = run_lanes(regions, extra=[(2, frame(24, []))])
-    assert summary(runner) == [(20, []), (21, []), (22, [F.FLG_REGNUM]), (23, []), (24, [])]
+    assert summary(runner) == [(n, []) for n in range(20, 25)]
     assert runner.model.config.counters[C.CNT_DISCARD] == 7
 
 
@@ -67,13 +67,6 @@ def test_lost_frame_costs_one_region(base):
     assert summary(runner) == [(n, [F.FLG_REGNUM] if k == 1 else []) for k, n in enumerate(numbers)]
     assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
     assert runner.model.regions[1].count == 0
-
-
-def test_two_lost_frames_leave_the_lane_two_ahead():
-    regions = lane_numbers(range(60, 67), [60, None, None, 63, 64, 65, 66])
-    runner = run_lanes(regions, extra=[(2, frame(67, [])), (2, frame(68, []))])
-    assert summary(runner) == [(60, [])] + [(n, [F.FLG_REGNUM]) for n in range(61, 67)]
-    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 6
 
 
 def test_held_header_opens_the_region():
@@ -250,3 +243,275 @@ def test_tie_that_wraps_gives_the_lowest_lane():
     assert plurality([0, 0, 100, 100, 200, 200]) == 0
     assert plurality([200, 200, 0, 0, 100, 100]) == 200
     assert plurality([5, 6, 6, 5]) == 6
+
+
+# RECOVERY TABLE
+REGNUM = [F.FLG_REGNUM]
+CRC = [F.FLG_CRC]
+
+
+def lane_frames(numbers, pt=12):
+    return [frame(number % 256, [charged_word(pt)]) for number in numbers]
+
+
+def run_streams(numbers, faulty, lane=2):
+    """Every lane streams the frames of the given numbers, the faulty lane its own frames."""
+    runner = fresh_runner()
+    for index in range(F.LANES):
+        frames = faulty if index == lane else lane_frames(numbers, 10 + index)
+        for words in frames:
+            runner.send(index, words)
+    runner.run_until_idle()
+    return runner
+
+
+def expect(numbers, bad):
+    return [(number % 256, bad.get(number % 256, [])) for number in numbers]
+
+
+def lane_candidates(result, lane):
+    return [cand.pt for cand in result.closed.charged if cand.lane == lane]
+
+
+def test_lost_frame_is_held_once():
+    numbers = range(100, 108)
+    runner = run_streams(numbers, lane_frames([100, 101, 103, 104, 105, 106, 107]))
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
+    assert lane_candidates(runner.model.regions[3], 2) == [12]
+
+
+@pytest.mark.parametrize("lost", [2, 3, 8])
+def test_lost_burst_is_confirmed_and_held(lost):
+    # The first header after the burst is taken with a = k, the next one is held k times
+    numbers = range(100, 116)
+    runner = run_streams(numbers, lane_frames([100, 101] + list(range(102 + lost, 116))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(102, 103 + lost)})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == lost + 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+    rejoined = runner.model.regions[3 + lost]
+    assert rejoined.number == 103 + lost and lane_candidates(rejoined, 2) == [12]
+
+
+def test_lost_burst_beyond_loss_max_is_never_realigned():
+    numbers = range(100, 116)
+    runner = run_streams(numbers, lane_frames([100, 101] + list(range(111, 125))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(102, 116)})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 14
+    assert not any(lane.confirmed for lane in runner.model.receiver.lanes)
+
+
+def test_lost_burst_across_the_wrap():
+    numbers = range(252, 262)
+    runner = run_streams(numbers, lane_frames([252, 253, 1, 2, 3, 4, 5]))
+    assert summary(runner) == expect(numbers, {254: REGNUM, 255: REGNUM, 0: REGNUM, 1: REGNUM})
+
+
+@pytest.mark.parametrize("replayed", [1, 2, 8])
+def test_replay_within_behind_max_is_discarded(replayed):
+    numbers = range(100, 112)
+    faulty = list(range(100, 106)) + list(range(106 - replayed, 112))
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, {})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + replayed
+
+
+def test_replay_beyond_behind_max_is_taken():
+    numbers = range(100, 112)
+    runner = run_streams(numbers, lane_frames(list(range(100, 106)) + list(range(97, 103))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(106, 112)})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+
+
+def test_wrong_number_one_ahead_is_taken_as_a_lost_frame():
+    numbers = range(100, 108)
+    faulty = lane_frames([100, 101]) + lane_frames([103], pt=99) + lane_frames(range(103, 108))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert lane_candidates(runner.model.regions[3], 2) == [99]
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1
+
+
+@pytest.mark.parametrize("wrong, discarded", [(104, 0), (152, 0), (99, 1)])
+def test_single_wrong_number_costs_its_own_region(wrong, discarded):
+    # Two ahead, far ahead, and behind, where the lane then holds its next header once
+    numbers = range(100, 108)
+    runner = run_streams(numbers, lane_frames([100, 101, wrong] + list(range(103, 108))))
+    assert summary(runner) == expect(numbers, {102: REGNUM})
+    assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+@pytest.mark.parametrize("shown, bad, discarded", [
+    (103, {102: REGNUM, 103: CRC}, 1),
+    (104, {102: CRC}, 0),
+    (102 ^ 0x40, {102: CRC}, 0),
+])
+def test_corrupted_header(shown, bad, discarded):
+    numbers = range(100, 108)
+    faulty = lane_frames([100, 101]) + [frame(shown, [charged_word(12)], corrupt=True)] + lane_frames(range(103, 108))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, bad)
+    assert runner.model.config.counters[C.CNT_CRC0 + 2] == 1
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+def test_all_lanes_restart():
+    runner = run_lanes(lane_numbers([100, 101, 102, 0, 1, 2], [100, 101, 102, 0, 1, 2]))
+    assert summary(runner) == [(100, []), (101, []), (102, []), (0, REGNUM), (1, []), (2, [])]
+
+
+def test_all_lanes_skip_two():
+    runner = run_lanes(lane_numbers([100, 101, 102, 105, 106, 107], [100, 101, 102, 105, 106, 107]))
+    assert summary(runner) == [(100, []), (101, []), (102, []), (105, REGNUM), (106, []), (107, [])]
+    assert not any(lane.recorded is not None for lane in runner.model.receiver.lanes)
+
+
+def test_tie_after_reset_leaves_three_lanes_two_behind():
+    runner = fresh_runner()
+    for lane in range(F.LANES):
+        for words in lane_frames(range(10, 15) if lane < 3 else range(12, 15)):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    assert summary(runner) == [(12, REGNUM), (13, []), (14, [])]
+    counters = runner.model.config.counters
+    assert counters[C.CNT_DISCARD] == 6 + 6
+    assert counters[C.CNT_REGNUM0:C.CNT_REGNUM0 + F.LANES] == [1, 1, 1, 0, 0, 0]
+
+
+def test_no_clean_frame_after_reset_takes_the_lowest_enabled_lane():
+    runner = fresh_runner()
+    runner.write(C.LANE_MASK, 0x3E)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    runner.send_frames([[]] + [frame(20 + lane, [charged_word(5)], corrupt=True) for lane in range(1, F.LANES)])
+    runner.send_frames([[]] + [frame(60, [charged_word(5)]) for _ in range(1, F.LANES)])
+    runner.run_until_idle()
+    # R stays invalid, so 60 is taken and its region is good
+    assert summary(runner) == [(21, CRC), (60, [])]
+
+
+def test_commit_at_t0_keeps_the_region_number_of_the_leaving_lane():
+    runner = fresh_runner()
+    words = [charged_word(5)] * 20
+    runner.send_frames([frame(40, words) if lane == 1 else frame(90, words, corrupt=True) for lane in range(F.LANES)])
+    receiver = runner.model.receiver
+    while not receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, 0x3D)
+    runner.write(C.COMMIT, 1)
+    while not runner.model.regions:
+        runner.step()
+    assert runner.model.config.lane_mask == 0x3D
+    assert runner.model.config.pending
+    for number in (45, 46):
+        runner.send_frames([frame(number, []) if lane != 1 else [] for lane in range(F.LANES)])
+    runner.run_until_idle()
+    # Lane 1 carried the only clean frame, so R becomes 40 and 45 is four ahead of E
+    assert summary(runner) == [(40, CRC), (45, REGNUM), (46, [])]
+
+
+# RULE ROWS
+@pytest.mark.parametrize("faulty, bad", [
+    ([90, 91, 94, 93, 96, 95, 96, 97], {92: REGNUM, 94: REGNUM}),
+    ([90, 91, 94, 91, 95, 94, 95, 96, 97], {92: REGNUM, 93: REGNUM}),
+])
+def test_recorded_distance_is_cleared_by_the_next_header(faulty, bad):
+    # 93 is taken and 91 is behind, and either clears a = 2, so the next header two ahead is taken again
+    numbers = range(90, 98)
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, bad)
+
+
+def test_crc_failed_frame_records_its_distance():
+    # 104 fails its CRC and records a = 2, which confirms 105 two ahead of 103
+    numbers = range(100, 110)
+    faulty = lane_frames([100, 101]) + [frame(104, [charged_word(12)], corrupt=True)] + lane_frames(range(105, 110))
+    runner = run_streams(numbers, faulty)
+    assert summary(runner) == expect(numbers, {102: CRC, 103: REGNUM, 104: REGNUM})
+
+
+@pytest.mark.parametrize("jump, faulty, bad, discarded", [
+    (110, [100, 101, 105, 106, 107, 108, 109, 110, 111, 112], {102: REGNUM, 103: REGNUM, 110: REGNUM}, 5),
+    (95, [100, 101, 105, 106, 107], {102: REGNUM, 103: REGNUM, 95: REGNUM, 96: REGNUM, 97: REGNUM}, 0),
+])
+def test_confirmed_header_leaves_the_window(jump, faulty, bad, discarded):
+    # 106 is held by confirmation until the region number jumps, then it is behind (-5) or taken (+10)
+    numbers = [100, 101, 102, 103, jump, jump + 1, jump + 2]
+    runner = run_streams(numbers, lane_frames(faulty))
+    assert summary(runner) == expect(numbers, bad)
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
+
+
+@pytest.mark.parametrize("closes", [119, 130])
+def test_lateness_saturates_and_widens_the_behind_window(closes):
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 40)
+    runner.write(C.COMMIT, 1)
+    runner.run(8)
+    for number in range(closes + 1):
+        runner.send_frames([frame(number % 256, []) if lane != 3 or number == 0 else [] for lane in range(F.LANES)])
+    while len(runner.model.regions) < closes + 1:
+        runner.step()
+    lane = runner.model.receiver.lanes[3]
+    assert lane.lateness == min(closes, 120)
+
+    # E - 127 is behind either way, E - 128 only once m reaches 120
+    expected = (closes + 1) % 256
+    runner.send_frames([frame((expected - 127) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
+    runner.send_frames([frame((expected - 128) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
+    for number in (expected, expected + 1):
+        runner.send_frames([frame(number % 256, []) for _ in range(F.LANES)])
+    runner.run_until_idle()
+    tail = summary(runner)[closes + 1:]
+    if closes == 119:
+        assert tail == [(expected, REGNUM), (expected + 1, [])]
+    else:
+        assert tail == [(expected, []), (expected + 1, [])]
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 2
+
+
+def test_mask_change_clears_the_recorded_distance():
+    # Lane 2 records a = 2 with 104 and leaves the mask at that region's T0. Back in the mask, its 107 is two
+    # ahead again and is taken, where a kept a = 2 would hold it for two regions.
+    runner = fresh_runner()
+    for lane in range(F.LANES):
+        for words in lane_frames([100, 101, 104] if lane == 2 else range(100, 105), 10 + lane):
+            runner.send(lane, words)
+    receiver = runner.model.receiver
+    while len(runner.model.regions) < 2 or not receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, 0x3B)
+    runner.write(C.COMMIT, 1)
+    runner.run_until_idle()
+    runner.write(C.LANE_MASK, 0x3F)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    runner.send(2, [0])
+    for lane in range(F.LANES):
+        for words in lane_frames([107, 106, 107] if lane == 2 else range(105, 108), 10 + lane):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    assert summary(runner) == expect(range(100, 108), {102: REGNUM, 105: REGNUM})
+    assert runner.model.regions[2].closed.regnum_lanes == [2]
+
+
+@pytest.mark.parametrize("lost", [2, 9])
+def test_region_held_source_loses_k_regions(lost):
+    # The source sends a frame of region n + 1 only once every lane took its frame of region n. The region after
+    # the burst waits for lane 2 and is closed k - 1 times, then lane 2's header is one ahead and held once.
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 200)
+    runner.write(C.COMMIT, 1)
+    runner.run(10)
+    numbers = range(100, 114)
+    for position, number in enumerate(numbers):
+        for lane in range(F.LANES):
+            if lane != 2 or not 2 <= position < 2 + lost:
+                runner.send(lane, frame(number, [charged_word(10 + lane)] * 4))
+        while any(runner.queues):
+            runner.step()
+    runner.run_until_idle()
+    closed = {n: [F.FLG_TIMEOUT] for n in range(102, 101 + lost)}
+    assert summary(runner) == expect(numbers, {**closed, 101 + lost: REGNUM})
+    assert runner.model.config.counters[C.CNT_WATCHDOG] == lost - 1
