@@ -528,6 +528,9 @@ class DiscardCounterBehindWindow(InterfaceTest):
         expected = [(number, {F.FLG_TIMEOUT} if number == 6 else {F.FLG_REGNUM} if number == 8 else set())
                     for number in range(10)]
         bad = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
+        seen = [(result.number, result.flags & bad) for result in board.results[start:]]
+        if seen != expected:
+            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
         for index, sink in enumerate(self.bench.sinks):
             trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
             seen = [(word & 0xFF, {flag for flag in bad if word >> flag & 1}) for word in trailers]
