@@ -178,22 +178,19 @@ Each line is an open item with its reason. None of them fails `make ci`.
   regions, where the interface note (section Errors and recovery) promises two.
   The small watchdog, about twice the slowest frame there, is part of the
   cause. Whether it happens at a watchdog of realistic length is not known.
-- With sources that hold a lane's next frame until every lane has finished
-  the current one, two faults that leave two lanes more than one frame apart
-  (for example two repeated frames on one lane) make every later region wait
-  for a frame the two-word input buffer cannot reach, and each is closed by
-  the watchdog. The interface note states this limit. The state lasts for as
-  long as the sources keep lock-step (43 regions in a row in a run of 60
-  steps) and ends only when the source skips a frame, so it is a hang of the
-  link for such a source. The top-level test ``LockstepDuplicateFrame``
-  injects that case and is a listed known failure. Two repeats on two
-  different lanes recover (``LockstepDuplicateFrameTwoLanes``). Taking a
-  delivered lane's next frame into the next region, with a second candidate
-  store, would end it. That change has not been made.
-- Stated in the interface note and not confirmed by a test: the bound of
-  S + 125 on the shadow bank becoming free after a swap, the outcomes of a
-  reset during an APB transfer or a pending commit, and the list of discard
-  causes that count in counter 9.
+- A source that breaks the source rule of the interface note (section
+  Errors and recovery, Sources), for example one that steps all lanes
+  together, one frame each, after one lane fell two frames behind, makes the
+  lanes wait on each other. Every region it blocks is closed by the watchdog
+  as bad, for as long as the source keeps that order, so the link carries no
+  good region then. ``LockstepDuplicateFrame`` injects that case and checks
+  the stated outcome (no candidate of a closed region reaches a good one).
+  Streaming and region-held sources keep the rule.
+- The interface note gives the longest lost burst that the default
+  ``WATCHDOG`` covers for streaming sources (about 27 frames at the nominal
+  pace) from the link time of the lost frames. The top-level tests drop lost
+  frames without their link time, so that figure is worked out, not
+  measured.
 - A source that sends a region's last trailer before 36 cycles have passed
   since the previous T0 has it accepted into the input buffer, and its
   latency counted from that acceptance is longer than 180 cycles, because
