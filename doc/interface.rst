@@ -435,7 +435,9 @@ Each lane keeps three more pieces of state:
 
 - A lateness count m. It grows by one, saturating at 128 - BEHIND_MAX = 120,
   at every watchdog close at which the lane has not delivered its trailer.
-  Reset, lane mask entry, a taken frame and a held header set it to 0.
+  A held header counts as a delivery, so a close does not raise m for a lane
+  that holds one. Reset, lane mask entry, a taken frame and a held header set
+  it to 0.
 - A recorded distance a, valid or not. A frame taken with 1 <= d <= LOSS_MAX
   records a = d, and it stays recorded when the watchdog then cuts the frame
   off. The first judgement of the lane's next header clears it, whatever the
@@ -462,6 +464,9 @@ Each lane keeps three more pieces of state:
      - Ahead by one: the header is held once.
    * - Any other d, or d = 1 when the header was already held once
      - Taken. When 1 <= d <= LOSS_MAX the lane records a = d.
+
+The first row that matches a header gives its outcome, so a header at its
+first judgement with d = 1 and a = 1 is held by confirmation.
 
 A held header stays in the buffer. The lane counts as having delivered its
 frame to the open region, with no candidates, and opens the region if none is
@@ -978,10 +983,10 @@ region in T0 + 5 and not when it arrives.
      - Neutral kept, neutral truncated
      - T0 + 5
    * - 6
-     - PV charged
+     - PV charged, bad regions included
      - T0 + 47
    * - 7
-     - Regions with a capped neighbor list
+     - Regions with a capped neighbor list, bad regions included
      - T0 + 47
    * - 8
      - Watchdog closures
@@ -1070,6 +1075,11 @@ Requests that meet
        meet the swap.
    * - Table write and a region reading the same bank
      - The write waits with ``apb_pready`` low until the bank is free.
+   * - Table read waiting on a busy bank and a bank swap
+     - The read returns the entry of the bank that is the shadow bank in the
+       cycle in which the bank is read (see Transfer timing). After a swap
+       that is the bank that was active before it, and the read waits until
+       the regions in flight have released that bank.
    * - Reset and an APB transfer
      - The transfer does not complete while the block is in reset (see Reset)
        and changes nothing. A master that holds its access phase through
