@@ -494,7 +494,8 @@ between 1 and 127 means a is ahead of b), or the number of the lowest tied
 lane when the numbers wrap so that no such lane exists. When no frame passed
 its CRC, the region number is E if R is valid, and otherwise the number in
 the header of the lowest enabled lane that delivered a frame or holds a
-header. The frames, the lanes and the lane mask of these rules, and of the
+header. When no lane did, which only a watchdog close can leave, it is the
+number in the header of the lowest enabled lane whose header the region took. The frames, the lanes and the lane mask of these rules, and of the
 flags and error counts below, are those of the region at its T0. A commit that
 changes ``LANE_MASK`` at that T0 does not change the region number, R, the
 flags or the counts, also when the lane that leaves the mask delivered the
