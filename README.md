@@ -6,8 +6,11 @@ candidates of one detector region on six 64-bit AXI4-Stream lanes, finds the
 primary vertex, evaluates all 4,608 neighbor pairs on a 16 x 8 engine array,
 weights every neutral by its local pileup shape, and returns up to 64 weighted
 candidates on two output lanes. It accepts one region every 36 cycles and
-sends the first output word exactly 180 cycles after the region's last input
-word. The target clock is 450 MHz on ASAP7.
+presents the first output word of a region exactly 180 cycles after the
+region's T0, on a lane that has transferred the words of its earlier frames.
+For a source that keeps the 36-cycle interval, T0 is the cycle of the
+region's last input word. The target clock is 450 MHz on ASAP7. The register
+map is version 1.0 (VERSION reads 0x00010000, ID reads 0x41565055).
 
 ```
  s0..s5 AXI4-Stream
@@ -96,7 +99,8 @@ Tools note, on fixed seeds, with line coverage on Verilator), `make elab`
 undriven or multiply driven net), `make formal` (SymbiYosys proofs at small sizes),
 `make coverage-report` (line and branch coverage from lcov, and the cover
 points of the verification plan) and `make mutants` (every row of the mutant
-table whose test passes on the unchanged tree). `.ci/run` installs the Debian
+table, each against its test, where a row whose test does not pass on the
+unchanged tree is reported as not run and fails the target). `.ci/run` installs the Debian
 and Python packages, pinned there, and runs it. SciPy 1.18.1 is not served
 for Python 3.11, so 1.17.1 is used.
 
@@ -107,12 +111,13 @@ each step is given in the Tools note in `tools/`.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the
-requirements' figures.
+Each figure names the make target that measured it and the RTL it was
+measured on. The targets are the block's specified targets, given in the
+Target column.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, for sources that keep the 36-cycle interval; a trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test` |
+| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, for sources that keep the 36-cycle interval. A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test` |
 | Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6), also for the first region after a reset in mid-region | `make formal` (`avp_latency`) |
 | Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`) |
 | Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`) |
@@ -120,13 +125,13 @@ requirements' figures.
 | Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`) |
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the final RTL, after the same full-occupancy warm-up; 78,709 and 70,390 nets unknown for part of the window (Synthesis and layout, section Power) | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the final RTL | `make gate` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split) | `make gate` |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
-| Paths from an input port to an output port | none | none | `make synth` |
+| Paths from an input port to an output port | none | none in the seed 0 and seed 1 runs on the previous round's RTL (commit 7218e66) | `make synth` |
 | Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the final RTL, five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911), 97.7% of branches (1,248 of 1,278), from lcov, on the final RTL | `make test`, `make coverage-report` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
+| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the previous round's RTL (commit 7218e66), until the CI run of this round's RTL replaces it | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
 | Mutants | every row caught or closed | 28 rows, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36) and six were drawn: 25 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved), on the final RTL | `make mutants` |
@@ -138,8 +143,8 @@ The unit layouts and the reduced sizes are listed in Synthesis and layout
 (section Results) and the mutants in Mutants. The full design is over 40,000
 cells, so it is synthesized and timed whole and laid out unit by unit from
 one configuration in `syn/layout/`. The pair array, the vertex finder, the
-sorter and the event store are laid out at reduced sizes set through their
-parameters.
+sorter, the event store and the broadcaster are laid out at reduced sizes set
+through their parameters.
 
 ## Known issues
 
@@ -156,11 +161,22 @@ Each line is an open item with its reason. None of them fails `make ci`.
   (seed 1), which is below the run-to-run spread of about 100 ps seen before.
 - The receiver timing figures in this README were measured before the
   recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold) were added,
-  and ``make pnr`` and the full synthesis have not been run on the new
-  receiver. A synthesis estimate of the receiver alone, seed 0, put its
-  input-to-``rx_t0`` path at both 889 ps port budgets about 17 ps later than
-  before the change (-43.5 ps against -25.8 ps). With 80 ps input delays, as
-  from the input buffer registers, every path met the clock in both runs.
+  and neither the layout of ``make pnr`` nor the full synthesis has been run
+  on the new receiver. Only the synthesis step of
+  ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
+  puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
+  -43.5 ps, against -25.8 ps for the receiver before the recovery windows. The +24.9 ps given above for the same path is the
+  timing with an ideal clock of the receiver before the recovery windows
+  (Synthesis and layout, section Registered ports and unit margin), so the
+  two figures of the earlier receiver are two measures of one path. Two
+  manual runs of the same synthesis with 80 ps input delays, as from the
+  input buffer registers, met the clock on every path and were not repeated.
+- Apart from that receiver run, no unit synthesis has been run on this
+  round's RTL (the test enable on every clock gate, the receiver recovery
+  windows and the configuration split). The unit margins come from two earlier RTLs: the receiver, the
+  configuration unit, the monitor, the broadcaster and the classifier from
+  the previous round's RTL (commit 7218e66), and the other units from the RTL
+  of the registered ports, before the second round on the receiver.
 - Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
   as quiet while they are unknown for part of the window: registers behind
   clock gates that no region of the workload opened since reset (vertex bin
