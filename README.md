@@ -125,13 +125,13 @@ Target column.
 | Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`) |
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split) | `make gate` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split) | `make gate` |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
-| Paths from an input port to an output port | none | none in the seed 0 and seed 1 runs on the previous round's RTL (commit 7218e66) | `make synth` |
+| Paths from an input port to an output port | none | none in the seed 0 and seed 1 runs on the RTL of commit 7218e66 | `make synth` |
 | Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the previous round's RTL (commit 7218e66, before this round's receiver recovery windows and configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the previous round's RTL (commit 7218e66), until the CI run of this round's RTL replaces it | `make test`, `make coverage-report` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
+| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the RTL of commit 7218e66, until a CI run of the present RTL replaces it | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
 | Mutants | every row caught or closed | 28 rows, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36) and six were drawn: 25 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved), on the final RTL | `make mutants` |
@@ -171,12 +171,14 @@ Each line is an open item with its reason. None of them fails `make ci`.
   two figures of the earlier receiver are two measures of one path. Two
   manual runs of the same synthesis with 80 ps input delays, as from the
   input buffer registers, met the clock on every path and were not repeated.
-- Apart from that receiver run, no unit synthesis has been run on this
-  round's RTL (the test enable on every clock gate, the receiver recovery
-  windows and the configuration split). The unit margins come from two earlier RTLs: the receiver, the
-  configuration unit, the monitor, the broadcaster and the classifier from
-  the previous round's RTL (commit 7218e66), and the other units from the RTL
-  of the registered ports, before the second round on the receiver.
+- Apart from that receiver run, no unit synthesis has been run on the RTL
+  after commit 7218e66 (the test enable on every clock gate, the receiver
+  recovery windows and the configuration split). The unit margins come from
+  two earlier RTLs: the receiver, the configuration unit, the monitor, the
+  broadcaster and the classifier from the RTL of commit 7218e66, and the
+  other units from the RTL of the registered ports, before the second round
+  of receiver timing changes (Synthesis and layout, section Registered ports
+  and unit margin).
 - Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
   as quiet while they are unknown for part of the window: registers behind
   clock gates that no region of the workload opened since reset (vertex bin
