@@ -5,8 +5,10 @@ Each row of the table below is a case in which an earlier version of the
 interface and microarchitecture notes failed: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
-rules of the receiver, and DR-A1 to DR-A4 its lane alignment windows. A row gives the failing case, its severity, the fix in
-the specification, and the test or run that covers it.
+rules of the receiver, and DR-A1 to DR-A4 its lane alignment windows. A row
+gives the failing case, its severity, the fix in the specification, and the
+tests or runs that check it. Where they check the row only in part, the
+entry says what is missing.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +18,7 @@ the specification, and the test or run that covers it.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - DR-01
      - The vertex is ready several cycles after classification would start,
        so with the PV charged at store indices 88 to 95 the first broadcast
@@ -58,10 +60,10 @@ the specification, and the test or run that covers it.
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
      - Idle-gate assertion on the histogram sets in the vertex checker, and
-       ``make power`` at quarter and full occupancy. The last measured ratio,
-       46.1%, is from an older RTL, before the latest clock gates were added,
-       and it misses the 40% target. The present RTL has not been
-       measured (a known issue of the README).
+       ``make power`` at quarter and full occupancy. The last measured ratio
+       is 28.5%, on the seed 0 netlist of commit 7218e66, which meets the 40%
+       target. Partly: ``make power`` has not been run on the RTL after that
+       commit (project README, section Measured results).
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
@@ -201,7 +203,8 @@ the specification, and the test or run that covers it.
        other lane discard its frames for up to 127 regions.
      - High
      - The region number is E when a clean frame carries it, and only frames
-       one behind (more after watchdog closes) are discarded.
+       one behind (more after watchdog closes) are discarded. The behind
+       window of this fix is superseded by DR-A1.
      - Receiver unit test ``test_expected_preferred``; top-level tests
        ``IndependentFarAheadNumber`` and ``LockstepFarAheadNumber``
    * - DR-24
@@ -210,7 +213,8 @@ the specification, and the test or run that covers it.
        is closed by the watchdog and a later region's data is lost.
      - High
      - Only a header one ahead is held, and only once. Any other distance is
-       taken.
+       taken. Superseded by DR-A3, which also holds a header that confirms a
+       loss of 2 to LOSS_MAX frames.
      - Receiver unit test ``test_two_ahead_taken``; top-level tests
        ``IndependentTwoAheadNumber`` and ``LockstepTwoAheadNumber``
    * - DR-25
@@ -219,10 +223,14 @@ the specification, and the test or run that covers it.
        for a frame that the two-word buffer cannot reach, and the watchdog
        closes each.
      - High
-     - None within a two-word buffer. The note states the limit, and the README
-       lists it as a known issue.
-     - Top-level test ``LockstepDuplicateFrame`` injects the case and is a
-       listed known failure, because it expects recovery
+     - None within a two-word buffer. Such a source breaks the source rule of
+       the interface note (section Errors and recovery, Sources), which states
+       the outcome: every region it blocks is closed by the watchdog as bad,
+       and no candidate of a closed region reaches a good one. The project
+       README lists it under Known issues.
+     - Top-level test ``LockstepDuplicateFrame`` injects the case and checks
+       the stated outcome. Partly: the case has no fix, so the test checks
+       the outcome and not a recovery.
    * - DR-26
      - A lane that stalls between frames for three or more regions closed by
        the watchdog resumes with frames three behind, which are taken, and
@@ -342,7 +350,10 @@ the specification, and the test or run that covers it.
      - Top-level tests ``StreamingLostPair``, ``StreamingLostBursts``,
        ``RegionHeldLostBursts``, ``StreamingLostMax`` and
        ``RegionHeldLostMax``; receiver unit tests of confirmed holds after 2
-       and 8 lost frames
+       and 8 lost frames. Partly: the longest lost burst that the default
+       WATCHDOG covers (about 27 frames at the nominal pace) is worked out in
+       the interface note, not tested, because the top-level tests drop lost
+       frames without their link time.
    * - DR-A4
      - A lane sends region r's data numbered r + 1 with a clean CRC. The
        header is held, then taken by region r + 1, which is good and carries
