@@ -66,7 +66,7 @@ from the model.
 SystemVerilog checkers are bound to the RTL in every run. They check the
 AXI4-Stream and APB handshakes, FIFO overflow and underflow, store bank
 ownership, T0 spacing of at least 36 cycles and the fixed latency. The
-latency checker is stricter than the interface note. It checks only a lane
+latency checker is narrower than the interface note. It checks only a lane
 on which tvalid was never held low by tready since reset, so it sees fewer
 regions than the latency monitor.
 
@@ -207,8 +207,7 @@ Test plan
        non-causes, checked against a count kept from the note
        (``DiscardCounterCauses``). Behind headers at d = -8 and -2, at -9 after
        a watchdog close, and a header at -9 that is taken
-       (``DiscardCounterBehindWindow``, listed as a known failure until the
-       receiver has the BEHIND_MAX window)
+       (``DiscardCounterBehindWindow``)
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path; engine enable duty at 30 charged and 15 neutral per region
@@ -408,8 +407,12 @@ that model once per run, at -O1, in a folder that the shards share, and each
 shard keeps its results and coverage file in its own folder. The unit models
 stay at -O0, because their builds are short and their tests shorter. The
 random regression runs on the second simulator alone (see the Tools note).
-``RandomRegression1`` (53 us of design time) took 27 s there and 41 s on the
-shared -O1 Verilator model, each pinned to 2 cores beside the other.
+
+The timings of this section up to the whole-run table were taken by hand on
+the RTL before the registered ports, to choose the build options, and were
+not repeated. ``RandomRegression1`` (53 us of design time) took 27 s on the
+second simulator and 41 s on the shared -O1 Verilator model, each pinned to
+2 cores beside the other.
 
 The model builds below were each pinned to 2 cores of the 8-core build
 machine while other work ran on it. Build CPU time includes the Verilator run
@@ -477,10 +480,44 @@ simulators under the same conditions. Their models are unchanged. The other
 unit suites, lint, elab, formal, the coverage report and the mutants were
 not timed here.
 
-The whole ``.ci/run`` was then timed on a fresh clone, pinned to 2 cores of
-the 8-core machine (``taskset -c 0,1``, so ``nproc`` gives 2 and the run uses
-2 jobs) while other work ran on the remaining cores. It passed in 47 minutes
-of wall time (46:59), with 420 tests, 16 formal tasks and 34 mutant rows, at
-187% of one core on average. This includes the installation of the Debian
-and Python packages. It ran on the tree before the last power clock gates
-and documents, which add no tests.
+The whole of ``.ci/run`` is timed on a machine of 2 cores, or pinned to 2
+cores, and includes the installation of the Debian and Python packages. The
+runs below are those recorded so far. The row of the present RTL is filled in
+once its CI run has been timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - Cores
+     - Time
+     - Tests
+     - Formal tasks
+     - Mutant rows
+   * - Fresh clone, ``taskset -c 0,1`` on the 8-core machine beside other
+       work, 187% of one core on average
+     - before the clock gates of the second power measurement
+     - 2
+     - 47 min (46:59)
+     - 420
+     - 16
+     - 34
+   * - The last CI run that landed before commit 7218e66
+     - an earlier RTL, before the receiver and timing changes that led up to
+       commit 7218e66
+     - 2
+     - 41 min (2,486 s)
+     - not recorded
+     - not recorded
+     - not recorded
+   * - CI run of the present RTL
+     - after commit 7218e66
+     - 2
+     - not yet measured
+     - not yet measured
+     - not yet measured
+     - not yet measured
+
+Later RTL added tests and formal tasks and changed the mutant table, so an
+earlier time is no bound for the present run.
