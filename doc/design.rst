@@ -91,8 +91,10 @@ Region tag and records
 
 The receiver gives each region a 3-bit tag when it opens, counting up by one
 per region. The store bank and the histogram set of a region are selected by
-tag bit 0. The configuration unit copies the configuration in force into
-record ``tag`` in the cycle the region opens, and every unit reads its fields
+tag bit 0. The configuration unit writes record ``tag`` in the cycle after
+the region opens, from a copy of the configuration in force that trails it by
+one cycle, so the record holds the configuration of the opening cycle
+(section Monitor and configuration timing). Every unit reads its fields
 from the record of the region it is working on (``cfg_rec_flat``, eight
 records of ``AVP_REC_W`` bits, layout in ``avp_rec.vh``). At H the receiver
 presents the region's status (``AVP_RST_*`` fields) and the sequencer keeps it
@@ -500,15 +502,15 @@ the lane mask is applied after ``ln_done``.
 
 Each lane makes two judgements of the same word with the same functions. The
 settled one uses R, E, R + 2 and E + a from registers, and the kept loss
-window result. It drives ``ln_done`` and a copy of the first-word term,
-and through them the completion, the watchdog close and ``rx_t0``. The other
-one uses these values as selected in the cycle after T0 and drives ``ln_first``, tready, the frame
-state, the lateness count, the recorded distance, the hold flags and the
-header registers. The two differ only in the cycle after T0. In that cycle
-the interval rule holds ``interval_ok_q`` low, because INTERVAL is at least 2
-(the receiver refuses to elaborate otherwise), so no lane delivers and no
-region ends, and the settled judgement gives the region end exactly. A bound
-checker asserts both facts.
+window result. It drives ``ln_done`` and a copy of the first-word term, and
+through them the completion, the watchdog close and ``rx_t0``. The other one
+uses these values as selected in the cycle after T0 and drives ``ln_first``,
+tready, the frame state, the lateness count, the recorded distance, the hold
+flags and the header registers. The two differ only in the cycle after T0. In
+that cycle the interval rule holds ``interval_ok_q`` low, because INTERVAL is
+at least 2 (the receiver refuses to elaborate otherwise), so no lane delivers
+and no region ends, and the settled judgement gives the region end exactly. A
+bound checker asserts both facts.
 
 The settled E + a (``confirm_q``) is loaded every cycle from the R in force
 plus a + 1, so it lags by one cycle. It is wrong only in the cycle after a
@@ -521,11 +523,12 @@ each lane, or E. The options come from registers, so every lane forms the
 window start and E + a for each of them and selects them with its one-hot
 option vector, and the adders are not in series with the pick. The pick is
 registered at T0, and each lane selects R, E and R + 2 with its own kept copy
-of it, so the fan-out into six judgements does not load one register. The option vector and the AND-OR select are two functions, used
-by the shared select that loads the registers and by each lane's copy. The
-watchdog term reaches the lateness count and the loss of a frame in flight
-without the completion of the other lanes, because a lane that is enabled and
-not done keeps the region from completing.
+of it, so the fan-out into six judgements does not load one register. The
+option vector and the AND-OR select are two functions, used by the shared
+select that loads the registers and by each lane's copy. The watchdog term
+reaches the lateness count and the loss of a frame in flight without the
+completion of the other lanes, because a lane that is enabled and not done
+keeps the region from completing.
 
 Region number stages
 ~~~~~~~~~~~~~~~~~~~~
@@ -710,13 +713,15 @@ their own at the ASAP7 slow corner (RVT cells, 2,222 ps clock with 100 ps
 uncertainty) to settle the engine's pipeline depth before the rest of the
 design leaned on it. The engine has ten stages and the row adds a three-level
 carry-save tree, so a beat's row sums leave the array 14 cycles after it
-enters. The slack is the synthesis estimate before placement. No make target
-runs these syntheses. They use the unit synthesis script in ``tools/syn``
-with the constraints in ``syn/engine`` (Pair engine and row synthesis,
-section Setup). All three figures are from an older RTL of these units,
-before the engine product was split into 8 x 8 partial products and before
-the array's row sum loading and stage 1 clock gates, and they were not run
-again.
+enters.
+
+The figures below are from manual runs, which were not repeated. No make
+target runs these syntheses. They were run by hand with the unit synthesis
+script in ``tools/syn`` and the constraints in ``syn/engine`` (Pair engine
+and row synthesis, section Setup), on an older RTL of these units, before the
+engine product was split into 8 x 8 partial products and before the array's
+row sum loading and stage 1 clock gates. The slack is the synthesis estimate
+before placement.
 
 .. list-table::
    :header-rows: 1
@@ -911,7 +916,8 @@ and control bits stay on the free-running clock with their reset. A control
 bit that travels with gated data (the weight control chain, the fold pipes,
 the slot carry and flags of the accumulator) sits behind the same gate and
 still takes the asynchronous reset. A data register therefore keeps an old
-value in idle cycles, and no logic reads it while its valid bit is low. The banks and their enables:
+value in idle cycles, and no logic reads it while its valid bit is low. The
+banks and their enables:
 
 .. list-table::
    :header-rows: 1
