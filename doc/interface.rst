@@ -112,14 +112,14 @@ Reset
 The block has one clock domain and one reset. ``rst_n`` clears every control
 register, the input buffers, every region in flight, the output FIFOs, the
 counters and the configuration, which returns to the reset values of the
-register map (bypass mode). The CDF table RAMs are not cleared and their contents are undefined
-after reset. The release of ``rst_n`` is synchronized inside the block. The
-internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises,
-and the registers leave their reset state on the third. Before the cycle that
-follows the third rising edge no input lane asserts tready, no output lane
-asserts tvalid and no APB transfer completes (``apb_pready`` low). A request
-presented in the first cycle after reset ends is held by its master and
-completes normally.
+register map (bypass mode). The CDF table RAMs are not cleared and their
+contents are undefined after reset. The release of ``rst_n`` is synchronized
+inside the block. The internal reset ends on the second rising edge of ``clk``
+after ``rst_n`` rises, and the registers leave their reset state on the third.
+Before the cycle that follows the third rising edge no input lane asserts
+tready, no output lane asserts tvalid and no APB transfer completes
+(``apb_pready`` low). A request presented in the first cycle after reset ends
+is held by its master and completes normally.
 
 After reset each input lane discards its words up to and including its first
 tlast, because the block cannot tell whether the source was in mid-frame. An
@@ -230,12 +230,13 @@ Regions
 Each input lane has an input buffer of two words at the port. ``tready`` is
 driven from a register. It is high in a cycle when at most one word was left
 in the buffer at the end of the previous cycle, so a source can send one word
-per cycle, and it is low while the block is in reset (see Reset). The receiver takes the words of a lane
-from its buffer in order. A word accepted at the port in cycle c is taken in
-cycle c + 1, unless the receiver holds the lane (a lane waiting for its region
-to complete, a trailer waiting for the 36-cycle rule, or a held header, see
-Errors and recovery). The rules of this note that speak of a word being
-taken, discarded or held apply to words leaving the buffer.
+per cycle, and it is low while the block is in reset (see Reset). The receiver
+takes the words of a lane from its buffer in order. A word accepted at the
+port in cycle c is taken in cycle c + 1, unless the receiver holds the lane (a
+lane waiting for its region to complete, a trailer waiting for the 36-cycle
+rule, or a held header, see Errors and recovery). The rules of this note that
+speak of a word being taken, discarded or held apply to words leaving the
+buffer.
 
 A region opens with the first word that is taken and not discarded, or with a
 held header (see Errors and recovery), and it completes when every lane
@@ -255,14 +256,14 @@ in this note that counts from T0 or from the opening cycle is a port cycle.
 
 On every lane a trailer is taken, and a header held, only in a cycle that
 gives a T0 at least 36 cycles after the previous T0, whether or not it is the
-last delivery of its region. A region that takes longer than 36 cycles is simply later. A
-full region spread evenly over six lanes (24 candidates per lane) runs at one
-region every 36 cycles with ``tready`` high. A source that sends a region's
-last trailer before the 36 cycles have passed has that trailer accepted into
-the buffer and held there. Its latency counted from the acceptance is then
-180 cycles plus the cycles the trailer was held, because ``tready`` is a
-register and cannot look at ``tlast``. A source that keeps the interval sees
-exactly 180 cycles.
+last delivery of its region. A region that takes longer than 36 cycles is
+simply later. A full region spread evenly over six lanes (24 candidates per
+lane) runs at one region every 36 cycles with ``tready`` high. A source that
+sends a region's last trailer before the 36 cycles have passed has that
+trailer accepted into the buffer and held there. Its latency counted from the
+acceptance is then 180 cycles plus the cycles the trailer was held, because
+``tready`` is a register and cannot look at ``tlast``. A source that keeps the
+interval sees exactly 180 cycles.
 
 The receiver keeps candidates in arrival order, ordered by cycle and then by
 lane index, up to 96 charged and 48 neutral. The rest are dropped, counted and
@@ -815,7 +816,7 @@ A write acts by the register it reaches.
      - undefined
      - 8:0 weight of CDF code i, with a field value above 256 stored as 256
 
-The register header ``sw/avp_regs.h`` gives the same addresses and reset values.
+The register header gives the same addresses and reset values.
 
 A read of STATUS or LAST_OCC returns the value of its first access cycle A
 (see Transfer timing). The bits that follow the regions and commits change in
