@@ -21,11 +21,11 @@ localparam [12:0] AVP_REG_PU_IVAR0 = 13'h050;  // RW shadow, four in a row
 localparam [12:0] AVP_REG_THRESH0 = 13'h060;  // RW shadow, four in a row
 localparam [12:0] AVP_REG_EST_SHIFT = 13'h070;  // RW shadow
 localparam [12:0] AVP_REG_BP_LIMIT = 13'h074;  // RW shadow
-localparam [12:0] AVP_REG_STATUS = 13'h080;  // RO, sticky bits W1C
+localparam [12:0] AVP_REG_STATUS = 13'h080;  // R, W1C
 localparam [12:0] AVP_REG_LAST_OCC = 13'h084;  // RO
 localparam [12:0] AVP_REG_PU_RMEAN0 = 13'h090;  // RO running mean, four in a row
 localparam [12:0] AVP_REG_PU_RIVAR0 = 13'h0A0;  // RO running inverse variance, four in a row
-localparam [12:0] AVP_REG_CNT0 = 13'h100;  // RO counters, a write clears
+localparam [12:0] AVP_REG_CNT0 = 13'h100;  // R, write clears, thirty in a row
 localparam [12:0] AVP_REG_CDF0 = 13'h1000;  // RW shadow CDF table, 1024 words
 
 // CTRL fields
