@@ -75,7 +75,7 @@ on synthesis, proofs and mutants beside their scripts.
 
 - Avens-PUPPI interface: ports, frames, flow control, errors and registers
 - Avens-PUPPI microarchitecture: units, schedule, numeric formats and buffers
-- Design review: the findings and the tests that cover them
+- Design review: the findings and the tests that check them
 - Verification plan: test plan, coverage and cover points
 - Synthesis and layout (in `syn/`), Formal proofs (in `dv/formal/`) and
   Mutants (in `dv/mutants/`)
