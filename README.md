@@ -165,10 +165,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   on the new receiver. Only the synthesis step of
   ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
   puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
-  -43.5 ps, against -25.8 ps for the receiver before the recovery windows. The +24.9 ps given above for the same path is the
-  timing with an ideal clock of the receiver before the recovery windows
-  (Synthesis and layout, section Registered ports and unit margin), so the
-  two figures of the earlier receiver are two measures of one path. Two
+  -43.5 ps, against -25.8 ps for the receiver before the recovery windows.
+  The +24.9 ps given above for the same path is the timing with an ideal
+  clock of the receiver before the recovery windows (Synthesis and layout,
+  section Registered ports and unit margin), so the two figures of the
+  earlier receiver are two measures of one path. Two
   manual runs of the same synthesis with 80 ps input delays, as from the
   input buffer registers, met the clock on every path and were not repeated.
 - Apart from that receiver run, no unit synthesis has been run on the RTL
