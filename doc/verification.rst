@@ -149,7 +149,12 @@ Test plan
        (``ResetDuringTransfer``); a
        reset with a commit pending over an open region, then a STATUS read set
        up in the first cycle after reset, the shadow registers read back and a
-       region run with the reset configuration (``ResetWithCommitPending``).
+       region run with the reset configuration (``ResetWithCommitPending``);
+       a table read with its first access cycle in the cycle S of a bank swap,
+       after a region that the watchdog closes with a commit pending, which
+       must return the entry of the bank that was active before the swap,
+       written with other weights than the new active bank, and complete by
+       S + 129 (``TableReadAcrossSwap``).
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
@@ -177,7 +182,14 @@ Test plan
        once with R invalid and that lane delivering last, and once with R
        valid and that lane delivering first a number two ahead of E. The
        trailers of that region and of the two after it are checked against the
-       note (``RegionNumberAtMaskCommit``).
+       note (``RegionNumberAtMaskCommit``). A watchdog close with one lane
+       holding a header one ahead and another lane silent, after which a
+       header at d = -BEHIND_MAX - 1 must be taken on the holding lane and
+       discarded on the silent one, so the close raised m on the silent lane
+       alone (``HeldHeaderKeepsLateness``). Four regions with a CRC error,
+       each with PV charged and a capped neighbor list in the charged plus
+       neutral mode, and reads of counters 6 and 7 with their data taken in
+       T0 + 48 and T0 + 49 (``PileupCountersOnBadRegions``).
    * - Recovery windows
      - Each case runs with streaming sources (``Streaming...``) and with
        region-held sources (``RegionHeld...``), which send every lane's frame

@@ -17,6 +17,12 @@ APB_LIMIT = 400
 
 # The shadow bank is free again from S + 125 at the latest after a swap at the end of S
 BANK_FREE = 125
+# A table read reads the bank one access cycle after it is free and completes three cycles later
+TABLE_READ_WAITS = 4
+BEHIND_MAX = 8
+# Counters 6 and 7 count in T0 + 47, and a read sees the events up to two cycles before its data is taken
+CLASSIFY_COUNT = 47
+COUNTER_LAG = 2
 
 
 def charged(pt, eta=0, phi=0, z0=0):
@@ -630,3 +636,206 @@ class RegionNumberAtMaskCommit(InterfaceTest):
             if seen != expected:
                 board.error(f"m{lane} trailers (number, bad flags) {seen}, expected {expected}")
         await self.registers.counters([C.CNT_BAD, C.CNT_CRC0, C.CNT_REGNUM0, C.CNT_DISCARD])
+
+
+# TABLE READ ACROSS A SWAP
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class TableReadAcrossSwap(InterfaceTest):
+    """A table read with its first access cycle in the swap cycle S waits for the new shadow bank and reads it."""
+
+    seed = 607
+    watchdog = 60
+    missing_lane = 5
+
+    async def load_table(self, table):
+        for index, value in enumerate(table):
+            self.bench.apb.write_nowait(C.CDF0 + 4 * index, value)
+        await self.bench.apb.wait()
+
+    async def body(self):
+        board = self.scoreboard
+        config = board.model.config
+        receiver = board.model.receiver
+        self.bench.source_steady()
+
+        # bank 1 in force with the standard table, bank 0 loaded with halved weights
+        active_table = standard_cdf_table()
+        shadow_table = [value // 2 for value in active_table]
+        await self.registers.write(C.WATCHDOG, self.watchdog)
+        await self.registers.load_default_mode(table=active_table)
+        await self.load_table(shadow_table)
+        index = self.rng.choice([i for i in range(C.CDF_ENTRIES) if active_table[i] != shadow_table[i]])
+
+        # two full regions, then one that the watchdog closes because lane 5 sends nothing
+        done = len(board.results)
+        for step in range(3):
+            words = self.generator.region("full")["words"]
+            number = self.number()
+            for lane in range(F.LANES):
+                if step < 2 or lane != self.missing_lane:
+                    self.queue(lane, frame(number, words[lane::F.LANES], upper=self.rng.getrandbits(56)))
+        await wait_until(self, lambda: len(board.results) == done + 2 and receiver.open, "the third region open")
+        opened, previous_t0 = receiver.open_cycle, receiver.last_t0
+        await self.registers.write(C.COMMIT, 1)
+        if not receiver.open or not (config.requested or config.pending):
+            board.error("the COMMIT write did not stay pending over the third region")
+
+        # The close is known from the opening cycle, early enough to set up the read in S - 1.
+        t0 = max(opened + self.watchdog - 1, previous_t0 + F.INTERVAL)
+        swap = t0 + 1
+        done_cycle, value, error = await self.apb_by_hand(swap - 1, C.CDF0 + 4 * index)
+        first = self.first_access_after(swap - 2)
+        closed = board.results[-1]
+        if len(board.results) != done + 3 or closed.t0 != t0 or F.FLG_TIMEOUT not in closed.flags:
+            board.error(f"the third region closed in {closed.t0}, expected a watchdog close in {t0}")
+        if config.status_bank is not None or config.active_bank != 0:
+            board.error(f"bank {config.active_bank} active after the commit, expected bank 0")
+        if first != swap:
+            board.error(f"table read had its first access cycle in {first}, meant for S = {swap}")
+
+        # the entry of the bank that was active before the swap, within the bound of a free bank
+        bound = max(first, swap + BANK_FREE) + TABLE_READ_WAITS
+        self.logger.info(f"swap at the end of {swap}: table read of entry {index} with first access S + "
+                         f"{first - swap} completed in S + {done_cycle - swap} with {value}, bound S + "
+                         f"{bound - swap}, entries {active_table[index]} (old active) and {shadow_table[index]}")
+        if error or value != active_table[index]:
+            board.error(f"table read of entry {index} across the swap returned {value} (pslverr {error}), expected "
+                        f"{active_table[index]} from the bank active before the swap, not {shadow_table[index]}")
+        if not first + TABLE_READ_WAITS <= done_cycle <= bound:
+            board.error(f"table read with first access S + {first - swap} completed in S + {done_cycle - swap}, "
+                        f"expected S + {first - swap + TABLE_READ_WAITS} to S + {bound - swap}")
+        await self.registers.read_checked(C.STATUS)
+        await self.drain()
+
+
+# LATENESS AT A CLOSE WITH A HELD HEADER
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class HeldHeaderKeepsLateness(InterfaceTest):
+    """A watchdog close raises m on a lane that sent nothing and not on a lane that holds a header."""
+
+    seed = 608
+    watchdog = 60
+    holder = 1
+    absent = 4
+
+    def region_frame(self, number):
+        return frame(number % 256, [charged(self.rng.randint(5, 400))], upper=self.rng.getrandbits(56))
+
+    async def body(self):
+        board = self.scoreboard
+        holder, absent = self.holder, self.absent
+        others = [lane for lane in range(F.LANES) if lane not in (holder, absent)]
+        await self.commit(WATCHDOG=self.watchdog)
+        start = len(board.results)
+        for sink in self.bench.sinks:
+            sink.clear()
+        baseline = await self.registers.read_checked(C.CNT0 + 4 * C.CNT_DISCARD)
+
+        # regions 0 to 3 on every lane
+        for lane in range(F.LANES):
+            for number in range(4):
+                self.queue(lane, self.region_frame(number))
+        await self.wait_regions(start + 4)
+
+        # E = 4: lane 1 holds 5 once, lane 4 sends nothing, the others take 6
+        self.queue(holder, self.region_frame(5))
+        for lane in others:
+            self.queue(lane, self.region_frame(6))
+        await self.wait_regions(start + 5)
+        closed = board.results[-1].closed
+        if not closed.timeout or closed.headers.get(holder) != 5 or absent in closed.headers:
+            board.error(f"region {closed.number} closed with timeout {closed.timeout} and headers {closed.headers}, "
+                        f"expected a watchdog close with lane {holder} holding 5 and nothing from lane {absent}")
+
+        # E = 7 after the close: d = -9 is taken on the holder and behind on the absent lane
+        late = (7 - BEHIND_MAX - 1) % 256
+        for number in (4, late, 7, 8, 9):
+            self.queue(absent, self.region_frame(number))
+        for number in (late, 7, 8, 9):
+            self.queue(holder, self.region_frame(number))
+        for lane in others:
+            for number in (7, 8, 9):
+                self.queue(lane, self.region_frame(number))
+        await self.drain()
+
+        bad = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
+        expected = [(0, set()), (1, set()), (2, set()), (3, set()), (6, {F.FLG_REGNUM, F.FLG_TIMEOUT}),
+                    (7, {F.FLG_REGNUM}), (8, set()), (9, set())]
+        seen = [(result.number, result.flags & bad) for result in board.results[start:]]
+        self.logger.info(f"regions (number, bad flags) {seen}")
+        if seen != expected:
+            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
+        for index, sink in enumerate(self.bench.sinks):
+            trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
+            seen = [(word & 0xFF, {flag for flag in bad if word >> flag & 1}) for word in trailers]
+            self.logger.info(f"m{index} trailers (number, flags) {seen}")
+            if seen != expected:
+                board.error(f"m{index} trailers (number, bad flags) {seen}, expected {expected}")
+
+        # held 5 and then 7 on lane 1, the late 4 and d = -9 on lane 4
+        counts = ((C.CNT_DISCARD, baseline + 4), (C.CNT_REGNUM0 + holder, 2), (C.CNT_REGNUM0 + absent, 0),
+                  (C.CNT_WATCHDOG, 1), (C.CNT_BAD, 2))
+        for index, count in counts:
+            value = await self.registers.read_checked(C.CNT0 + 4 * index, f"counter {index}")
+            if value != count:
+                board.error(f"counter {index} reads {value}, expected {count}")
+
+
+# COUNTERS 6 AND 7 ON BAD REGIONS
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class PileupCountersOnBadRegions(InterfaceTest):
+    """Counters 6 and 7 count regions with a CRC error, read one cycle before and in the first cycle that shows them."""
+
+    seed = 609
+
+    def region_words(self):
+        rng = self.rng
+
+        def candidate(z0, identity):
+            return F.pack(rng.randint(8, 200), rng.randint(-300, 300), rng.randint(-700, 700), z0, identity)
+
+        # 50 PV charged and 48 neutrals exceed the 96 neighbor entries
+        words = [candidate(rng.randint(-6, 6), F.ID_CHHAD) for _ in range(50)]
+        words += [candidate(200, F.ID_CHHAD) for _ in range(10)]
+        words += [candidate(0, F.ID_PHOTON) for _ in range(48)]
+        rng.shuffle(words)
+        return words
+
+    async def body(self):
+        board = self.scoreboard
+        await self.registers.load_default_mode(amode=True)
+        for index in (C.CNT_PV, C.CNT_CAPPED):
+            await self.registers.write(C.CNT0 + 4 * index, 0)
+        start = len(board.results)
+
+        for step, (index, offset) in enumerate([(C.CNT_PV, 1), (C.CNT_PV, 2), (C.CNT_CAPPED, 1),
+                                                (C.CNT_CAPPED, 2)]):
+            done = len(board.results)
+            words = self.region_words()
+            number = self.number()
+            corrupt = step % F.LANES
+            for lane in range(F.LANES):
+                self.queue(lane, frame(number, words[lane::F.LANES], upper=self.rng.getrandbits(56),
+                                       corrupt=lane == corrupt))
+            await self.wait_regions(done + 1)
+            result = board.results[-1]
+            if not result.bad or F.FLG_CRC not in result.flags or not result.pv or not result.capped:
+                board.error(f"region {result.number}: flags {sorted(result.flags)}, {len(result.pv)} PV charged, "
+                            f"capped {result.capped}, expected a CRC error with PV charged and a capped list")
+
+            # read data taken in T0 + 48, which must not show the region, or in T0 + 49, which must
+            taken = result.t0 + CLASSIFY_COUNT + offset
+            _, value, _ = await self.apb_by_hand(taken - 1, C.CNT0 + 4 * index)
+            model = self.model_read(C.CNT0 + 4 * index)
+            counted = [item for item in board.results[start:] if item.t0 + CLASSIFY_COUNT <= taken - COUNTER_LAG]
+            expected = sum(len(item.pv) if index == C.CNT_PV else int(item.capped) for item in counted)
+            self.logger.info(f"counter {index} read at T0 + {CLASSIFY_COUNT + offset} of region {result.number}: "
+                             f"{value}, model {model}, expected {expected}")
+            if self.first_access_after(taken - 2) != taken:
+                board.error(f"counter {index} read had its first access in {self.first_access_after(taken - 2)}, "
+                            f"meant for {taken}")
+            if value != model or value != expected:
+                board.error(f"counter {index} read at T0 + {CLASSIFY_COUNT + offset} of bad region {result.number} "
+                            f"reads {value}, model {model}, expected {expected}")
+        await self.drain()
+        await self.registers.counters([C.CNT_PV, C.CNT_CAPPED, C.CNT_BAD, C.CNT_REGIONS])
