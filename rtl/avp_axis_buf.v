@@ -13,7 +13,9 @@ module avp_axis_buf (
   out_ready
 );
 
-  parameter integer WIDTH = 64;
+  `include "avp_params.vh"
+
+  parameter integer WIDTH = AVP_WORD_W;
 
   input wire clk;
   input wire rst_n;

@@ -44,7 +44,7 @@ module avp_lane_rx (
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer REGNUM_W = AVP_REGNUM_W;
   parameter integer CRC_W = AVP_CRC_W;
-  parameter integer LATE_W = 7;
+  parameter integer LATE_W = AVP_LATE_W;
   parameter integer BEHIND_MAX = AVP_BEHIND_MAX;
   parameter integer LOSS_MAX = AVP_LOSS_MAX;
   parameter integer OPTIONS = AVP_LANES + 1;  // values R can take in the cycle after T0
@@ -109,14 +109,16 @@ module avp_lane_rx (
   endgenerate
 
   // STATE ENCODING
-  localparam [2:0] ST_DISABLED = 3'd0;  // outside the lane mask
-  localparam [2:0] ST_DISCARD = 3'd1;  // drop words through the next tlast
-  localparam [2:0] ST_IDLE = 3'd2;  // waiting for a header
-  localparam [2:0] ST_BODY = 3'd3;  // candidates or trailer
-  localparam [2:0] ST_DONE = 3'd4;  // trailer delivered, held to T0
-  localparam [2:0] ST_HOLD = 3'd5;  // header held for the next region, held to T0
+  localparam integer STATE_W = 3;
 
-  reg  [         2:0] state_q;
+  localparam [STATE_W-1:0] ST_DISABLED = 3'd0;  // outside the lane mask
+  localparam [STATE_W-1:0] ST_DISCARD = 3'd1;  // drop words through the next tlast
+  localparam [STATE_W-1:0] ST_IDLE = 3'd2;  // waiting for a header
+  localparam [STATE_W-1:0] ST_BODY = 3'd3;  // candidates or trailer
+  localparam [STATE_W-1:0] ST_DONE = 3'd4;  // trailer delivered, held to T0
+  localparam [STATE_W-1:0] ST_HOLD = 3'd5;  // header held for the next region, held to T0
+
+  reg  [ STATE_W-1:0] state_q;
   reg                 running_q;
   reg                 pass_q;  // takes every word, outside the mask or discarding
   reg                 idle_q;
@@ -136,7 +138,7 @@ module avp_lane_rx (
   reg                 confirmed_loss_q;  // the header held by confirmation lies in the loss window
 
   // Effective state, because a mask change takes effect in its first cycle
-  wire [         2:0] state;
+  wire [ STATE_W-1:0] state;
 
   assign state = !ln_enable ? ST_DISABLED : (state_q == ST_DISABLED) ? ST_DISCARD : state_q;
 
@@ -203,6 +205,7 @@ module avp_lane_rx (
   wire                   settled_behind;
   wire                   settled_ahead;
   integer                option;
+  integer                loss_option;
 
   assign number        = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
   assign settled_start = {1'b0, ln_settled_num} - {1'b0, behind_q};
@@ -226,8 +229,8 @@ module avp_lane_rx (
   // compares are then off every path from the header word to the region
   // control.
   always @(*) begin
-    for (option = 0; option < OPTIONS; option = option + 1) begin
-      option_loss[option] = loss_test(number_q - ln_option_num[option*REGNUM_W+:REGNUM_W]);
+    for (loss_option = 0; loss_option < OPTIONS; loss_option = loss_option + 1) begin
+      option_loss[loss_option] = loss_test(number_q - ln_option_num[loss_option*REGNUM_W+:REGNUM_W]);
     end
   end
 
@@ -328,12 +331,16 @@ module avp_lane_rx (
   assign ln_frame_held = held_q;
 
   // STATE UPDATE
-  reg [2:0] state_next;
+  reg [STATE_W-1:0] state_next;
 
   always @(*) begin
     state_next = state;
     case (state)
-      ST_DISCARD: if (discard_last) state_next = ST_IDLE;
+      ST_DISCARD: begin
+        if (discard_last) begin
+          state_next = ST_IDLE;
+        end
+      end
       ST_IDLE: begin
         if (deliver) begin
           state_next = ST_DONE;
@@ -345,8 +352,12 @@ module avp_lane_rx (
           state_next = ST_DISCARD;
         end
       end
-      ST_BODY:    if (trailer) state_next = ST_DONE;
-      default:    state_next = state;
+      ST_BODY: begin
+        if (trailer) begin
+          state_next = ST_DONE;
+        end
+      end
+      default: state_next = state;
     endcase
 
     // A delivered or holding lane is released at T0. A lane inside a frame

@@ -37,6 +37,7 @@ module avp_link_rx (
   `include "avp_word.vh"
   `include "avp_frame.vh"
   `include "avp_rec.vh"
+  `include "avp_regs.vh"
 
   parameter integer LANES = AVP_LANES;
   parameter integer WORD_W = AVP_WORD_W;
@@ -49,7 +50,7 @@ module avp_link_rx (
   parameter integer INTERVAL = AVP_INTERVAL;
   parameter integer BINS = AVP_BINS;
   parameter integer BIN_W = AVP_BIN_W;
-  parameter integer WD_W = 16;  // WATCHDOG register field
+  parameter integer WD_W = AVP_LIMIT_W;  // WATCHDOG register field
   parameter integer BEHIND_MAX = AVP_BEHIND_MAX;
   parameter integer LOSS_MAX = AVP_LOSS_MAX;
   parameter integer STAT_W = AVP_RST_W;
@@ -343,19 +344,21 @@ module avp_link_rx (
   reg     [      LANES-1:0] tied;
   reg     [      LANES-1:0] top;
   reg     [      LANES-1:0] pick;
-  integer                   p;
-  integer                   q;
+  integer                   voter;
+  integer                   rival;
+  integer                   contender;
+  integer                   leader;
 
   always @(*) begin
-    for (p = 0; p < LANES; p = p + 1) begin
-      votes[p*LANES+:LANES] = thermometer(clean & same[p*LANES+:LANES]);
+    for (voter = 0; voter < LANES; voter = voter + 1) begin
+      votes[voter*LANES+:LANES] = thermometer(clean & same[voter*LANES+:LANES]);
     end
 
-    for (p = 0; p < LANES; p = p + 1) begin
-      tied[p] = clean[p];
-      for (q = 0; q < LANES; q = q + 1) begin
-        if (clean[q] && |(votes[q*LANES+:LANES] & ~votes[p*LANES+:LANES])) begin
-          tied[p] = 1'b0;
+    for (voter = 0; voter < LANES; voter = voter + 1) begin
+      tied[voter] = clean[voter];
+      for (rival = 0; rival < LANES; rival = rival + 1) begin
+        if (clean[rival] && |(votes[rival*LANES+:LANES] & ~votes[voter*LANES+:LANES])) begin
+          tied[voter] = 1'b0;
         end
       end
     end
@@ -375,11 +378,11 @@ module avp_link_rx (
   reg [LANES-1:0] voted_q;
 
   always @(*) begin
-    for (p = 0; p < LANES; p = p + 1) begin
-      top[p] = tied[p];
-      for (q = 0; q < LANES; q = q + 1) begin
-        if (tied[q] && ahead[p*LANES+q]) begin
-          top[p] = 1'b0;
+    for (contender = 0; contender < LANES; contender = contender + 1) begin
+      top[contender] = tied[contender];
+      for (leader = 0; leader < LANES; leader = leader + 1) begin
+        if (tied[leader] && ahead[contender*LANES+leader]) begin
+          top[contender] = 1'b0;
         end
       end
     end
@@ -519,7 +522,8 @@ module avp_link_rx (
   genvar copy;
   generate
     for (copy = 0; copy < LANES; copy = copy + 1) begin : g_pick
-      (* keep *)reg  [  LANES-1:0] pick_copy_q;
+      (* keep *)
+      reg  [  LANES-1:0] pick_copy_q;
       wire [OPTIONS-1:0] options;
       wire [ ITEM_W-1:0] item;
 

@@ -21,6 +21,7 @@ include/avp_word.vh ../../rtl/include/avp_word.vh
 include/avp_frame.vh ../../rtl/include/avp_frame.vh
 include/avp_sched.vh ../../rtl/include/avp_sched.vh
 include/avp_rec.vh ../../rtl/include/avp_rec.vh
+include/avp_regs.vh ../../rtl/include/avp_regs.vh
 avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_crc32_64.v ../../rtl/avp_crc32_64.v
 avp_lane_rx.v ../../rtl/avp_lane_rx.v

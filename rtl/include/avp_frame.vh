@@ -6,6 +6,7 @@ localparam integer AVP_HDR_REGNUM_LSB = 0;
 // Recovery windows
 localparam integer AVP_BEHIND_MAX = 8;  // frames a lane may repeat or replay
 localparam integer AVP_LOSS_MAX = 8;  // consecutive frames a lane may lose and realign
+localparam integer AVP_LATE_W = 7;  // lateness count of a lane
 
 // Input trailer
 localparam integer AVP_TRL_CRC_LSB = 0;
