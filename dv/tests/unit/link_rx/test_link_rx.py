@@ -1437,7 +1437,7 @@ async def test_record_mask_change(dut):
     assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, False), (14, False)]
 
 
-async def late_lane(bench, closes, catch_up):
+async def hand_late_lane(bench, closes, catch_up):
     """Close regions by the watchdog while lane 1 sends nothing, then send lane 1 a frame 128 behind E."""
     await bench.reset(3)
     await bench.sync()
@@ -1459,7 +1459,7 @@ async def test_lateness_limit(dut):
     await bench.start()
 
     # After 119 closes d = -128 is outside the window, so the frame is taken
-    expected = await late_lane(bench, 119, catch_up=False)
+    expected = await hand_late_lane(bench, 119, catch_up=False)
     statuses = bench.region_results()
     assert all(status.timeout for status in statuses[:119])
     assert [(s.regnum, s.bad, s.timeout) for s in statuses[119:]] == [
@@ -1469,7 +1469,7 @@ async def test_lateness_limit(dut):
     assert bench.dut_events["discard"][1] == 0
 
     # After 125 closes the count has stopped at 120 and the frame is behind
-    expected = await late_lane(bench, 125, catch_up=True)
+    expected = await hand_late_lane(bench, 125, catch_up=True)
     bench.finish()
     statuses = bench.region_results()
     assert all(status.timeout for status in statuses[:125])
