@@ -18,10 +18,18 @@ SYNTH_SEED ?= 0
 synth:
 	SYNTH_SEED=$(SYNTH_SEED) SYNTH_NO_PORT_PATHS=1 bash tools/synth.sh $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth
 
+# Full paths to the worst register endpoints of a finished make synth, from
+# its netlist read back with the same libraries and constraints
+SYNTH_PATH_COUNT ?= 6
+
+.PHONY: synth-paths
+synth-paths:
+	bash tools/synth_paths.sh $(TOP) $(SDC) $(BUILD)/synth $(SYNTH_PATH_COUNT)
+
 # The full-size netlist for the gate-level targets
 SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
 
-$(SYNTH_NETLIST): $(FILELIST) $(SDC) $(wildcard rtl/*.v rtl/include/*.vh) tools/synth.sh tools/synth.tcl
+$(SYNTH_NETLIST): $(FILELIST) $(SDC) $(wildcard rtl/*.v rtl/include/*.vh) tools/synth.sh tools/synth_libs.sh tools/synth.tcl
 	$(MAKE) synth
 
 # PLACE AND ROUTE, THEN EQUIVALENCE OF EACH ROUTED UNIT
