@@ -7,7 +7,7 @@ FILELIST  = rtl/$(TOP).f
 CLOCK_GATE = avp_clock_gate
 SDC       = syn/avp.sdc
 
-# SIMULATORS, RANDOM_SIMULATORS, SYNTH_NETLIST, elab, synth and pnr come from the tool include
+# SIMULATORS, RANDOM_SIMULATORS, SYNTH_NETLIST, elab, synth, synth-paths and pnr come from the tool include
 include tools/tools.mk
 
 .PHONY: ci lint test coverage coverage-report formal clean

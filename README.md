@@ -100,7 +100,8 @@ table whose test passes on the unchanged tree). `.ci/run` installs the Debian
 and Python packages, pinned there, and runs it. SciPy 1.18.1 is not served
 for Python 3.11, so 1.17.1 is used.
 
-`make synth`, `make pnr`, `make gate` (the synthesized netlist against the
+`make synth`, `make synth-paths` (the depth of the worst register paths of
+that netlist), `make pnr`, `make gate` (the synthesized netlist against the
 model, and reset from unknown state) and `make power` (gate-level dynamic
 power at quarter and full occupancy) run outside `make ci`. Which tool runs
 each step is given in the Tools note in `tools/`.
@@ -120,12 +121,12 @@ requirements' figures.
 | Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`) |
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the final RTL, after the same full-occupancy warm-up; 78,709 and 70,390 nets unknown for part of the window (Synthesis and layout, section Power) | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the final RTL | `make gate` |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
-| Paths from an input port to an output port | none | none | `make synth` |
-| Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the final RTL, five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the older RTL before the receiver recovery windows, after the same full-occupancy warm-up; 78,709 and 70,390 nets unknown for part of the window (Synthesis and layout, section Power) | `make power` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the netlist of the seed 0 run of the older RTL before the receiver recovery windows | `make gate` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1, on the RTL with the receiver recovery windows: worst register endpoint +31.1 ps and +25.4 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps (+60.5 ps and +43.2 ps on the older RTL before the windows) | `make synth`, `make synth SYNTH_SEED=1` |
+| Paths from an input port to an output port | none | none, in both runs of the RTL with the receiver recovery windows | `make synth`, `make synth SYNTH_SEED=1` |
+| Unit setup slack alone, ideal clock | at least +150 ps | on the older RTL before the receiver recovery windows, at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+153.4 ps and +121.9 ps in the full design on the current RTL, seeds 0 and 1, from `make synth`); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the older RTL before the receiver recovery windows, five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911), 97.7% of branches (1,248 of 1,278), from lcov, on the final RTL | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
@@ -146,18 +147,27 @@ parameters.
 Each line is an open item with its reason. None of them fails `make ci`.
 
 - Alone, some units stay below the +150 ps target. The receiver's region
-  number pick is at -67.2 ps from its unit inputs at the 889 ps port budget
-  (the lane mask and a trailer word), which in the full design are registers
-  (+121.5 ps and +146.6 ps there). Input-to-output paths carry both port
-  budgets: the receiver's ``rx_t0`` (+24.9 ps), the monitor's counter read
-  (+103.8 ps) and the combinational ``avp_power`` (+14.8 ps). Gates whose
-  enable comes through logic from a unit input borrow time and report 0.0 ps.
-- The full design meets 450 MHz with +43.2 ps at the worst register endpoint
-  (seed 1), which is below the run-to-run spread of about 100 ps seen before.
-- The receiver timing figures in this README were measured before the
-  recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold) were added,
-  and ``make pnr`` and the full synthesis have not been run on the new
-  receiver. A synthesis estimate of the receiver alone, seed 0, put its
+  number pick was at -67.2 ps from its unit inputs at the 889 ps port budget
+  (the lane mask and a trailer word) on the older RTL before the receiver
+  recovery windows. In the full design both inputs are registers, and the
+  pick has +153.4 ps and +121.9 ps there on the current RTL. Input-to-output
+  paths carry both port budgets: the receiver's ``rx_t0`` (+24.9 ps), the
+  monitor's counter read (+103.8 ps) and the combinational ``avp_power``
+  (+14.8 ps). Gates whose enable comes through logic from a unit input
+  borrow time and report 0.0 ps.
+- The full design meets 450 MHz with +25.4 ps at the worst register endpoint
+  (seed 1, a receiver lane state behind the option select of the cycle after
+  T0), which is below the run-to-run spread of about 100 ps seen before. The
+  same netlist timed again as written puts the commit path of the
+  configuration unit at -9.9 ps, where the synthesis report gives +38.3 ps.
+  A mend that registers the option vector of each lane at T0 is proposed in
+  Synthesis and layout (section Receiver recovery windows) and has not been
+  made.
+- The unit synthesis, layout, gate-level and power figures in this README
+  were measured before the recovery windows (BEHIND_MAX, LOSS_MAX and the
+  confirmed hold) were added to the receiver, because ``make pnr``, ``make
+  gate`` and ``make power`` have not been run on the new receiver. The full
+  synthesis has, with the figures above. A synthesis estimate of the receiver alone, seed 0, put its
   input-to-``rx_t0`` path at both 889 ps port budgets about 17 ps later than
   before the change (-43.5 ps against -25.8 ps). With 80 ps input delays, as
   from the input buffer registers, every path met the clock in both runs.
