@@ -104,7 +104,8 @@ unchanged tree is reported as not run and fails the target). `.ci/run` installs 
 and Python packages, pinned there, and runs it. SciPy 1.18.1 is not served
 for Python 3.11, so 1.17.1 is used.
 
-`make synth`, `make pnr`, `make gate` (the synthesized netlist against the
+`make synth`, `make synth-paths` (the depth of the worst register paths of
+that netlist), `make pnr`, `make gate` (the synthesized netlist against the
 model, and reset from unknown state) and `make power` (gate-level dynamic
 power at quarter and full occupancy) run outside `make ci`. Which tool runs
 each step is given in the Tools note in `tools/`.
@@ -127,9 +128,9 @@ Target column.
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split) | `make gate` |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1: worst register endpoint +60.5 ps and +43.2 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps | `make synth`, `make synth SYNTH_SEED=1` |
-| Paths from an input port to an output port | none | none in the seed 0 and seed 1 runs on the RTL of commit 7218e66 | `make synth` |
-| Unit setup slack alone, ideal clock | at least +150 ps | at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+121.5 ps in the full design); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1, on the RTL with the receiver recovery windows: worst register endpoint +31.1 ps and +25.4 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps (+60.5 ps and +43.2 ps on the older RTL before the windows) | `make synth`, `make synth SYNTH_SEED=1` |
+| Paths from an input port to an output port | none | none, in both runs of the RTL with the receiver recovery windows | `make synth`, `make synth SYNTH_SEED=1` |
+| Unit setup slack alone, ideal clock | at least +150 ps | on the older RTL before the receiver recovery windows, at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+153.4 ps and +121.9 ps in the full design on the current RTL, seeds 0 and 1, from `make synth`); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the RTL of commit 7218e66, until a CI run of the present RTL replaces it | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
@@ -151,18 +152,27 @@ through their parameters.
 Each line is an open item with its reason. None of them fails `make ci`.
 
 - Alone, some units stay below the +150 ps target. The receiver's region
-  number pick is at -67.2 ps from its unit inputs at the 889 ps port budget
-  (the lane mask and a trailer word), which in the full design are registers
-  (+121.5 ps and +146.6 ps there). Input-to-output paths carry both port
-  budgets: the receiver's ``rx_t0`` (+24.9 ps), the monitor's counter read
-  (+103.8 ps) and the combinational ``avp_power`` (+14.8 ps). Gates whose
-  enable comes through logic from a unit input borrow time and report 0.0 ps.
-- The full design meets 450 MHz with +43.2 ps at the worst register endpoint
-  (seed 1), which is below the run-to-run spread of about 100 ps seen before.
-- The receiver timing figures in this README were measured before the
-  recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold) were added,
-  and neither the layout of ``make pnr`` nor the full synthesis has been run
-  on the new receiver. Only the synthesis step of
+  number pick was at -67.2 ps from its unit inputs at the 889 ps port budget
+  (the lane mask and a trailer word) on the older RTL before the receiver
+  recovery windows. In the full design both inputs are registers, and the
+  pick has +153.4 ps and +121.9 ps there on the current RTL. Input-to-output
+  paths carry both port budgets: the receiver's ``rx_t0`` (+24.9 ps), the
+  monitor's counter read (+103.8 ps) and the combinational ``avp_power``
+  (+14.8 ps). Gates whose enable comes through logic from a unit input
+  borrow time and report 0.0 ps.
+- The full design meets 450 MHz with +25.4 ps at the worst register endpoint
+  (seed 1, a receiver lane state behind the option select of the cycle after
+  T0), which is below the run-to-run spread of about 100 ps seen before. The
+  same netlist timed again as written puts the commit path of the
+  configuration unit at -9.9 ps, where the synthesis report gives +38.3 ps.
+  A mend that registers the option vector of each lane at T0 is proposed in
+  Synthesis and layout (section Receiver recovery windows) and has not been
+  made.
+- The unit timing, layout, gate-level and power figures in this README were
+  measured before the recovery windows (BEHIND_MAX, LOSS_MAX and the
+  confirmed hold) were added, because ``make pnr``, ``make gate`` and
+  ``make power`` have not been run on the new receiver. The full synthesis
+  has, with the figures above. Of the unit runs only the synthesis step of
   ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
   puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
   -43.5 ps, against -25.8 ps for the receiver before the recovery windows.
