@@ -865,8 +865,9 @@ cycle.
      - Nothing is written
    * - Table read
      - 4 + n
-     - The shadow bank is read in the access cycle after the first one in
-       which the bank is free, and the transfer completes three cycles later
+     - The bank that is the shadow bank in the first access cycle in which
+       it is free is read in the next cycle, and the transfer completes three
+       cycles later
    * - Table write
      - 1 + n
      - The shadow bank is written in the effect cycle
@@ -1077,11 +1078,14 @@ Requests that meet
        meet the swap.
    * - Table write and a region reading the same bank
      - The write waits with ``apb_pready`` low until the bank is free.
-   * - Table read waiting on a busy bank and a bank swap
-     - The read returns the entry of the bank that is the shadow bank in the
-       cycle in which the bank is read (see Transfer timing). After a swap
-       that is the bank that was active before it, and the read waits until
-       the regions in flight have released that bank.
+   * - Table read and a bank swap
+     - A table read takes the bank that is the shadow bank in the first of
+       its access cycles in which that bank is free, and returns that bank's
+       entry, also when the banks swap before the entry is read. A read whose
+       first access cycle is the swap cycle S therefore returns the entry of
+       the bank that becomes active. A read with its first access cycle after
+       S takes the new shadow bank, the one active before the swap, and waits
+       until the regions in flight have released it.
    * - Reset and an APB transfer
      - The transfer does not complete while the block is in reset (see Reset)
        and changes nothing. A master that holds its access phase through

@@ -267,7 +267,9 @@ class Config:
         if self.is_counter(address):
             return self.history[0][(address - CNT0) // 4], False
         if self.is_table(address):
-            value = self.cdf_banks[self.active_bank ^ 1][(address - CDF0) // 4]
+            # Up to the swap cycle a read still takes the shadow bank from before the swap
+            active = self.active_bank if self.status_bank is None else self.status_bank[0]
+            value = self.cdf_banks[active ^ 1][(address - CDF0) // 4]
             return value, False
         return 0, True
 

@@ -421,11 +421,12 @@ class Scoreboard(uvm_component):
                 if self.apb_waits == waits + 1 and not ready:
                     self.error(f"APB access to register {address:#06x} took more than {waits} wait states")
 
-            # register reads return the state of their first access cycle
+            # Register reads return the state of their first access cycle. A table read takes its bank in
+            # that cycle too, because a read that finds the bank busy there cannot meet a later swap.
             if self.apb_waits == 1:
                 self.first_access.append((self.cycle, address, write))
                 self.apb_write_refused = self.model.config.refused(address) if write else None
-                if self.apb_setup_seen and not write and not self.model.config.is_table(address):
+                if self.apb_setup_seen and not write:
                     self.apb_read_sample = self.model.config.read(address)
         if as_int(dut.apb_psel) == 1 and as_int(dut.apb_penable) == 1 and as_int(dut.apb_pready) == 1:
             self.apb_waits = 0

@@ -641,7 +641,7 @@ class RegionNumberAtMaskCommit(InterfaceTest):
 # TABLE READ ACROSS A SWAP
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 class TableReadAcrossSwap(InterfaceTest):
-    """A table read with its first access cycle in the swap cycle S waits for the new shadow bank and reads it."""
+    """Table reads with their first access cycle in the swap cycle S and just after it."""
 
     seed = 607
     watchdog = 60
@@ -693,13 +693,26 @@ class TableReadAcrossSwap(InterfaceTest):
         if first != swap:
             board.error(f"table read had its first access cycle in {first}, meant for S = {swap}")
 
-        # the entry of the bank that was active before the swap, within the bound of a free bank
-        bound = max(first, swap + BANK_FREE) + TABLE_READ_WAITS
+        # A read with its first access in S takes the shadow bank of S, which becomes active, and finds it free
         self.logger.info(f"swap at the end of {swap}: table read of entry {index} with first access S + "
-                         f"{first - swap} completed in S + {done_cycle - swap} with {value}, bound S + "
-                         f"{bound - swap}, entries {active_table[index]} (old active) and {shadow_table[index]}")
+                         f"{first - swap} completed in S + {done_cycle - swap} with {value}, entries "
+                         f"{active_table[index]} (active before the swap) and {shadow_table[index]}")
+        if error or value != shadow_table[index]:
+            board.error(f"table read of entry {index} in the swap cycle returned {value} (pslverr {error}), expected "
+                        f"{shadow_table[index]} from the shadow bank of that cycle, not {active_table[index]}")
+        if done_cycle != first + TABLE_READ_WAITS:
+            board.error(f"table read with first access in S completed in S + {done_cycle - swap}, expected "
+                        f"S + {TABLE_READ_WAITS} with a free bank")
+
+        # The next read takes the new shadow bank, which the regions in flight still read
+        setup = done_cycle + 1
+        done_cycle, value, error = await self.apb_by_hand(setup, C.CDF0 + 4 * index)
+        first = self.first_access_after(setup)
+        bound = swap + BANK_FREE + TABLE_READ_WAITS
+        self.logger.info(f"table read of entry {index} with first access S + {first - swap} completed in "
+                         f"S + {done_cycle - swap} with {value}, bound S + {bound - swap}")
         if error or value != active_table[index]:
-            board.error(f"table read of entry {index} across the swap returned {value} (pslverr {error}), expected "
+            board.error(f"table read of entry {index} after the swap returned {value} (pslverr {error}), expected "
                         f"{active_table[index]} from the bank active before the swap, not {shadow_table[index]}")
         if not first + TABLE_READ_WAITS <= done_cycle <= bound:
             board.error(f"table read with first access S + {first - swap} completed in S + {done_cycle - swap}, "
