@@ -67,6 +67,7 @@ module avp_link_rx_fv #(
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
+    .rx_test_en    (1'b0),
     .rx_tdata      (rx_tdata),
     .rx_tvalid     (rx_tvalid),
     .rx_tlast      (rx_tlast),
