@@ -35,7 +35,15 @@ module avp_link_rx_chk (
   voted_q,
   interval_ok_q,
   first,
-  first_settled
+  first_settled,
+  cfg_wd_limit,
+  region_open_q,
+  gap_q,
+  wd_limit_q,
+  wd_count_q,
+  wd_hit_q,
+  frame_crc_err,
+  frame_held
 );
 
   `include "avp_params.vh"
@@ -52,6 +60,8 @@ module avp_link_rx_chk (
   parameter int D_RX = AVP_D_RX;
   parameter int REGNUM_W = AVP_REGNUM_W;
   parameter int LOSS_MAX = 8;
+  parameter int WD_W = 16;
+  localparam int GAP_W = $clog2(INTERVAL + 1);
 
   input logic clk;
   input logic rst_n;
@@ -89,6 +99,14 @@ module avp_link_rx_chk (
   input logic interval_ok_q;  // interval since the last T0 is over
   input logic [LANES-1:0] first;  // first words judged against R in force
   input logic [LANES-1:0] first_settled;  // the same against R from registers
+  input logic [WD_W-1:0] cfg_wd_limit;
+  input logic region_open_q;
+  input logic [GAP_W-1:0] gap_q;  // cycles since T0 while the interval runs
+  input logic [WD_W-1:0] wd_limit_q;
+  input logic [WD_W-1:0] wd_count_q;
+  input logic wd_hit_q;
+  input logic [LANES-1:0] frame_crc_err;
+  input logic [LANES-1:0] frame_held;
 
   // RESET
   // Sampled without disable, so the edges inside reset are checked too. The
@@ -240,6 +258,48 @@ module avp_link_rx_chk (
     exp_q == REGNUM_W'(ref_q + 1'b1) && hold_q == REGNUM_W'(ref_q + 2'd2) &&
       loss_q == {loss_last[REGNUM_W] && !loss_first[REGNUM_W], loss_last[REGNUM_W-1:0]})
   else $error("R %0d with E %0d, R + 2 %0d and loss window end %0d", ref_q, exp_q, hold_q, loss_q);
+
+  // REGION AND WATCHDOG STATE
+  // These hold in every reachable state, and the receiver progress proof
+  // takes them as its strengthening. The limit of an open region is compared
+  // with the configuration only while the configuration has not moved since
+  // the region opened, because a unit testbench may move it at any time.
+  logic wd_limit_moved;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wd_limit_moved <= 1'b0;
+    else if (!region_open_q) wd_limit_moved <= 1'b0;
+    else if (!$stable(cfg_wd_limit)) wd_limit_moved <= 1'b1;
+  end
+
+  a_closed_after_t0 :
+  assert property (@(posedge clk) disable iff (!rst_n) end_s1 |-> !region_open_q && gap_q == 1)
+  else $error("region open or interval count %0d in the cycle after T0", gap_q);
+
+  a_interval_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interval_ok_q ? (gap_q == 0 || 32'(gap_q) == INTERVAL) : (gap_q != 0 && 32'(gap_q) < INTERVAL))
+  else $error("interval count %0d with the interval flag %0d", gap_q, interval_ok_q);
+
+  a_watchdog_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) region_open_q |->
+    wd_limit_q != '0 && wd_hit_q == (32'(wd_count_q) + 1 >= 32'(wd_limit_q)))
+  else $error("watchdog flag %0d at count %0d of limit %0d", wd_hit_q, wd_count_q, wd_limit_q);
+
+  a_watchdog_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) region_open_q |->
+    32'(wd_count_q) <= 32'(wd_limit_q) + INTERVAL)
+  else $error("region open for a count of %0d with a limit of %0d", wd_count_q, wd_limit_q);
+
+  a_watchdog_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) region_open_q && !wd_limit_moved && $stable(cfg_wd_limit) |->
+    wd_limit_q == ((cfg_wd_limit == '0) ? WD_W'(1) : cfg_wd_limit))
+  else $error("watchdog limit %0d of the open region differs from %0d", wd_limit_q, cfg_wd_limit);
+
+  a_frames_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !end_s1 && (frame_crc_err | frame_held) != '0 |-> region_open_q)
+  else $error("frame results %b and held headers %b outside an open region", frame_crc_err, frame_held);
 
   // SETTLED JUDGEMENT
   // The region end reads the first words judged against R from registers,
@@ -458,5 +518,6 @@ bind avp_link_rx avp_link_rx_chk #(
   .NNE     (NNE),
   .INTERVAL(INTERVAL),
   .REGNUM_W(REGNUM_W),
-  .LOSS_MAX(LOSS_MAX)
+  .LOSS_MAX(LOSS_MAX),
+  .WD_W    (WD_W)
 ) u_chk (.*);

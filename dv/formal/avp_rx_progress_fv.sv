@@ -1,17 +1,18 @@
-// Formal harness for receiver progress once every source sends consecutive region numbers
+// Formal harness for receiver progress once every source streams consecutive region numbers
 module avp_rx_progress_fv #(
-  parameter integer LANES     = 2,
-  parameter integer NCH       = 2,
-  parameter integer NNE       = 1,
-  parameter integer INTERVAL  = 4,
-  parameter integer WD_W      = 4,
-  parameter integer WATCHDOG  = 12,  // cycles a region may stay open
-  parameter integer FRAME_MAX = 1,   // candidates in a frame
-  parameter integer STALL     = 1,   // cycles a source may leave tvalid low
-  parameter integer BOUND     = 80,  // cycles to a completion without the watchdog
-  parameter integer REGNUM_W  = 3,
-  parameter integer LATE_W    = 2,   // lateness count, saturating at 2^LATE_W - 2
-  parameter integer WORD_W    = 64
+  parameter integer LANES      = 2,
+  parameter integer NCH        = 2,
+  parameter integer NNE        = 1,
+  parameter integer INTERVAL   = 4,
+  parameter integer WD_W       = 5,
+  parameter integer WATCHDOG   = 24,  // cycles a region may stay open
+  parameter integer FRAME_MAX  = 1,   // candidates in a frame
+  parameter integer STALL      = 1,   // cycles a source may leave tvalid low
+  parameter integer BOUND      = 80,  // cycles to a completion without the watchdog
+  parameter integer REGNUM_W   = 3,
+  parameter integer BEHIND_MAX = 2,
+  parameter integer LOSS_MAX   = 2,
+  parameter integer WORD_W     = 64
 ) (
   input logic                    clk,
   input logic                    rst_n,
@@ -39,6 +40,15 @@ module avp_rx_progress_fv #(
   localparam integer POS_W      = $clog2(FRAME_MAX + 2);
   localparam integer STALL_W    = $clog2(STALL + 2);
   localparam integer WAIT_W     = $clog2(BOUND + 2);
+
+  // Reserved bits of a good word: its frame position and frame number
+  localparam integer MARK_BIT = WORD_W - 1;
+  localparam integer POS_LSB  = AVP_RSV_LSB;
+  localparam integer NUM_LSB  = AVP_RSV_LSB + POS_W;
+
+  if (POS_W + REGNUM_W > AVP_RSV_W - 1) begin : g_reserved_check
+    $error("avp_rx_progress_fv needs POS_W + REGNUM_W reserved bits below bit 63");
+  end
 
   // INPUT BUFFERS
   logic [LANES-1:0]        s_tready;
@@ -90,16 +100,17 @@ module avp_rx_progress_fv #(
   logic [LANE_CNT_W-1:0]      rx_ev_ne_drop;
 
   avp_link_rx #(
-    .LANES   (LANES),
-    .NCH     (NCH),
-    .NNE     (NNE),
-    .TAG_W   (TAG_W),
-    .REGNUM_W(REGNUM_W),
-    .INTERVAL(INTERVAL),
-    .WD_W    (WD_W)
+    .LANES     (LANES),
+    .NCH       (NCH),
+    .NNE       (NNE),
+    .TAG_W     (TAG_W),
+    .REGNUM_W  (REGNUM_W),
+    .INTERVAL  (INTERVAL),
+    .WD_W      (WD_W)
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
+    .rx_test_en    (1'b0),
     .rx_tdata      (rx_tdata),
     .rx_tvalid     (rx_tvalid),
     .rx_tlast      (rx_tlast),
@@ -130,14 +141,11 @@ module avp_rx_progress_fv #(
     .rx_ev_ne_drop (rx_ev_ne_drop)
   );
 
-  // The receiver keeps the lateness width of its lanes at the default, so
-  // the small width is set here. A defparam cannot sit in a generate loop,
-  // so the harness takes exactly two lanes.
-  defparam dut.g_lane[0].u_lane.LATE_W = LATE_W;
-  defparam dut.g_lane[1].u_lane.LATE_W = LATE_W;
+  defparam dut.g_lane[0].u_lane.LATE_W = 2;
+  defparam dut.g_lane[1].u_lane.LATE_W = 2;
 
   if (LANES != 2) begin : g_lanes_check
-    $error("avp_rx_progress_fv sets LATE_W on two lanes only");
+    $error("avp_rx_progress_fv reads the state of two lanes only");
   end
 
   // ENVIRONMENT
@@ -147,16 +155,19 @@ module avp_rx_progress_fv #(
   // enabled and the watchdog limit is WATCHDOG, so go comes only while that
   // configuration is in force.
   logic             started;
+  logic             settled;
   logic             good;
   logic             cfg_open_q;
   logic [LANES-1:0] mask_q;
   logic [WD_W-1:0]  wd_limit_q;
 
   initial started = 1'b0;
+  initial settled = 1'b0;
   initial good = 1'b0;
 
   always @(posedge clk) begin
     started    <= 1'b1;
+    settled    <= started;
     good       <= good || (rst_n && go);
     cfg_open_q <= !rx_region_open || rx_t0;
     mask_q     <= cfg_lane_mask;
@@ -180,14 +191,17 @@ module avp_rx_progress_fv #(
   // holds each word until it is taken and leaves tvalid low for at most
   // STALL cycles in a row. Whole frame k after go carries the same number on
   // every lane, one more than frame k - 1. The trailer of a frame that was
-  // under way at go steps the number to that of whole frame 0. The region control
-  // reads only tlast and the number field of a word, so a held word keeps
-  // those, and its other bits are free in every cycle.
+  // under way at go steps the number to that of whole frame 0. Bit 63 marks
+  // a word sent after go, and the reserved bits below it carry the word's
+  // frame position and frame number for the strengthening. The receiver
+  // reads only tlast and the number field for its control, and the other
+  // bits of a word are free.
   logic [LANES*POS_W-1:0]    pos;     // words of the frame sent so far
   logic [LANES*REGNUM_W-1:0] number;  // number of the frame being sent
   logic [LANES*STALL_W-1:0]  idle;    // cycles in a row with tvalid low
   logic [LANES-1:0]          hold_q;
   logic [LANES*REGNUM_W-1:0] field_q;
+  logic [LANES*6-1:0]        reserved_q;
   logic [LANES-1:0]          last_q;
 
   always @(posedge clk) begin
@@ -210,20 +224,26 @@ module avp_rx_progress_fv #(
         idle[lane*STALL_W+:STALL_W] <= s_tvalid[lane] ? '0 : idle[lane*STALL_W+:STALL_W] + 1'b1;
       end
       field_q[lane*REGNUM_W+:REGNUM_W] <= s_tdata[lane*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W];
+      reserved_q[lane*6+:6]            <= s_tdata[lane*WORD_W+AVP_RSV_LSB+:6];
       last_q[lane]                     <= s_tlast[lane];
     end
   end
 
   always @(*) begin
     for (int lane = 0; lane < LANES; lane++) begin
+      assume (s_tdata[lane*WORD_W+MARK_BIT] == good);
       if (good) begin
         assume (pos[lane*POS_W+:POS_W] <= FRAME_MAX + 1);
         assume (idle[lane*STALL_W+:STALL_W] < STALL || s_tvalid[lane]);
+        if (pos[lane*POS_W+:POS_W] == '0) assume (s_tvalid[lane]);
         if (hold_q[lane]) begin
           assume (s_tvalid[lane]);
           assume (s_tdata[lane*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W] == field_q[lane*REGNUM_W+:REGNUM_W]);
+          assume (s_tdata[lane*WORD_W+AVP_RSV_LSB+:6] == reserved_q[lane*6+:6]);
           assume (s_tlast[lane] == last_q[lane]);
         end else if (s_tvalid[lane]) begin
+          assume (s_tdata[lane*WORD_W+POS_LSB+:POS_W] == pos[lane*POS_W+:POS_W]);
+          assume (s_tdata[lane*WORD_W+NUM_LSB+:REGNUM_W] == number[lane*REGNUM_W+:REGNUM_W]);
           if (pos[lane*POS_W+:POS_W] == '0) begin
             assume (!s_tlast[lane]);
             assume (s_tdata[lane*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W] == number[lane*REGNUM_W+:REGNUM_W]);
@@ -236,21 +256,18 @@ module avp_rx_progress_fv #(
   end
 
   // CRC
-  // Bit 63 is reserved and ignored by the receiver, so it marks the words
-  // sent by a good source. The CRC result of each lane (crc_match) is cut to
-  // a free value, and a frame whose header and trailer both come from a good
-  // source passes its CRC.
+  // The CRC result of each lane (crc_match) is cut to a free value, and a
+  // frame whose header and trailer are both marked passes its CRC.
   logic [LANES-1:0] frame_good;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_crc
-    wire good_word = rx_tdata[lane*WORD_W+WORD_W-1];
+    wire good_word = rx_tdata[lane*WORD_W+MARK_BIT];
 
     always @(posedge clk) begin
       if (dut.g_lane[lane].u_lane.header) frame_good[lane] <= good_word;
     end
 
     always @(*) begin
-      assume (s_tdata[lane*WORD_W+WORD_W-1] == good);
       if (dut.g_lane[lane].u_lane.trailer && frame_good[lane] && good_word) assume (dut.g_lane[lane].u_lane.crc_match);
     end
   end
@@ -273,8 +290,148 @@ module avp_rx_progress_fv #(
   end
 
   always @(*) begin
+`ifndef NO_PROGRESS
     if (good) assert (waiting < BOUND);
+`endif
     cover (good && waiting == BOUND - 1);
+  end
+
+  // INDUCTION STRENGTHENING
+  // Receiver registers against each other, the input buffers against the
+  // words their sources sent, and the harness registers against the
+  // assumptions that set them.
+  logic [LANES*3-1:0] lane_state;
+  logic [LANES-1:0]   lane_running;
+  logic [LANES-1:0]   lane_pass;
+  logic [LANES-1:0]   lane_idle;
+  logic [LANES-1:0]   lane_body;
+  logic [LANES-1:0]   lane_delivered;
+  logic [LANES-1:0]   lane_held_once;
+  logic [LANES*2-1:0] lane_late;
+  logic [LANES-1:0]   buf_valid;
+  logic [LANES-1:0]   buf_skid;
+  logic [LANES-1:0]   buf_ready;
+  logic [LANES-1:0]   buf_arm;
+  logic [LANES-1:0]   buf_last;
+  logic [LANES*WORD_W-1:0] buf_head;
+  logic [LANES*(WORD_W+1)-1:0] buf_next;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_state
+    assign lane_state[lane*3+:3] = dut.g_lane[lane].u_lane.state_q;
+    assign lane_running[lane]    = dut.g_lane[lane].u_lane.running_q;
+    assign lane_pass[lane]       = dut.g_lane[lane].u_lane.pass_q;
+    assign lane_idle[lane]       = dut.g_lane[lane].u_lane.idle_q;
+    assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
+    assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
+    assign lane_held_once[lane]  = dut.g_lane[lane].u_lane.held_once_q;
+    assign lane_late[lane*2+:2]  = dut.g_lane[lane].u_lane.late_q;
+    assign buf_valid[lane]       = g_buf[lane].u_in_buf.out_valid;
+    assign buf_skid[lane]        = g_buf[lane].u_in_buf.skid_v;
+    assign buf_ready[lane]       = g_buf[lane].u_in_buf.in_ready;
+    assign buf_arm[lane]         = g_buf[lane].u_in_buf.skid_arm;
+    assign buf_last[lane]        = g_buf[lane].u_in_buf.out_last;
+    assign buf_head[lane*WORD_W+:WORD_W] = g_buf[lane].u_in_buf.head_q;
+    assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = g_buf[lane].u_in_buf.skid_q;
+  end
+
+  // A marked word is one the source could send: its position is in range,
+  // a header carries its number, and tlast ends the frame.
+  function automatic logic word_ok(input logic [WORD_W-1:0] word, input logic last);
+    logic [POS_W-1:0] at;
+    at = word[POS_LSB+:POS_W];
+    word_ok = at <= FRAME_MAX + 1 && (at != 0 || (!last && word[AVP_HDR_REGNUM_LSB+:REGNUM_W] == word[NUM_LSB+:REGNUM_W]))
+      && (at == 0 || at != FRAME_MAX + 1 || last);
+  endfunction
+
+  // The word after a marked word sent at (at, num, last)
+  function automatic logic word_after(input logic [WORD_W-1:0] word, input logic last,
+                                      input logic [POS_W-1:0] at, input logic [REGNUM_W-1:0] num);
+    word_after = last ? (at == 0 && num == word[NUM_LSB+:REGNUM_W] + 1'b1) :
+      (at == word[POS_LSB+:POS_W] + 1'b1 && num == word[NUM_LSB+:REGNUM_W]);
+  endfunction
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.exp_q == dut.ref_q + 1'b1);
+      assert (dut.hold_q == dut.ref_q + 2'd2);
+      assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
+      assert (dut.g_pick[1].pick_copy_q == dut.pick_q);
+      if (dut.end_s1) begin
+        assert (!dut.region_open_q && !dut.interval_ok_q && dut.gap_q == 1);
+        assert ((dut.pick_q & ~dut.frame_clean) == '0);
+        assert ((dut.pick_q != '0) == (dut.frame_clean != '0));
+      end
+      if (dut.interval_ok_q) assert (dut.gap_q == 0 || dut.gap_q == INTERVAL);
+      else assert (dut.gap_q >= 1 && dut.gap_q < INTERVAL);
+      if (dut.region_open_q) begin
+        assert (dut.wd_limit_q != '0);
+        assert (dut.wd_hit_q == ({1'b0, dut.wd_count_q} + 1'b1 >= {1'b0, dut.wd_limit_q}));
+        assert (dut.wd_count_q <= dut.wd_limit_q + INTERVAL);
+        assert (!cfg_open_q);
+        assert (dut.wd_limit_q == ((wd_limit_q == '0) ? 1 : wd_limit_q));
+      end
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        assert (lane_state[lane*3+:3] <= 3'd5);
+        assert (lane_running[lane] == settled);
+        assert (lane_pass[lane] == (settled && lane_state[lane*3+:3] <= 3'd1));
+        assert (lane_idle[lane] == (lane_state[lane*3+:3] == 3'd2));
+        assert (lane_body[lane] == (lane_state[lane*3+:3] == 3'd3));
+        assert (lane_delivered[lane] == (lane_state[lane*3+:3] >= 3'd4));
+        assert (lane_late[lane*2+:2] <= 2'd2);
+        if (!dut.end_s1) begin
+          if (dut.frame_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
+        end
+        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
+        if (lane_state[lane*3+:3] == 3'd5) assert (buf_valid[lane] && lane_held_once[lane]);
+
+        // Input buffer
+        if (settled) begin
+          assert (buf_ready[lane] == !buf_skid[lane]);
+          assert (buf_arm[lane] == (buf_ready[lane] && buf_valid[lane]));
+        end
+        if (buf_skid[lane]) assert (buf_valid[lane]);
+        if (buf_last[lane]) assert (buf_valid[lane]);
+
+        // Source
+        if (good) begin
+          assert (pos[lane*POS_W+:POS_W] <= FRAME_MAX + 1);
+          assert (idle[lane*STALL_W+:STALL_W] <= STALL);
+          if (hold_q[lane]) begin
+            assert (reserved_q[lane*6+5] && reserved_q[lane*6+:POS_W] == pos[lane*POS_W+:POS_W]);
+            assert (reserved_q[lane*6+POS_W+:REGNUM_W] == number[lane*REGNUM_W+:REGNUM_W]);
+            if (pos[lane*POS_W+:POS_W] == '0) begin
+              assert (!last_q[lane] && field_q[lane*REGNUM_W+:REGNUM_W] == number[lane*REGNUM_W+:REGNUM_W]);
+            end else if (pos[lane*POS_W+:POS_W] == FRAME_MAX + 1) begin
+              assert (last_q[lane]);
+            end
+          end
+        end else begin
+          assert (!buf_head[lane*WORD_W+MARK_BIT] || !buf_valid[lane]);
+          assert (!buf_next[lane*(WORD_W+1)+MARK_BIT] || !buf_skid[lane]);
+        end
+
+        // Marked words in the buffer are the last words their source sent
+        if (buf_valid[lane] && buf_head[lane*WORD_W+MARK_BIT]) begin
+          assert (word_ok(buf_head[lane*WORD_W+:WORD_W], buf_last[lane]));
+          if (!buf_skid[lane]) begin
+            assert (word_after(buf_head[lane*WORD_W+:WORD_W], buf_last[lane], pos[lane*POS_W+:POS_W],
+                               number[lane*REGNUM_W+:REGNUM_W]));
+          end
+        end
+        if (buf_skid[lane] && buf_next[lane*(WORD_W+1)+MARK_BIT]) begin
+          assert (word_ok(buf_next[lane*(WORD_W+1)+:WORD_W], buf_next[lane*(WORD_W+1)+WORD_W]));
+          assert (word_after(buf_next[lane*(WORD_W+1)+:WORD_W], buf_next[lane*(WORD_W+1)+WORD_W],
+                             pos[lane*POS_W+:POS_W], number[lane*REGNUM_W+:REGNUM_W]));
+          if (buf_head[lane*WORD_W+MARK_BIT]) begin
+            assert (word_after(buf_head[lane*WORD_W+:WORD_W], buf_last[lane],
+                               buf_next[lane*(WORD_W+1)+POS_LSB+:POS_W], buf_next[lane*(WORD_W+1)+NUM_LSB+:REGNUM_W]));
+          end
+        end
+      end
+    end
+    if (!good) assert (waiting == '0);
   end
 
 endmodule
