@@ -1,20 +1,23 @@
 [tasks]
-bmc
+prove
 cover
+late_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 86
+prove: mode prove
+prove: depth 40
 cover: mode cover
-cover: depth 84
+cover: depth 56
+late_cover: mode cover
+late_cover: depth 84
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-bmc: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=80
-cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=77
+prove: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=38
+cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=36
+late_cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=79 -G WD_W=4 -G WATCHDOG=12 -G FRAME_MAX=1 -G GAPS=1
 cutpoint w:*crc_match
 prep -top avp_rx_progress_fv
 

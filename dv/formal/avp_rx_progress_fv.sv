@@ -5,10 +5,11 @@ module avp_rx_progress_fv #(
   parameter integer NNE        = 1,
   parameter integer INTERVAL   = 4,
   parameter integer WD_W       = 5,
-  parameter integer WATCHDOG   = 24,  // cycles a region may stay open
-  parameter integer FRAME_MAX  = 1,   // candidates in a frame
-  parameter integer STALL      = 1,   // cycles a source may leave tvalid low
-  parameter integer BOUND      = 80,  // cycles to a completion without the watchdog
+  parameter integer WATCHDOG   = 20,  // cycles a region may stay open
+  parameter integer FRAME_MAX  = 0,   // candidates in a frame
+  parameter integer STALL      = 1,   // cycles a source may leave tvalid low inside a frame
+  parameter integer GAPS       = 0,   // 1 lets a source stall between frames too
+  parameter integer BOUND      = 38,  // cycles to a completion without the watchdog
   parameter integer REGNUM_W   = 3,
   parameter integer BEHIND_MAX = 2,
   parameter integer LOSS_MAX   = 2,
@@ -40,6 +41,7 @@ module avp_rx_progress_fv #(
   localparam integer POS_W      = $clog2(FRAME_MAX + 2);
   localparam integer STALL_W    = $clog2(STALL + 2);
   localparam integer WAIT_W     = $clog2(BOUND + 2);
+  localparam integer LATE_MAX   = (1 << (REGNUM_W - 1)) - BEHIND_MAX;  // lateness saturation
 
   // Reserved bits of a good word: its frame position and frame number
   localparam integer MARK_BIT = WORD_W - 1;
@@ -106,7 +108,9 @@ module avp_rx_progress_fv #(
     .TAG_W     (TAG_W),
     .REGNUM_W  (REGNUM_W),
     .INTERVAL  (INTERVAL),
-    .WD_W      (WD_W)
+    .WD_W      (WD_W),
+    .BEHIND_MAX(BEHIND_MAX),
+    .LOSS_MAX  (LOSS_MAX)
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -140,9 +144,6 @@ module avp_rx_progress_fv #(
     .rx_ev_ch_drop (rx_ev_ch_drop),
     .rx_ev_ne_drop (rx_ev_ne_drop)
   );
-
-  defparam dut.g_lane[0].u_lane.LATE_W = 2;
-  defparam dut.g_lane[1].u_lane.LATE_W = 2;
 
   if (LANES != 2) begin : g_lanes_check
     $error("avp_rx_progress_fv reads the state of two lanes only");
@@ -235,7 +236,7 @@ module avp_rx_progress_fv #(
       if (good) begin
         assume (pos[lane*POS_W+:POS_W] <= FRAME_MAX + 1);
         assume (idle[lane*STALL_W+:STALL_W] < STALL || s_tvalid[lane]);
-        if (pos[lane*POS_W+:POS_W] == '0) assume (s_tvalid[lane]);
+        if (!GAPS && pos[lane*POS_W+:POS_W] == '0) assume (s_tvalid[lane]);
         if (hold_q[lane]) begin
           assume (s_tvalid[lane]);
           assume (s_tdata[lane*WORD_W+AVP_HDR_REGNUM_LSB+:REGNUM_W] == field_q[lane*REGNUM_W+:REGNUM_W]);
@@ -290,9 +291,7 @@ module avp_rx_progress_fv #(
   end
 
   always @(*) begin
-`ifndef NO_PROGRESS
     if (good) assert (waiting < BOUND);
-`endif
     cover (good && waiting == BOUND - 1);
   end
 
@@ -307,7 +306,15 @@ module avp_rx_progress_fv #(
   logic [LANES-1:0]   lane_body;
   logic [LANES-1:0]   lane_delivered;
   logic [LANES-1:0]   lane_held_once;
-  logic [LANES*2-1:0] lane_late;
+  logic [LANES*7-1:0] lane_late;
+  logic [LANES*REGNUM_W-1:0] lane_behind;
+  logic [LANES-1:0]   lane_clean;
+  logic [LANES-1:0]   lane_held_confirmed;
+  logic [LANES-1:0]   lane_recorded;
+  logic [LANES*REGNUM_W-1:0] lane_step;
+  logic [LANES*REGNUM_W-1:0] lane_confirm;
+  logic [REGNUM_W:0]  loss_last;
+  logic [REGNUM_W:0]  loss_first;
   logic [LANES-1:0]   buf_valid;
   logic [LANES-1:0]   buf_skid;
   logic [LANES-1:0]   buf_ready;
@@ -324,7 +331,13 @@ module avp_rx_progress_fv #(
     assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
     assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
     assign lane_held_once[lane]  = dut.g_lane[lane].u_lane.held_once_q;
-    assign lane_late[lane*2+:2]  = dut.g_lane[lane].u_lane.late_q;
+    assign lane_late[lane*7+:7]  = dut.g_lane[lane].u_lane.late_q;
+    assign lane_behind[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.behind_q;
+    assign lane_clean[lane]      = dut.g_lane[lane].u_lane.clean_q;
+    assign lane_held_confirmed[lane] = dut.g_lane[lane].u_lane.held_confirmed_q;
+    assign lane_recorded[lane]   = dut.g_lane[lane].u_lane.record_valid_q;
+    assign lane_step[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.record_step_q;
+    assign lane_confirm[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.confirm_q;
     assign buf_valid[lane]       = g_buf[lane].u_in_buf.out_valid;
     assign buf_skid[lane]        = g_buf[lane].u_in_buf.skid_v;
     assign buf_ready[lane]       = g_buf[lane].u_in_buf.in_ready;
@@ -350,16 +363,20 @@ module avp_rx_progress_fv #(
       (at == word[POS_LSB+:POS_W] + 1'b1 && num == word[NUM_LSB+:REGNUM_W]);
   endfunction
 
+  assign loss_last  = {1'b0, dut.ref_q} + LOSS_MAX + 1;
+  assign loss_first = {1'b0, dut.ref_q} + 2'd2;
+
   always @(*) begin
     if (rst_n) begin
       assert (dut.exp_q == dut.ref_q + 1'b1);
       assert (dut.hold_q == dut.ref_q + 2'd2);
+      assert (dut.loss_q == {loss_last[REGNUM_W] && !loss_first[REGNUM_W], loss_last[REGNUM_W-1:0]});
       assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
       assert (dut.g_pick[1].pick_copy_q == dut.pick_q);
       if (dut.end_s1) begin
         assert (!dut.region_open_q && !dut.interval_ok_q && dut.gap_q == 1);
-        assert ((dut.pick_q & ~dut.frame_clean) == '0);
-        assert ((dut.pick_q != '0) == (dut.frame_clean != '0));
+        assert ((dut.pick_q & ~dut.voted_q) == '0);
+        assert ((dut.pick_q != '0) == (dut.voted_q != '0));
       end
       if (dut.interval_ok_q) assert (dut.gap_q == 0 || dut.gap_q == INTERVAL);
       else assert (dut.gap_q >= 1 && dut.gap_q < INTERVAL);
@@ -378,9 +395,17 @@ module avp_rx_progress_fv #(
         assert (lane_idle[lane] == (lane_state[lane*3+:3] == 3'd2));
         assert (lane_body[lane] == (lane_state[lane*3+:3] == 3'd3));
         assert (lane_delivered[lane] == (lane_state[lane*3+:3] >= 3'd4));
-        assert (lane_late[lane*2+:2] <= 2'd2);
+        assert (lane_late[lane*7+:7] <= LATE_MAX);
+        assert (lane_behind[lane*REGNUM_W+:REGNUM_W] == REGNUM_W'(lane_late[lane*7+:7] + BEHIND_MAX - 1));
+        if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
+        if (lane_recorded[lane]) begin
+          assert (lane_step[lane*REGNUM_W+:REGNUM_W] >= 2 && lane_step[lane*REGNUM_W+:REGNUM_W] <= LOSS_MAX + 1);
+          if (lane_state[lane*3+:3] == 3'd2 && !dut.end_s1) begin
+            assert (lane_confirm[lane*REGNUM_W+:REGNUM_W] == dut.ref_q + lane_step[lane*REGNUM_W+:REGNUM_W]);
+          end
+        end
         if (!dut.end_s1) begin
-          if (dut.frame_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (lane_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
           if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
         end
         if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
