@@ -43,7 +43,8 @@ word. The target clock is 450 MHz on ASAP7.
   output lanes and APB port, and no path from an input to an output
 - Six input lanes with CRC-32 check, region framing, truncation at 96 charged
   and 48 neutral, a watchdog, and recovery by an expected region number that
-  discards a repeated frame, holds a header one ahead for a lost frame and
+  discards a replay of up to 8 frames, holds a header one ahead for a lost
+  frame, realigns a lane after up to 8 lost frames by a confirmed hold and
   takes the region number by plurality
 - Vertex finder with six banked 256-bin pT-weighted z0 histograms, a
   three-bin window and an argmax tree
@@ -153,6 +154,13 @@ Each line is an open item with its reason. None of them fails `make ci`.
   enable comes through logic from a unit input borrow time and report 0.0 ps.
 - The full design meets 450 MHz with +43.2 ps at the worst register endpoint
   (seed 1), which is below the run-to-run spread of about 100 ps seen before.
+- The receiver timing figures in this README were measured before the
+  recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold) were added,
+  and ``make pnr`` and the full synthesis have not been run on the new
+  receiver. A synthesis estimate of the receiver alone, seed 0, put its
+  input-to-``rx_t0`` path at both 889 ps port budgets about 17 ps later than
+  before the change (-43.5 ps against -25.8 ps). With 80 ps input delays, as
+  from the input buffer registers, every path met the clock in both runs.
 - Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
   as quiet while they are unknown for part of the window: registers behind
   clock gates that no region of the workload opened since reset (vertex bin
