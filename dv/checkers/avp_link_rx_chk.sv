@@ -272,7 +272,7 @@ module avp_link_rx_chk (
 
   a_watchdog_hit :
   assert property (@(posedge clk) disable iff (!rst_n) region_open_q |->
-    wd_limit_q != '0 && wd_hit_q == (32'(wd_count_q) + 1 >= 32'(wd_limit_q)))
+    wd_limit_q != '0 && wd_count_q != '0 && wd_hit_q == (32'(wd_count_q) + 1 >= 32'(wd_limit_q)))
   else $error("watchdog flag %0d at count %0d of limit %0d", wd_hit_q, wd_count_q, wd_limit_q);
 
   a_watchdog_closes :

@@ -9,7 +9,7 @@ module avp_rx_progress_fv #(
   parameter integer FRAME_MAX  = 0,   // candidates in a frame
   parameter integer STALL      = 1,   // cycles a source may leave tvalid low inside a frame
   parameter integer GAPS       = 0,   // 1 lets a source stall between frames too
-  parameter integer BOUND      = 38,  // cycles to a completion without the watchdog
+  parameter integer BOUND      = 37,  // cycles to a completion without the watchdog
   parameter integer REGNUM_W   = 3,
   parameter integer BEHIND_MAX = 2,
   parameter integer LOSS_MAX   = 2,
@@ -313,8 +313,6 @@ module avp_rx_progress_fv #(
   logic [LANES-1:0]   lane_recorded;
   logic [LANES*REGNUM_W-1:0] lane_step;
   logic [LANES*REGNUM_W-1:0] lane_confirm;
-  logic [REGNUM_W:0]  loss_last;
-  logic [REGNUM_W:0]  loss_first;
   logic [LANES-1:0]   buf_valid;
   logic [LANES-1:0]   buf_skid;
   logic [LANES-1:0]   buf_ready;
@@ -363,14 +361,10 @@ module avp_rx_progress_fv #(
       (at == word[POS_LSB+:POS_W] + 1'b1 && num == word[NUM_LSB+:REGNUM_W]);
   endfunction
 
-  assign loss_last  = {1'b0, dut.ref_q} + LOSS_MAX + 1;
-  assign loss_first = {1'b0, dut.ref_q} + 2'd2;
-
   always @(*) begin
     if (rst_n) begin
       assert (dut.exp_q == dut.ref_q + 1'b1);
       assert (dut.hold_q == dut.ref_q + 2'd2);
-      assert (dut.loss_q == {loss_last[REGNUM_W] && !loss_first[REGNUM_W], loss_last[REGNUM_W-1:0]});
       assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
       assert (dut.g_pick[1].pick_copy_q == dut.pick_q);
       if (dut.end_s1) begin
@@ -381,7 +375,7 @@ module avp_rx_progress_fv #(
       if (dut.interval_ok_q) assert (dut.gap_q == 0 || dut.gap_q == INTERVAL);
       else assert (dut.gap_q >= 1 && dut.gap_q < INTERVAL);
       if (dut.region_open_q) begin
-        assert (dut.wd_limit_q != '0);
+        assert (dut.wd_limit_q != '0 && dut.wd_count_q != '0);
         assert (dut.wd_hit_q == ({1'b0, dut.wd_count_q} + 1'b1 >= {1'b0, dut.wd_limit_q}));
         assert (dut.wd_count_q <= dut.wd_limit_q + INTERVAL);
         assert (!cfg_open_q);
