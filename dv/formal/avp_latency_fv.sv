@@ -217,6 +217,10 @@ module avp_latency_fv #(
   logic [LANES-1:0] lane_body;
   logic [LANES-1:0] lane_delivered;
   logic [6:0]       lane_late [LANES];
+  logic [7:0]       lane_behind [LANES];
+  logic [LANES-1:0] lane_clean;
+  logic [LANES-1:0] lane_held_once;
+  logic [LANES-1:0] lane_held_confirmed;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rx_lane
     assign lane_state[lane]     = dut.u_link_rx.g_lane[lane].u_lane.state_q;
@@ -226,6 +230,10 @@ module avp_latency_fv #(
     assign lane_body[lane]      = dut.u_link_rx.g_lane[lane].u_lane.body_q;
     assign lane_delivered[lane] = dut.u_link_rx.g_lane[lane].u_lane.delivered_q;
     assign lane_late[lane]      = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    assign lane_behind[lane]    = dut.u_link_rx.g_lane[lane].u_lane.behind_q;
+    assign lane_clean[lane]     = dut.u_link_rx.g_lane[lane].u_lane.clean_q;
+    assign lane_held_once[lane] = dut.u_link_rx.g_lane[lane].u_lane.held_once_q;
+    assign lane_held_confirmed[lane] = dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q;
   end
 
   logic [SLOTS-1:0] slot_at_outrd;
@@ -275,8 +283,8 @@ module avp_latency_fv #(
       assert (dut.u_link_rx.exp_q == dut.u_link_rx.ref_q + 8'd1);
       assert (dut.u_link_rx.hold_q == dut.u_link_rx.ref_q + 8'd2);
       if (dut.u_link_rx.end_s1) begin
-        assert ((dut.u_link_rx.pick_q & ~dut.u_link_rx.frame_clean) == '0);
-        assert ((dut.u_link_rx.pick_q != '0) == (dut.u_link_rx.frame_clean != '0));
+        assert ((dut.u_link_rx.pick_q & ~dut.u_link_rx.voted_q) == '0);
+        assert ((dut.u_link_rx.pick_q != '0) == (dut.u_link_rx.voted_q != '0));
       end
       assert (dut.u_link_rx.g_pick[0].pick_copy_q == dut.u_link_rx.pick_q);
       assert (dut.u_link_rx.g_pick[1].pick_copy_q == dut.u_link_rx.pick_q);
@@ -291,9 +299,11 @@ module avp_latency_fv #(
         assert (lane_idle[lane] == (lane_state[lane] == 3'd2));
         assert (lane_body[lane] == (lane_state[lane] == 3'd3));
         assert (lane_delivered[lane] == (lane_state[lane] >= 3'd4));
-        assert (lane_late[lane] <= 7'd126);
+        assert (lane_late[lane] <= 7'd120);
+        assert (lane_behind[lane] == {1'b0, lane_late[lane]} + 8'd7);
+        if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
         if (!dut.u_link_rx.end_s1) begin
-          if (dut.u_link_rx.frame_clean[lane] || dut.u_link_rx.frame_crc_err[lane]) assert (lane_state[lane] == 3'd4);
+          if (lane_clean[lane] || dut.u_link_rx.frame_crc_err[lane]) assert (lane_state[lane] == 3'd4);
           if (dut.u_link_rx.frame_held[lane]) assert (lane_state[lane] == 3'd5);
         end
         if (lane_state[lane] >= 3'd3) assert (dut.u_link_rx.region_open_q);
