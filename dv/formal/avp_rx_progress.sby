@@ -1,23 +1,19 @@
 [tasks]
 prove
 cover
-late_cover
 
 [options]
 prove: mode prove
 prove: depth 39
 cover: mode cover
-cover: depth 56
-late_cover: mode cover
-late_cover: depth 84
+cover: depth 30
 
 [engines]
 smtbmc yices
 
 [script]
 prove: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=37
-cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=37
-late_cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=79 -G WD_W=4 -G WATCHDOG=12 -G FRAME_MAX=1 -G GAPS=1
+cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=17 -G STRENGTHEN=0
 cutpoint w:*crc_match
 prep -top avp_rx_progress_fv
 

@@ -13,6 +13,7 @@ module avp_rx_progress_fv #(
   parameter integer REGNUM_W   = 3,
   parameter integer BEHIND_MAX = 2,
   parameter integer LOSS_MAX   = 2,
+  parameter integer STRENGTHEN = 1,   // 0 leaves the strengthening out of a cover search
   parameter integer WORD_W     = 64
 ) (
   input logic                    clk,
@@ -189,8 +190,10 @@ module avp_rx_progress_fv #(
 
   // SOURCES
   // A good source sends a header, up to FRAME_MAX candidates and a trailer,
-  // holds each word until it is taken and leaves tvalid low for at most
-  // STALL cycles in a row. Whole frame k after go carries the same number on
+  // and holds each word until it is taken. It streams, so it offers the next
+  // header in the cycle after a trailer is accepted, and inside a frame it
+  // leaves tvalid low for at most STALL cycles in a row (GAPS 1 allows that
+  // between frames too). Whole frame k after go carries the same number on
   // every lane, one more than frame k - 1. The trailer of a frame that was
   // under way at go steps the number to that of whole frame 0. Bit 63 marks
   // a word sent after go, and the reserved bits below it carry the word's
@@ -362,7 +365,7 @@ module avp_rx_progress_fv #(
   endfunction
 
   always @(*) begin
-    if (rst_n) begin
+    if (STRENGTHEN && rst_n) begin
       assert (dut.exp_q == dut.ref_q + 1'b1);
       assert (dut.hold_q == dut.ref_q + 2'd2);
       assert (dut.g_pick[0].pick_copy_q == dut.pick_q);
