@@ -357,7 +357,7 @@ module avp_rx_progress_fv #(
       && (at == 0 || at != FRAME_MAX + 1 || last);
   endfunction
 
-  // The word after a marked word sent at (at, num, last)
+  // Position and frame number of the source after it sent a marked word
   function automatic logic word_after(input logic [WORD_W-1:0] word, input logic last,
                                       input logic [POS_W-1:0] at, input logic [REGNUM_W-1:0] num);
     word_after = last ? (at == 0 && num == word[NUM_LSB+:REGNUM_W] + 1'b1) :
