@@ -1,20 +1,19 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 86
+prove: mode prove
+prove: depth 39
 cover: mode cover
-cover: depth 84
+cover: depth 30
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-bmc: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=80
-cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=77
+prove: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=37
+cover: read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_progress_fv.sv --top avp_rx_progress_fv -G BOUND=17 -G STRENGTHEN=0
 cutpoint w:*crc_match
 prep -top avp_rx_progress_fv
 
