@@ -614,7 +614,10 @@ judged against that R.
 
 A lane whose source sends the right numbers again takes part within two
 regions of the first region its source numbered for, also after it was late
-for several regions that the watchdog closed. All lanes that jump together
+for several regions that the watchdog closed, provided ``WATCHDOG`` is at
+least four times the longest frame time (the default covers full frames).
+With a shorter ``WATCHDOG`` a late lane can be caught inside a frame or a
+discard at several closes in a row before it takes part. All lanes that jump together
 ahead of E, or more than BEHIND_MAX + m behind it, by a restart or a common
 skip, are taken into the open region, and the plurality rule gives the next
 region the new numbering, so at most two regions are bad. A common jump

@@ -134,7 +134,7 @@ Target column.
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the RTL of commit 7218e66, until a CI run of the present RTL replaces it | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
+| Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39); run job by job on this round's RTL before the last receiver text change (Formal proofs, section Results) | `make formal` |
 | Mutants | every row caught or closed | 28 rows, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36) and six were drawn: 25 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved), on the final RTL | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 41 minutes (2,486 s) in the last CI run that landed, on the RTL before the receiver and timing changes of this round; not measured on the final RTL | `.ci/run` |
 
@@ -198,15 +198,15 @@ Each line is an open item with its reason. None of them fails `make ci`.
 - There is no layout of the whole design. Layout runs unit by unit, and the
   pair array, vertex finder, sorter, event store and broadcaster only at
   reduced sizes.
-- The proof that a region completes without the watchdog within a bound once
-  every source sends consecutive numbers is not closed. At two lanes, a
-  watchdog of 12 cycles and frames of at most one candidate, a bounded search
-  (``avp_rx_progress``) found a wait of 79 cycles after the sources turned
-  good, six watchdog closes in a row, and PDR did not finish. In that trace a
-  lane whose source already sends the right numbers takes part only after six
-  regions, where the interface note (section Errors and recovery) promises two.
-  The small watchdog, about twice the slowest frame there, is part of the
-  cause. Whether it happens at a watchdog of realistic length is not known.
+- The receiver progress proof (``avp_rx_progress``) runs at two lanes,
+  3-bit region numbers, BEHIND_MAX and LOSS_MAX of 2, frames of two words
+  and a watchdog of 20 cycles, about four frame times. With streaming sources
+  that send agreeing numbers it proves, by k-induction at depth 39, that a
+  region completes without the watchdog within 37 cycles. Three or more
+  lanes, full size, frames with candidates and configuration changes after
+  the sources turn good are not covered. With a watchdog of 12 cycles the
+  wait of 78 cycles and six closes in a row found before is still reached,
+  which is why the interface note asks for a watchdog of four frame times.
 - A source that breaks the source rule of the interface note (section
   Errors and recovery, Sources), for example one that steps all lanes
   together, one frame each, after one lane fell two frames behind, makes the
