@@ -157,6 +157,8 @@ def shuffled(keys, source):
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults for the mutant table.")
     parser.add_argument("--count", type=int, default=30, help="rows to add, half of them in control logic")
+    parser.add_argument("--control", type=int, default=None,
+                        help="rows of the count to draw from control lines, half of the count rounded up by default")
     parser.add_argument("--seed", default="avens-puppi-mutants", help="seed of the random stream given to shuf")
     parser.add_argument("--table", default=str(TABLE), help="table to extend")
     parser.add_argument("--files", default="avp_*.v", help="RTL files to draw from, a pattern in rtl/, for the share of one unit")
@@ -181,7 +183,10 @@ def main():
     # A later draw uses a new seed and adds rows, so the stream is named by the
     # seed and the number of rows already in the table.
     source = seeded_stream(f"{args.seed}:{len(rows)}")
-    want = {"control": args.count - args.count // 2, "data": args.count // 2}
+    control = args.count - args.count // 2 if args.control is None else args.control
+    if not 0 <= control <= args.count:
+        parser.error(f"--control {control} is outside 0 to {args.count}")
+    want = {"control": control, "data": args.count - control}
     added = []
     for kind in ("control", "data"):
         keys = shuffled(sorted(pool[kind]), source) if pool[kind] else []
@@ -207,7 +212,7 @@ def main():
         row["id"] = str(next_id + offset)
     table.parent.mkdir(parents=True, exist_ok=True)
     with open(table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows + added)
     print(f"draw: {len(added)} rows added to {table}, {len(rows) + len(added)} in all")
