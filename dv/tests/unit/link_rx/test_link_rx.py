@@ -1018,7 +1018,7 @@ async def test_replay_of_nine_taken(dut):
     assert bench.dut_events["regnum"] == [0, 4, 0, 0, 0, 0]
 
 
-async def late_lane(bench, closes):
+async def close_by_watchdog(bench, closes):
     """Close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
     bench.wd_limit = 40
     push_numbers(bench, {lane: list(range(closes)) for lane in range(5)}, charged=1, neutral=0)
@@ -1032,7 +1032,7 @@ async def test_lateness_saturates(dut):
     """After 119 closes E - 128 is taken, after 130 closes m has saturated at 120 and it is behind."""
     bench = Bench(dut, seed=43)
     await bench.start()
-    expected = await late_lane(bench, 119)
+    expected = await close_by_watchdog(bench, 119)
     bench.finish()
     assert all(status.timeout for status in bench.region_results())
     push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
@@ -1046,7 +1046,7 @@ async def test_lateness_saturates(dut):
     await bench.reset(3)
     await bench.sync()
     first = len(bench.statuses)
-    expected = await late_lane(bench, 130)
+    expected = await close_by_watchdog(bench, 130)
     assert len(bench.statuses) - first == 130
     push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
     push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
