@@ -129,7 +129,7 @@ requirements' figures.
 | Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911), 97.7% of branches (1,248 of 1,278), from lcov, on the final RTL | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs: 11 proof tasks unbounded by k-induction, 12 cover tasks with every cover statement reached, and the receiver progress search bounded only (BMC depth 86, no bound proved) | `make formal` |
-| Mutants | every row caught or closed | 28 rows, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36) and six were drawn: 25 killed, 1 proved equivalent, 2 waived with reasons (rows 39 and 40, judged by reading, not proved), on the final RTL | `make mutants` |
+| Mutants | every row caught or closed | 30 rows, 15 in control logic, of the 42 drawn, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36): 25 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons (rows 40 and 42, judged by reading, not proved), on the final RTL with the rewritten receiver and the split configuration unit, in 19 minutes with four copies at a time | `make mutants` |
 | CI time on 2 cores | well inside 120 minutes | 41 minutes (2,486 s) in the last CI run that landed, on the RTL before the receiver and timing changes of this round; not measured on the final RTL | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
