@@ -276,18 +276,17 @@ module avp_link_rx_chk (
   else $error("watchdog flag %0d at count %0d of limit %0d", wd_hit_q, wd_count_q, wd_limit_q);
 
   a_watchdog_closes :
-  assert property (@(posedge clk) disable iff (!rst_n) region_open_q |->
-    32'(wd_count_q) <= 32'(wd_limit_q) + INTERVAL)
+  assert property (@(posedge clk) disable iff (!rst_n) region_open_q |-> 32'(wd_count_q) <= 32'(wd_limit_q) + INTERVAL)
   else $error("region open for a count of %0d with a limit of %0d", wd_count_q, wd_limit_q);
 
   a_watchdog_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) region_open_q && !wd_limit_moved && $stable(cfg_wd_limit) |->
-    wd_limit_q == ((cfg_wd_limit == '0) ? WD_W'(1) : cfg_wd_limit))
+  assert property (@(posedge clk) disable iff (!rst_n) region_open_q && !wd_limit_moved && $stable(
+    cfg_wd_limit
+  ) |-> wd_limit_q == ((cfg_wd_limit == '0) ? WD_W'(1) : cfg_wd_limit))
   else $error("watchdog limit %0d of the open region differs from %0d", wd_limit_q, cfg_wd_limit);
 
   a_frames_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !end_s1 && (frame_crc_err | frame_held) != '0 |-> region_open_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !end_s1 && (frame_crc_err | frame_held) != '0 |-> region_open_q)
   else $error("frame results %b and held headers %b outside an open region", frame_crc_err, frame_held);
 
   // SETTLED JUDGEMENT
