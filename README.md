@@ -127,7 +127,7 @@ Target column.
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
 | Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split) | `make gate` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the present RTL (and on that of commit 7218e66 before it) | `make gate` |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1, on the present RTL (run again after the last receiver text change, with the same figures): worst register endpoint +31.1 ps and +25.4 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps (+60.5 ps and +43.2 ps on the older RTL before the windows) | `make synth`, `make synth SYNTH_SEED=1` |
 | Paths from an input port to an output port | none | none, in both runs on the present RTL | `make synth`, `make synth SYNTH_SEED=1` |
 | Unit setup slack alone, ideal clock | at least +150 ps | on the older RTL before the receiver recovery windows, at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+153.4 ps and +121.9 ps in the full design on the current RTL, seeds 0 and 1, from `make synth`); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
@@ -168,11 +168,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   A mend that registers the option vector of each lane at T0 is proposed in
   Synthesis and layout (section Receiver recovery windows) and has not been
   made.
-- The unit timing, layout, gate-level and power figures in this README were
-  measured before the recovery windows (BEHIND_MAX, LOSS_MAX and the
-  confirmed hold) were added, because ``make pnr``, ``make gate`` and
-  ``make power`` have not been run on the new receiver. The full synthesis
-  has, with the figures above. Of the unit runs only the synthesis step of
+- The unit timing, layout and power figures in this README were measured
+  before the recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold)
+  were added, because ``make pnr`` and ``make power`` have not been run on
+  the new receiver. The full synthesis and ``make gate`` have, with the
+  figures above. Of the unit runs only the synthesis step of
   ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
   puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
   -43.5 ps, against -25.8 ps for the receiver before the recovery windows.
