@@ -227,3 +227,18 @@ Each line is an open item with its reason. None of them fails `make ci`.
 - The holding FIFO proofs run at a reduced size that keeps the schedule. The
   full-size peak of 196 of 224 entries is worked out by hand from the same
   case.
+- Two files stand near the rule of about 600 lines of logic per module and
+  were not split further: ``avp_link_rx.v`` (646 lines that are neither blank
+  nor comment, ports included) and ``avp_config.v`` (645, of them 86 lines of
+  ports). A split of the receiver's region number stages into a module of
+  their own was proposed by the RTL reading and not made.
+- In the weight unit the CDF index reaches the enables of the RAM bank clock
+  gates through an add, a leading-one search and a saturating select. It
+  meets the clock only because the gate latch borrows time, against the rule
+  that a gate enable settles in half a cycle. Registering the index, or
+  gating the four macros on the read enable alone, would end it. Neither was
+  done.
+- The release readings of the RTL, the testbench and the documents found
+  more taste items (comment length in the receiver, repeated rules in the
+  interface note, repeated test shapes in the new recovery tests) that were
+  not mended.
