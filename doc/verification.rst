@@ -492,10 +492,10 @@ simulators under the same conditions. Their models are unchanged. The other
 unit suites, lint, elab, formal, the coverage report and the mutants were
 not timed here.
 
-The whole of ``.ci/run`` is timed on a machine of 2 cores, or pinned to 2
-cores, and includes the installation of the Debian and Python packages. The
-runs below are those recorded so far. The row of the present RTL is filled in
-once its CI run has been timed.
+The whole of ``.ci/run`` is timed on a clean clone, pinned to the cores
+given, and includes the installation of the Debian and Python packages. The
+runs below are those recorded so far. The present RTL has not been timed on
+2 cores.
 
 .. list-table::
    :header-rows: 1
@@ -515,21 +515,22 @@ once its CI run has been timed.
      - 420
      - 16
      - 34
-   * - The last CI run that landed before commit 7218e66
+   * - The CI run that landed before commit 7218e66, on the CI machine
      - an earlier RTL, before the receiver and timing changes that led up to
        commit 7218e66
-     - 2
+     - not recorded
      - 41 min (2,486 s)
      - not recorded
      - not recorded
      - not recorded
-   * - CI run of the present RTL
-     - after commit 7218e66
-     - 2
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
+   * - Fresh clone of commit 952849f, ``taskset -c 0-3`` on the 8-core machine,
+       with gate-level runs on the other four cores
+     - commit 952849f, the RTL with the receiver recovery windows
+     - 4
+     - 51 min (3,077 s)
+     - 662
+     - 24
+     - 30
 
 Later RTL added tests and formal tasks and changed the mutant table, so an
 earlier time is no bound for the present run.

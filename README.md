@@ -132,11 +132,11 @@ Target column.
 | Paths from an input port to an output port | none | none, in both runs on the present RTL | `make synth`, `make synth SYNTH_SEED=1` |
 | Unit setup slack alone, ideal clock | at least +150 ps | on the older RTL before the receiver recovery windows, at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+153.4 ps and +121.9 ps in the full design on the current RTL, seeds 0 and 1, from `make synth`); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.5% of lines (2,867 of 2,911) and 97.7% of branches (1,248 of 1,278) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage). Measured on the RTL of commit 7218e66, until a CI run of the present RTL replaces it | `make test`, `make coverage-report` |
-| Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit | `make test`, `make coverage-report` |
+| Line and branch coverage of the RTL | 90% | 98.6% of lines (2,885 of 2,927) and 98.4% of branches (1,254 of 1,274) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage), in the CI run of commit 952849f (the present RTL) | `make test`, `make coverage-report` |
+| Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit (10 of 10 cover checks), in the same CI run | `make test`, `make coverage-report` |
 | Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39); run job by job on this round's RTL before the last receiver text change (Formal proofs, section Results) | `make formal` |
 | Mutants | every row caught or closed | 30 rows, 15 in control logic, of the 42 drawn, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36): 25 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons (rows 40 and 42, judged by reading, not proved), on the final RTL with the rewritten receiver and the split configuration unit, in 19 minutes with four copies at a time | `make mutants` |
-| CI time on 2 cores | well inside 120 minutes | 41 minutes (2,486 s) in the last CI run that landed, on the RTL before the receiver and timing changes of this round; not measured on the final RTL | `.ci/run` |
+| CI time | well inside 120 minutes, and within 60 minutes on 4 cores | 51 minutes (3,077 s) for `.ci/run` on a clean clone of commit 952849f (the present RTL) pinned to 4 cores of an 8-core machine, with gate-level runs on the other four: 662 tests passed, 24 formal tasks, 30 mutant rows. Not measured on 2 cores this round (Verification plan, section CI time) | `.ci/run` |
 
 The unit layouts and the reduced sizes are listed in Synthesis and layout
 (section Unit layout), the power and gate-level runs in the same note
