@@ -134,7 +134,7 @@ Target column.
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
 | Line and branch coverage of the RTL | 90% | 98.6% of lines (2,885 of 2,927) and 98.4% of branches (1,254 of 1,274) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage), in the CI run of commit 952849f (the present RTL) | `make test`, `make coverage-report` |
 | Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit (10 of 10 cover checks), in the same CI run | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39); run job by job on this round's RTL before the last receiver text change (Formal proofs, section Results) | `make formal` |
+| Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39); all 24 passed in the CI run of commit 952849f (Formal proofs, section Results) | `make formal` |
 | Mutants | every row caught or closed | 30 rows, 15 in control logic, of the 42 drawn, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36): 25 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons (rows 40 and 42, judged by reading, not proved), on the final RTL with the rewritten receiver and the split configuration unit, in 19 minutes with four copies at a time | `make mutants` |
 | CI time | well inside 120 minutes, and within 60 minutes on 4 cores | 51 minutes (3,077 s) for `.ci/run` on a clean clone of commit 952849f (the present RTL) pinned to 4 cores of an 8-core machine, with gate-level runs on the other four: 662 tests passed, 24 formal tasks, 30 mutant rows. Not measured on 2 cores this round (Verification plan, section CI time) | `.ci/run` |
 
