@@ -170,9 +170,11 @@ Each line is an open item with its reason. None of them fails `make ci`.
   made.
 - The unit timing, layout and power figures in this README were measured
   before the recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold)
-  were added, because ``make pnr`` and ``make power`` have not been run on
-  the new receiver. The full synthesis and ``make gate`` have, with the
-  figures above. Of the unit runs only the synthesis step of
+  were added, because ``make pnr`` has not been run on the new receiver and
+  ``make power``, started on the seed 0 netlist of the present RTL, had not
+  finished its timing runs after about 75 minutes (its two gate-level runs
+  passed). The full synthesis and ``make gate`` have, with the figures
+  above. Of the unit runs only the synthesis step of
   ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
   puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
   -43.5 ps, against -25.8 ps for the receiver before the recovery windows.
