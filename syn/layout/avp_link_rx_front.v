@@ -1,0 +1,153 @@
+// Receiver with the input buffers that drive it in the top, laid out as one unit
+module avp_link_rx_front (
+  clk,
+  rst_n,
+  rx_test_en,
+  s_tdata,
+  s_tvalid,
+  s_tlast,
+  s_tready,
+  cfg_lane_mask,
+  cfg_wd_limit,
+  rx_open,
+  rx_open_tag,
+  rx_region_open,
+  rx_t0,
+  rx_t0_tag,
+  rx_st_we,
+  rx_st_addr,
+  rx_st_data,
+  rx_st_bank,
+  rx_hist_we,
+  rx_hist_bin,
+  rx_hist_inc,
+  rx_hist_set,
+  rx_stat_valid,
+  rx_stat_tag,
+  rx_stat,
+  rx_ev_crc,
+  rx_ev_regnum,
+  rx_ev_discard,
+  rx_ev_watchdog,
+  rx_ev_ch_drop,
+  rx_ev_ne_drop
+);
+
+  `include "avp_params.vh"
+  `include "avp_word.vh"
+  `include "avp_rec.vh"
+  `include "avp_regs.vh"
+
+  localparam integer LANES = AVP_LANES;
+  localparam integer WORD_W = AVP_WORD_W;
+  localparam integer DATA_W = AVP_DATA_W;
+  localparam integer IDX_W = AVP_IDX_W;
+  localparam integer TAG_W = AVP_TAG_W;
+  localparam integer BIN_IDX_W = $clog2(AVP_BINS);
+  localparam integer BIN_W = AVP_BIN_W;
+  localparam integer WD_W = AVP_LIMIT_W;
+  localparam integer STAT_W = AVP_RST_W;
+  localparam integer LANE_CNT_W = $clog2(LANES + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire rx_test_en;
+
+  input wire [LANES*WORD_W-1:0] s_tdata;
+  input wire [LANES-1:0] s_tvalid;
+  input wire [LANES-1:0] s_tlast;
+  output wire [LANES-1:0] s_tready;
+
+  input wire [LANES-1:0] cfg_lane_mask;
+  input wire [WD_W-1:0] cfg_wd_limit;
+
+  output wire rx_open;
+  output wire [TAG_W-1:0] rx_open_tag;
+  output wire rx_region_open;
+  output wire rx_t0;
+  output wire [TAG_W-1:0] rx_t0_tag;
+
+  output wire [LANES-1:0] rx_st_we;
+  output wire [LANES*IDX_W-1:0] rx_st_addr;
+  output wire [LANES*DATA_W-1:0] rx_st_data;
+  output wire rx_st_bank;
+
+  output wire [LANES-1:0] rx_hist_we;
+  output wire [LANES*BIN_IDX_W-1:0] rx_hist_bin;
+  output wire [LANES*BIN_W-1:0] rx_hist_inc;
+  output wire rx_hist_set;
+
+  output wire rx_stat_valid;
+  output wire [TAG_W-1:0] rx_stat_tag;
+  output wire [STAT_W-1:0] rx_stat;
+
+  output wire [LANES-1:0] rx_ev_crc;
+  output wire [LANES-1:0] rx_ev_regnum;
+  output wire [LANES-1:0] rx_ev_discard;
+  output wire rx_ev_watchdog;
+  output wire [LANE_CNT_W-1:0] rx_ev_ch_drop;
+  output wire [LANE_CNT_W-1:0] rx_ev_ne_drop;
+
+  // INPUT BUFFERS
+  wire [LANES*WORD_W-1:0] rx_tdata;
+  wire [       LANES-1:0] rx_tvalid;
+  wire [       LANES-1:0] rx_tlast;
+  wire [       LANES-1:0] rx_tready;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_in_buf
+      avp_axis_buf #(
+        .WIDTH(WORD_W)
+      ) u_in_buf (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .test_en  (rx_test_en),
+        .in_data  (s_tdata[lane*WORD_W+:WORD_W]),
+        .in_last  (s_tlast[lane]),
+        .in_valid (s_tvalid[lane]),
+        .in_ready (s_tready[lane]),
+        .out_data (rx_tdata[lane*WORD_W+:WORD_W]),
+        .out_last (rx_tlast[lane]),
+        .out_valid(rx_tvalid[lane]),
+        .out_ready(rx_tready[lane])
+      );
+    end
+  endgenerate
+
+  // RECEIVER
+  avp_link_rx u_link_rx (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_test_en    (rx_test_en),
+    .rx_tdata      (rx_tdata),
+    .rx_tvalid     (rx_tvalid),
+    .rx_tready     (rx_tready),
+    .rx_tlast      (rx_tlast),
+    .cfg_lane_mask (cfg_lane_mask),
+    .cfg_wd_limit  (cfg_wd_limit),
+    .rx_open       (rx_open),
+    .rx_open_tag   (rx_open_tag),
+    .rx_region_open(rx_region_open),
+    .rx_t0         (rx_t0),
+    .rx_t0_tag     (rx_t0_tag),
+    .rx_st_we      (rx_st_we),
+    .rx_st_addr    (rx_st_addr),
+    .rx_st_data    (rx_st_data),
+    .rx_st_bank    (rx_st_bank),
+    .rx_hist_we    (rx_hist_we),
+    .rx_hist_bin   (rx_hist_bin),
+    .rx_hist_inc   (rx_hist_inc),
+    .rx_hist_set   (rx_hist_set),
+    .rx_stat_valid (rx_stat_valid),
+    .rx_stat_tag   (rx_stat_tag),
+    .rx_stat       (rx_stat),
+    .rx_ev_crc     (rx_ev_crc),
+    .rx_ev_regnum  (rx_ev_regnum),
+    .rx_ev_discard (rx_ev_discard),
+    .rx_ev_watchdog(rx_ev_watchdog),
+    .rx_ev_ch_drop (rx_ev_ch_drop),
+    .rx_ev_ne_drop (rx_ev_ne_drop)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+syn/layout/avp_link_rx_front.v
