@@ -49,7 +49,7 @@ done
 
 # REFERENCE FROM THE RTL
 gatesyn ref --top "$unit" "${lib_args[@]}" -D AVP_RAM_MACROS "${parameter_args[@]}" \
-  --findings "$work/in/ref.findings" -o "$work/in/ref.v" -f rtl/avp_top.f > "$work/ref.log" 2>&1
+  --findings "$work/in/ref.findings" -o "$work/in/ref.v" -f "$pnr/synth/units.f" > "$work/ref.log" 2>&1
 
 hints=""
 if [ -d "$pnr/synth/stages" ]; then

@@ -19,8 +19,12 @@ done
 config=syn/layout/config.mk
 
 # SYNTHESIS OF THE UNIT
-# The inner stages are kept for the equivalence check of the routed netlist.
-SYNTH_STAGES=1 bash tools/synth.sh "$unit" rtl/avp_top.f syn/avp.sdc "$out/synth" "$@"
+# The design files and the layout harnesses, which group units as they sit in
+# the top. The inner stages are kept for the equivalence check of the routed
+# netlist.
+mkdir -p "$out/synth"
+cat rtl/avp_top.f syn/layout/harness.f > "$out/synth/units.f"
+SYNTH_STAGES=1 bash tools/synth.sh "$unit" "$out/synth/units.f" syn/avp.sdc "$out/synth" "$@"
 
 # LAYOUT UNDER THE STOCK FLOW
 # The netlist is handed over as a finished synthesis step, so the flow's own
