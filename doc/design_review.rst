@@ -62,14 +62,16 @@ entry says what is missing.
      - Idle-gate assertion on the histogram sets in the vertex checker, and
        ``make power`` at quarter and full occupancy. The last measured ratio
        is 28.5%, on the seed 0 netlist of commit 7218e66, which meets the 40%
-       target. Partly: ``make power`` has not been run on the RTL after that
-       commit (project README, section Measured results).
+       target. Partly: ``make power`` was started on the RTL after that
+       commit and did not finish (Avens-PUPPI, section Known issues).
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
      - High
      - The watchdog closes the region as bad, and missing lanes discard to
-       their next tlast. A commit applies whenever no region is open.
+       their next tlast. A commit applies whenever no region is open. This
+       commit rule is superseded by DR-10, which also lets a commit take
+       effect at T0.
      - Top-level test ``WatchdogSilentLane``; receiver unit test
    * - DR-07
      - Trailers on all six lanes in one cycle complete a region 26 cycles
@@ -153,7 +155,8 @@ entry says what is missing.
        trusted before the CRC.
      - High
      - The reference number is set at completion from CRC-clean frames only,
-       so a CRC error costs only its own region.
+       so a CRC error costs its own region, and the next one as well when
+       the corrupted number is E + 1.
      - Top-level test ``CrcAndNumberErrors``; receiver unit test
    * - DR-18
      - In the running-estimate mode a zone with one PU slot per region has a
@@ -226,8 +229,8 @@ entry says what is missing.
      - None within a two-word buffer. Such a source breaks the source rule of
        the interface note (section Errors and recovery, Sources), which states
        the outcome: every region it blocks is closed by the watchdog as bad,
-       and no candidate of a closed region reaches a good one. The project
-       README lists it under Known issues.
+       and no candidate of a closed region reaches a good one. It is listed
+       in Avens-PUPPI, section Known issues.
      - Top-level test ``LockstepDuplicateFrame`` injects the case and checks
        the stated outcome. Partly: the case has no fix, so the test checks
        the outcome and not a recovery.
