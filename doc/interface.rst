@@ -116,10 +116,11 @@ register map (bypass mode). The CDF table RAMs are not cleared and their
 contents are undefined after reset. The release of ``rst_n`` is synchronized
 inside the block. The internal reset ends on the second rising edge of ``clk``
 after ``rst_n`` rises, and the registers leave their reset state on the third.
-Before the cycle that follows the third rising edge no input lane asserts
-tready, no output lane asserts tvalid and no APB transfer completes
-(``apb_pready`` low). A request presented in the first cycle after reset ends
-is held by its master and completes normally.
+The cycle that follows this third rising edge is called the first cycle after
+reset in this note. Before it no input lane asserts tready, no output lane
+asserts tvalid and no APB transfer completes (``apb_pready`` low). A request
+presented in the first cycle after reset is held by its master and completes
+normally.
 
 After reset each input lane discards its words up to and including its first
 tlast, because the block cannot tell whether the source was in mid-frame. An
@@ -145,7 +146,7 @@ The same word is used on input and output.
      - Signed, pi/720 per LSB
    * - 39:28
      - phi
-     - Signed, pi/720 per LSB, legal range -720 to 719
+     - Signed, pi/720 per LSB, legal range -720 to 719 (see below)
    * - 49:40
      - z0
      - Signed; on output a weighted neutral carries its weight here
@@ -188,6 +189,11 @@ The same word is used on input and output.
      - Neutral
 
 A candidate is charged when identity bit 2 is clear.
+
+A phi outside -720 to 719 is not flagged or counted. It goes through the same
+integer arithmetic as a legal value (microarchitecture notes, section Numeric
+formats), so it falls into the first or last phi bin and its phi differences
+are wrapped only once by 1440.
 
 Input frames
 ------------
@@ -281,6 +287,10 @@ discarding drops the rest of that frame without counting it. A lane that
 enters the mask through a commit discards its words up to and including its
 next tlast before it takes part.
 
+With ``LANE_MASK`` = 0 every lane is outside the mask and its words are
+discarded as above. No region opens then, and the watchdog does not run,
+until a commit enables a lane.
+
 Processing
 ----------
 
@@ -311,6 +321,34 @@ region does not fold its samples into the estimate, but a bad first region of
 a run still restarts it. The arithmetic and the rules are given in
 the microarchitecture notes (section Running pileup estimate). The estimate
 can be read in ``PU_RMEAN`` and ``PU_RIVAR``.
+
+Arithmetic in the microarchitecture notes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sections of the microarchitecture notes listed below are part of this
+specification. Those notes count cycles from H, which is T0 + 5 in the cycles
+of this note, because they name T0 one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Gives
+   * - Numeric formats
+     - The integer steps from candidate fields to weight: coarse bins,
+       distances, pair selection, sums, alpha, chi-square, CDF index, weight
+       and weighted pT, zone and vertex
+   * - Running pileup estimate, opening paragraphs
+     - Which regions are running and which are first running regions
+   * - Running pileup estimate, Pileup slots
+     - Which PU charged fill the free row slots of a running region
+   * - Running pileup estimate, Samples
+     - Which slots give a sample and the per-zone sums of a region
+   * - Running pileup estimate, State and fold
+     - The state of each zone and its reset values, the fold slot (T0 + 125
+       to T0 + 148) and the fold steps in their order
+   * - Running pileup estimate, Use of the estimate
+     - Which estimate or constants each region uses
 
 Output frames
 -------------
@@ -675,8 +713,8 @@ A write acts by the register it reaches.
    * - Write to
      - ``apb_pslverr``
      - Effect
-   * - A shadow register (CTRL and 0x010 to 0x074) or a CDF table entry, no
-       commit pending
+   * - A shadow register (CTRL, 0x010 to 0x028 and 0x030 to 0x074) or a CDF
+       table entry, no commit pending
      - Low
      - The fields are stored, with the limits of the register table
    * - A shadow register or a CDF table entry while a commit is pending
@@ -732,7 +770,7 @@ A write acts by the register it reaches.
      - LANE_MASK
      - RW shadow
      - 0x3F
-     - 5:0 enabled input lanes
+     - 5:0 enabled input lanes (0 enables none, see Regions)
    * - 0x014
      - WATCHDOG
      - RW shadow
@@ -775,7 +813,7 @@ A write acts by the register it reaches.
      - THRESH0..3
      - RW shadow
      - 0
-     - 15:0 weighted pT threshold of zone z
+     - 15:0 weighted pT threshold of zone z, 0.25 GeV per LSB like pT
    * - 0x070
      - EST_SHIFT
      - RW shadow
@@ -820,7 +858,8 @@ A write acts by the register it reaches.
      - undefined
      - 8:0 weight of CDF code i, with a field value above 256 stored as 256
 
-The register header gives the same addresses and reset values.
+The register header gives the same addresses and reset values. A read of a
+shadow register returns the shadow value, not the configuration in force.
 
 A read of STATUS or LAST_OCC returns the value of its first access cycle A
 (see Transfer timing). The bits that follow the regions and commits change in
@@ -926,12 +965,12 @@ never waits forever. The new ``LANE_MASK`` applies to the words that the
 receiver takes from cycle c + 1 on, named as in Regions, and the new
 ``WATCHDOG`` to the regions that open from then on.
 
-While a commit is pending, writes to the shadow registers (CTRL and 0x010 to
-0x074) and to the CDF table are refused with ``apb_pslverr`` and change
-nothing, so a commit covers exactly the writes made before it. COMMIT reads 1
-and STATUS bit 0 is set in a read whose data is taken after the effect cycle of
-the COMMIT write and no later than cycle c + 1. Writing COMMIT again while
-pending has no further effect.
+While a commit is pending, writes to the shadow registers (CTRL, 0x010 to
+0x028 and 0x030 to 0x074) and to the CDF table are refused with
+``apb_pslverr`` and change nothing, so a commit covers exactly the writes
+made before it. COMMIT reads 1 and STATUS bit 0 is set in a read whose data
+is taken after the effect cycle of the COMMIT write and no later than cycle
+c + 1. Writing COMMIT again while pending has no further effect.
 
 CDF table
 ~~~~~~~~~
@@ -1092,11 +1131,11 @@ Requests that meet
    * - Reset and an APB transfer
      - The transfer does not complete while the block is in reset (see Reset)
        and changes nothing. A master that holds its access phase through
-       reset sees the transfer complete in the second cycle after reset ends,
-       after the one wait state of a register access counted from the first
-       cycle after reset, and it acts on the reset state. A transfer whose
-       setup phase is in the first cycle after reset completes one cycle
-       later.
+       reset sees the transfer complete in the cycle after the first cycle
+       after reset, because the one wait state of a register access is
+       counted from the first cycle after reset, and it acts on the reset
+       state. A transfer whose setup phase is in the first cycle after reset
+       completes one cycle later.
    * - Reset and a pending commit
      - The commit is dropped. The shadow registers and the configuration in
        force both return to their reset values, bank 0 is active and STATUS
@@ -1106,9 +1145,11 @@ Requests that meet
        every region in flight, so an access that its master holds through
        reset does not wait for the bank. It reaches bank 1, the shadow bank
        after reset.
-   * - STATUS.LOST clear and a frame lost in the completing access cycle of
-       the clearing write
-     - The bit stays set, as it does for a frame lost later.
+   * - STATUS.LOST clear and a lost frame whose trailer would have been
+       written in the completing access cycle of the clearing write
+     - The bit is set at the end of the effect cycle, where the clear acts,
+       and the set wins. The bit stays set, as it does for a frame lost
+       later.
    * - Read of ``PU_RMEAN`` or ``PU_RIVAR`` and the last cycle of a fold slot
      - A read whose first access cycle is T0 + 148, the last cycle of the
        region's fold slot, returns the values from before the fold. A read

@@ -150,11 +150,14 @@ Test plan
        reset with a commit pending over an open region, then a STATUS read set
        up in the first cycle after reset, the shadow registers read back and a
        region run with the reset configuration (``ResetWithCommitPending``);
-       a table read with its first access cycle in the cycle S of a bank swap,
-       after a region that the watchdog closes with a commit pending, which
-       must return the entry of the bank that was active before the swap,
-       written with other weights than the new active bank, and complete by
-       S + 129 (``TableReadAcrossSwap``).
+       two table reads of one entry at a bank swap in cycle S, after a region
+       that the watchdog closes with a commit pending, with the two banks
+       loaded with different weights (``TableReadAcrossSwap``). The read with
+       its first access cycle in S must return the entry of the bank that
+       becomes active and complete in S + 4, without waiting for the bank.
+       A second read, set up in the cycle after the first completes, must
+       return the entry of the bank that was active before the swap and
+       complete by S + 129.
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
