@@ -149,6 +149,10 @@ class Bench:
         self.stalls = [0] * LANES
         self.trailer_stalls = 0
 
+    async def restart(self):
+        await self.reset(3)
+        await self.sync()
+
     async def reset(self, cycles):
         self.in_reset = True
         self.dut.rst_n.value = 0
@@ -731,16 +735,25 @@ def regions_of(bench):
     return [(status.regnum, status.bad) for status in bench.region_results()]
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_behind_repeat(dut):
-    """With m = 0 only a repeat of the last number is behind, and no region is bad."""
-    bench = Bench(dut, seed=31)
+def with_lane(numbers, lane, own):
+    """Every lane sends the numbers but one, which sends its own list."""
+    return {index: own if index == lane else list(numbers) for index in range(LANES)}
+
+
+async def run_numbers(dut, seed, numbers, **options):
+    """Send the numbers on a new bench and wait for every region."""
+    bench = Bench(dut, seed=seed, **options)
     await bench.start()
-    numbers = {lane: [50, 51, 52, 53, 54] for lane in range(LANES)}
-    numbers[1] = [50, 51, 52, 52, 53, 54]
     push_numbers(bench, numbers)
     await bench.drain()
     bench.finish()
+    return bench
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_behind_repeat(dut):
+    """With m = 0 only a repeat of the last number is behind, and no region is bad."""
+    bench = await run_numbers(dut, 31, with_lane(range(50, 55), 1, [50, 51, 52, 52, 53, 54]))
 
     assert regions_of(bench) == [(number, False) for number in range(50, 55)]
     assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
@@ -769,13 +782,7 @@ async def test_behind_late(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_hold_then_take(dut):
     """A lost frame makes the next header one ahead: it is held once, then taken by the next region."""
-    bench = Bench(dut, seed=33, idle=0.1)
-    await bench.start()
-    numbers = {lane: [70, 71, 72, 73, 74] for lane in range(LANES)}
-    numbers[3] = [70, 72, 73, 74]
-    push_numbers(bench, numbers)
-    await bench.drain()
-    bench.finish()
+    bench = await run_numbers(dut, 33, with_lane(range(70, 75), 3, [70, 72, 73, 74]), idle=0.1)
 
     statuses = bench.region_results()
     assert regions_of(bench) == [(70, False), (71, True), (72, False), (73, False), (74, False)]
@@ -787,13 +794,7 @@ async def test_hold_then_take(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_two_ahead_taken(dut):
     """A header two ahead is taken at once and costs only its own region."""
-    bench = Bench(dut, seed=34)
-    await bench.start()
-    numbers = {lane: [90, 91, 92, 93, 94] for lane in range(LANES)}
-    numbers[0] = [90, 91, 94, 93, 94]
-    push_numbers(bench, numbers)
-    await bench.drain()
-    bench.finish()
+    bench = await run_numbers(dut, 34, with_lane(range(90, 95), 0, [90, 91, 94, 93, 94]))
 
     assert regions_of(bench) == [(90, False), (91, False), (92, True), (93, False), (94, False)]
     assert bench.dut_events["regnum"] == [1, 0, 0, 0, 0, 0]
@@ -810,12 +811,10 @@ async def test_plurality(dut):
     assert regions_of(bench) == [(20, True), (21, False)]
     assert bench.dut_events["regnum"] == [1, 1, 0, 0, 0, 1]
 
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     push_numbers(bench, {lane: [40 + lane // 3, 42] for lane in range(LANES)})
     await bench.drain()
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     push_numbers(bench, {lane: [(lane // 2) * 100, 1] for lane in range(LANES)})
     await bench.drain()
     bench.finish()
@@ -827,13 +826,7 @@ async def test_plurality(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_expected_preferred(dut):
     """A clean frame carrying E gives the region number, even against five other clean frames."""
-    bench = Bench(dut, seed=36)
-    await bench.start()
-    numbers = {lane: [30, 35, 32] for lane in range(LANES)}
-    numbers[0] = [30, 31, 32]
-    push_numbers(bench, numbers)
-    await bench.drain()
-    bench.finish()
+    bench = await run_numbers(dut, 36, with_lane([30, 35, 32], 0, [30, 31, 32]))
 
     assert regions_of(bench) == [(30, False), (31, True), (32, False)]
     assert bench.dut_events["regnum"] == [0, 1, 1, 1, 1, 1]
@@ -842,11 +835,7 @@ async def test_expected_preferred(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_number_not_expected(dut):
     """With one lane a far number becomes the region number, and bit 36 marks that it is not E."""
-    bench = Bench(dut, seed=37, mask=0b000001)
-    await bench.start()
-    push_numbers(bench, {0: [5, 9, 10]})
-    await bench.drain()
-    bench.finish()
+    bench = await run_numbers(dut, 37, {0: [5, 9, 10]}, mask=0b000001)
 
     statuses = bench.region_results()
     assert [(status.regnum, status.regnum_err) for status in statuses] == [(5, False), (9, True), (10, False)]
@@ -928,14 +917,9 @@ async def test_hold_at_watchdog_close(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_wrap(dut):
     """A lost frame and a repeat across the wrap at 255."""
-    bench = Bench(dut, seed=40, idle=0.1)
-    await bench.start()
-    numbers = {lane: [253, 254, 255, 0, 1, 2] for lane in range(LANES)}
-    numbers[5] = [253, 254, 0, 1, 2]
+    numbers = with_lane([253, 254, 255, 0, 1, 2], 5, [253, 254, 0, 1, 2])
     numbers[4] = [253, 254, 255, 0, 0, 1, 2]
-    push_numbers(bench, numbers)
-    await bench.drain()
-    bench.finish()
+    bench = await run_numbers(dut, 40, numbers, idle=0.1)
 
     assert regions_of(bench) == [(253, False), (254, False), (255, True), (0, False), (1, False), (2, False)]
     assert bench.dut_events["regnum"] == [0, 0, 0, 0, 0, 1]
@@ -985,37 +969,42 @@ def expect_regions(numbers, bad):
     return [(number % 256, number % 256 in bad) for number in numbers]
 
 
-def stream_lane(bench, numbers, lane, faulty):
-    push_numbers(bench, {index: faulty if index == lane else list(numbers) for index in range(LANES)})
+async def check_recovery(dut, seed, numbers, own, bad, discard=None, regnum=None, **options):
+    """Lane 1 sends its own numbers against the others, and the listed regions must be bad."""
+    bench = await run_numbers(dut, seed, with_lane(numbers, 1, own), **options)
+    assert regions_of(bench) == expect_regions(numbers, bad)
+    if discard is not None:
+        assert bench.dut_events["discard"] == discard
+    if regnum is not None:
+        assert bench.dut_events["regnum"] == regnum
+    return bench
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_replay_of_eight_discarded(dut):
     """A replay of BEHIND_MAX frames is behind and discarded, and no region is bad."""
-    bench = Bench(dut, seed=41)
-    await bench.start()
-    numbers = range(50, 60)
-    stream_lane(bench, numbers, 1, list(range(50, 56)) + list(range(48, 60)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, ())
-    assert bench.dut_events["discard"] == [0, 8, 0, 0, 0, 0]
+    await check_recovery(
+        dut,
+        41,
+        numbers=range(50, 60),
+        own=list(range(50, 56)) + list(range(48, 60)),
+        bad=(),
+        discard=[0, 8, 0, 0, 0, 0],
+    )
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_replay_of_nine_taken(dut):
     """A replay of nine frames is taken, and every region it reaches is bad."""
-    bench = Bench(dut, seed=42)
-    await bench.start()
-    numbers = range(50, 60)
-    stream_lane(bench, numbers, 1, list(range(50, 56)) + list(range(47, 51)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, range(56, 60))
-    assert bench.dut_events["discard"] == [0] * LANES
-    assert bench.dut_events["regnum"] == [0, 4, 0, 0, 0, 0]
+    await check_recovery(
+        dut,
+        42,
+        numbers=range(50, 60),
+        own=list(range(50, 56)) + list(range(47, 51)),
+        bad=range(56, 60),
+        discard=[0] * LANES,
+        regnum=[0, 4, 0, 0, 0, 0],
+    )
 
 
 async def close_by_watchdog(bench, closes):
@@ -1027,6 +1016,14 @@ async def close_by_watchdog(bench, closes):
     return closes % 256
 
 
+async def catch_up_late_lane(bench, expected):
+    """Lane 5 sends E - 127 and E - 128 ahead of E and E + 1, which every lane sends."""
+    push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
+    push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
+    await bench.drain()
+    bench.finish()
+
+
 @cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
 async def test_lateness_saturates(dut):
     """After 119 closes E - 128 is taken, after 130 closes m has saturated at 120 and it is behind."""
@@ -1035,23 +1032,16 @@ async def test_lateness_saturates(dut):
     expected = await close_by_watchdog(bench, 119)
     bench.finish()
     assert all(status.timeout for status in bench.region_results())
-    push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
-    push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
-    await bench.drain()
-    bench.finish()
+    await catch_up_late_lane(bench, expected)
     # E - 128 is taken into region E, so the lane's own frame E is one behind
     assert regions_of(bench)[-2:] == [(expected, True), (expected + 1, False)]
     assert bench.dut_events["discard"][5] == 2
 
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     first = len(bench.statuses)
     expected = await close_by_watchdog(bench, 130)
     assert len(bench.statuses) - first == 130
-    push_numbers(bench, {5: [expected - 127, expected - 128, expected, expected + 1]})
-    push_numbers(bench, {lane: [expected, expected + 1] for lane in range(5)})
-    await bench.drain()
-    bench.finish()
+    await catch_up_late_lane(bench, expected)
 
     assert regions_of(bench)[-2:] == [(expected, False), (expected + 1, False)]
     assert bench.dut_events["discard"][5] == 2
@@ -1060,62 +1050,53 @@ async def test_lateness_saturates(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_hold_after_two_lost(dut):
     """Two lost frames: 104 is taken with a = 2, 105 confirms it and is held twice, so three regions are bad."""
-    bench = Bench(dut, seed=44, idle=0.1)
-    await bench.start()
-    numbers = range(100, 110)
-    stream_lane(bench, numbers, 1, [100, 101] + list(range(104, 110)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, (102, 103, 104))
-    assert bench.dut_events["regnum"] == [0, 3, 0, 0, 0, 0]
-    assert bench.dut_events["discard"] == [0] * LANES
+    await check_recovery(
+        dut,
+        44,
+        numbers=range(100, 110),
+        own=[100, 101] + list(range(104, 110)),
+        bad=(102, 103, 104),
+        discard=[0] * LANES,
+        regnum=[0, 3, 0, 0, 0, 0],
+        idle=0.1,
+    )
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_hold_after_eight_lost(dut):
     """LOSS_MAX lost frames: the lane is held for eight regions and takes part again in region 111."""
-    bench = Bench(dut, seed=45)
-    await bench.start()
-    numbers = range(100, 116)
-    stream_lane(bench, numbers, 1, [100, 101] + list(range(110, 116)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, range(102, 111))
-    assert bench.dut_events["regnum"] == [0, 9, 0, 0, 0, 0]
+    await check_recovery(
+        dut,
+        45,
+        numbers=range(100, 116),
+        own=[100, 101] + list(range(110, 116)),
+        bad=range(102, 111),
+        regnum=[0, 9, 0, 0, 0, 0],
+    )
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_no_hold_beyond_loss_max(dut):
     """Nine lost frames: no header is held by confirmation, and every later region is bad."""
-    bench = Bench(dut, seed=46)
-    await bench.start()
-    numbers = range(100, 108)
-    stream_lane(bench, numbers, 1, [100, 101] + list(range(111, 117)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, range(102, 108))
-    assert bench.dut_events["regnum"] == [0, 6, 0, 0, 0, 0]
+    await check_recovery(
+        dut,
+        46,
+        numbers=range(100, 108),
+        own=[100, 101] + list(range(111, 117)),
+        bad=range(102, 108),
+        regnum=[0, 6, 0, 0, 0, 0],
+    )
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_recorded_distance_cleared(dut):
     """The header after a frame taken two ahead clears a, whether it is taken (93) or behind (91)."""
-    bench = Bench(dut, seed=47)
-    await bench.start()
     numbers = range(90, 98)
-    stream_lane(bench, numbers, 1, [90, 91, 94, 93, 96, 95, 96, 97])
-    await bench.drain()
-    bench.finish()
-    assert regions_of(bench) == expect_regions(numbers, (92, 94))
-    assert bench.dut_events["discard"] == [0] * LANES
+    bench = await check_recovery(dut, 47, numbers, [90, 91, 94, 93, 96, 95, 96, 97], (92, 94), discard=[0] * LANES)
 
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     first = len(bench.statuses)
-    stream_lane(bench, numbers, 1, [90, 91, 94, 91, 95, 94, 95, 96, 97])
+    push_numbers(bench, with_lane(numbers, 1, [90, 91, 94, 91, 95, 94, 95, 96, 97]))
     await bench.drain()
     bench.finish()
 
@@ -1126,16 +1107,16 @@ async def test_recorded_distance_cleared(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_header_leaves_window(dut):
     """A header held by confirmation is behind once the region number jumps past it, and is discarded."""
-    bench = Bench(dut, seed=48, idle=0.1)
-    await bench.start()
-    numbers = [100, 101, 102, 103, 110, 111, 112]
-    stream_lane(bench, numbers, 1, list(range(100, 102)) + list(range(105, 113)))
-    await bench.drain()
-    bench.finish()
-
-    assert regions_of(bench) == expect_regions(numbers, (102, 103, 110))
-    assert bench.dut_events["discard"] == [0, 5, 0, 0, 0, 0]
-    assert bench.dut_events["regnum"] == [0, 3, 0, 0, 0, 0]
+    await check_recovery(
+        dut,
+        48,
+        numbers=[100, 101, 102, 103, 110, 111, 112],
+        own=list(range(100, 102)) + list(range(105, 113)),
+        bad=(102, 103, 110),
+        discard=[0, 5, 0, 0, 0, 0],
+        regnum=[0, 3, 0, 0, 0, 0],
+        idle=0.1,
+    )
 
 
 async def commit_at_t0(bench, frames, mask):
@@ -1301,8 +1282,7 @@ class HandBench(Bench):
 
 async def hand_phase(bench, numbers):
     """Reset, end the discard after it, and send the listed frames."""
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     bench.dut_events["regnum"] = [0] * LANES
     bench.hand_statuses = []
     push_numbers(bench, numbers)
@@ -1401,8 +1381,7 @@ async def test_record_without_crc(dut):
     assert statuses[2].crc and statuses[3].regnum_err and statuses[4].regnum_err
 
     # A corrupted header reads E + 3, and the correct next header is not held
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     bench.hand_statuses = []
     for lane in (0, 1):
         for number in range(20, 25):
@@ -1439,8 +1418,7 @@ async def test_record_mask_change(dut):
 
 async def hand_late_lane(bench, closes, catch_up):
     """Close regions by the watchdog while lane 1 sends nothing, then send lane 1 a frame 128 behind E."""
-    await bench.reset(3)
-    await bench.sync()
+    await bench.restart()
     bench.hand_statuses = []
     bench.dut_events["discard"] = [0] * LANES
     push_numbers(bench, {0: list(range(10, 10 + closes))}, charged=1, neutral=0)
