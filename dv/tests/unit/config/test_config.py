@@ -133,6 +133,35 @@ class Bench:
     async def drain(self, tag):
         await self.pulse(sq_drain_v=1, sq_drain_tag=tag)
 
+    async def region_in_flight(self, tag):
+        """Open and close a region that stays on its bank until drained."""
+        await self.open_region(tag)
+        await self.close_region(tag)
+
+    async def check_new_region(self, tag):
+        """Open a region and compare every record with the model."""
+        await self.open_region(tag, stay_open=False)
+        self.check_records()
+
+    async def land_commit(self, tag):
+        """Close the open region, so that the pending commit lands at its T0."""
+        await self.close_region(tag)
+        self.model.commit()
+        self.check_live()
+
+    async def commit(self):
+        await self.write(COMMIT, 1)
+        await self.wait_commit()
+
+    def random_counters(self, rng):
+        self.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+
+    def random_inputs(self, rng):
+        """Random counters, then a random estimate."""
+        self.random_counters(rng)
+        means = [rng.randrange(1 << 16) for _ in range(ZONES)]
+        self.set_estimate(means, [rng.randrange(1 << 16) for _ in range(ZONES)])
+
     async def wait_commit(self, limit=20):
         for _ in range(limit):
             if await self.read(COMMIT) == 0:
@@ -265,6 +294,12 @@ class Bench:
             assert self.record(tag) == self.model.records[tag], f"record {tag} differs"
 
 
+async def start_bench(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
+
+
 def random_shadow_value(name, rng):
     if name == "CONE2":
         return rng.choice([rng.randrange(0, 14401), rng.randrange(14401, 1 << 32)])
@@ -277,8 +312,7 @@ def random_shadow_value(name, rng):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_values(dut):
     """Every register of the C header reads its header reset value."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     registers = header_registers()
     assert len(registers) == 38 + CNT_NUM + 1, "header register count"
     for name, address, reset in registers:
@@ -327,8 +361,7 @@ async def test_first_access_after_reset(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_errors(dut):
     """Unmapped addresses and writes to read-only registers end with PSLVERR and change nothing."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     for address in (0x02C, 0x078, 0x07C, 0x088, 0x0FC, 0x100 + 4 * CNT_NUM, 0x17C, 0x200, 0xFFC):
         assert is_unmapped(address)
         assert await bench.read(address, refused=True) == 0
@@ -344,8 +377,7 @@ async def test_errors(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_shadow_registers(dut):
     """Shadow writes read back masked and clamped, and act only after the commit."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(301)
     for _ in range(2):
         for name, (address, _, _) in SHADOW.items():
@@ -353,22 +385,17 @@ async def test_shadow_registers(dut):
         for name, (address, _, _) in SHADOW.items():
             assert await bench.read(address) == bench.model.read_shadow(name), name
         bench.check_live()
-        await bench.open_region(1, stay_open=False)
-        bench.check_records()
+        await bench.check_new_region(1)
 
-        await bench.write(COMMIT, 1)
-        await bench.wait_commit()
+        await bench.commit()
         bench.check_live()
-        await bench.open_region(2, stay_open=False)
-        bench.check_records()
+        await bench.check_new_region(2)
 
     await bench.write(bench_address("CONE2"), 0xFFFFFFFF)
     assert await bench.read(bench_address("CONE2")) == 14400
     await bench.write(bench_address("CTRL"), 0x7F << 8)
-    await bench.write(COMMIT, 1)
-    await bench.wait_commit()
-    await bench.open_region(3, stay_open=False)
-    bench.check_records()
+    await bench.commit()
+    await bench.check_new_region(3)
 
 
 async def completing_cycle(dut, limit=ACCESS_LIMIT):
@@ -390,8 +417,7 @@ def bench_address(name):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_commit_waits_for_t0(dut):
     """A commit stays pending while a region is open, refuses shadow writes and lands at T0."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     await bench.open_region(0)
     await bench.write(bench_address("LANE_MASK"), 0x05)
     await bench.write(bench_address("CTRL"), 0x2000)
@@ -406,12 +432,9 @@ async def test_commit_waits_for_t0(dut):
     await bench.write(COMMIT, 1)
     bench.check_live()
 
-    await bench.close_region(0)
-    bench.model.commit()
-    bench.check_live()
+    await bench.land_commit(0)
     assert await bench.read(COMMIT) == 0
-    await bench.open_region(1, stay_open=False)
-    bench.check_records()
+    await bench.check_new_region(1)
     await bench.write(bench_address("CTRL"), 0x1234)
     assert await bench.read(bench_address("CTRL")) == bench.model.read_shadow("CTRL")
 
@@ -419,8 +442,7 @@ async def test_commit_waits_for_t0(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_commit_meets_first_word(dut):
     """A first word in the cycle the commit would land keeps the old configuration for its region."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     await bench.write(bench_address("WATCHDOG"), 0x77)
     await bench.write(bench_address("CONE2"), 1000)
 
@@ -437,26 +459,21 @@ async def test_commit_meets_first_word(dut):
     assert await bench.read(COMMIT) == 1
 
     # T0 and a pending commit in one cycle
-    await bench.close_region(4)
-    bench.model.commit()
-    bench.check_live()
-    await bench.open_region(5, stay_open=False)
-    bench.check_records()
+    await bench.land_commit(4)
+    await bench.check_new_region(5)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_records_per_tag(dut):
     """Each region keeps the configuration in force when it opened."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(302)
     for region in range(12):
         tag = region % TAGS
         await bench.write(bench_address("THRESH1"), rng.randrange(1 << 16))
         await bench.write(bench_address("CTRL"), rng.randrange(1 << 16))
         await bench.write(bench_address("Z0_WIN3"), rng.randrange(1 << 10))
-        await bench.write(COMMIT, 1)
-        await bench.wait_commit()
+        await bench.commit()
         await bench.open_region(tag)
         await bench.cycles(3)
         await bench.close_region(tag)
@@ -469,8 +486,7 @@ async def test_records_per_tag(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_write_read(dut):
     """Table writes reach the shadow bank clamped, read back, and swap only when written."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(303)
     entries = {}
     for index in [0, 1, 511, 1023] + rng.sample(range(1024), 12):
@@ -483,16 +499,13 @@ async def test_table_write_read(dut):
         assert await bench.read(CDF0 + 4 * index) == expected, f"entry {index} read back"
     assert await bench.read(STATUS) == bench.model.status()
 
-    await bench.write(COMMIT, 1)
-    await bench.wait_commit()
+    await bench.commit()
     assert await bench.read(STATUS) == bench.model.status()
     assert bench.model.bank == 1
-    await bench.open_region(0, stay_open=False)
-    bench.check_records()
+    await bench.check_new_region(0)
 
     # a commit without table writes keeps the bank
-    await bench.write(COMMIT, 1)
-    await bench.wait_commit()
+    await bench.commit()
     assert await bench.read(STATUS) == bench.model.status()
     assert bench.model.bank == 1
     await bench.write(CDF0 + 12, 77)
@@ -509,20 +522,15 @@ async def timed_write(bench, address, value):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_waits_for_regions(dut):
     """After a swap, table accesses wait until the last region on the old bank has drained."""
-    bench = Bench(dut)
-    await bench.start()
-    await bench.open_region(0)
-    await bench.close_region(0)
-    await bench.open_region(1)
-    await bench.close_region(1)
+    bench = await start_bench(dut)
+    await bench.region_in_flight(0)
+    await bench.region_in_flight(1)
 
     # the shadow bank is free, so the write does not wait on the regions
     assert await timed_write(bench, CDF0 + 4, 5) < 6
     bench.model.write(CDF0 + 4, 5)
-    await bench.write(COMMIT, 1)
-    await bench.wait_commit()
-    await bench.open_region(2)
-    await bench.close_region(2)
+    await bench.commit()
+    await bench.region_in_flight(2)
 
     # regions 0 and 1 still read bank 0, which is the shadow bank now
     task = cocotb.start_soon(timed_write(bench, CDF0 + 8, 6))
@@ -546,8 +554,7 @@ async def test_table_waits_for_regions(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_status_bits(dut):
     """Lost bits are sticky and write-one-to-clear with set winning, backpressure is live."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     await bench.pulse(pk_ev_lost=0b01)
     bench.model.lost |= 0b01
     dut.pk_bp_flag.value = 0b10
@@ -574,10 +581,9 @@ async def test_status_bits(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_counters(dut):
     """Counter reads come from the monitor and a write sends one clear pulse."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(304)
-    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    bench.random_counters(rng)
     for index in range(CNT_NUM):
         assert await bench.read(CNT0 + 4 * index) == bench.counters[index]
     for index in (0, 17, 29):
@@ -595,11 +601,9 @@ async def test_counters(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_wait_states(dut):
     """Register reads and writes take one wait state, table accesses one or four."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(305)
-    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
-    bench.set_estimate([rng.randrange(1 << 16) for _ in range(ZONES)], [rng.randrange(1 << 16) for _ in range(ZONES)])
+    bench.random_inputs(rng)
     await bench.cycles(1)
     reads = [ID, VERSION, COMMIT, STATUS, CNT0, CNT0 + 4 * (CNT_NUM - 1), PU_RMEAN0 + 4, PU_RIVAR0 + 12,
              0x02C, 0x0B0, 0x17C] + [entry[0] for entry in SHADOW.values()]
@@ -632,11 +636,9 @@ async def test_wait_states(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_back_to_back(dut):
     """Transfers with no idle cycle between them keep their own timing and results."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(306)
-    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
-    bench.set_estimate([rng.randrange(1 << 16) for _ in range(ZONES)], [rng.randrange(1 << 16) for _ in range(ZONES)])
+    bench.random_inputs(rng)
     cone2 = bench_address("CONE2")
     sequence = [
         (cone2, True, 1234), (cone2, False, 0), (cone2, True, 99), (cone2, False, 0),
@@ -661,17 +663,15 @@ async def test_back_to_back(dut):
     assert bench.clears == [3]
     await bench.cycles(1)
     bench.check_live()
-    await bench.open_region(0, stay_open=False)
-    bench.check_records()
+    await bench.check_new_region(0)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_psel_dropped(dut):
     """A transfer whose PSEL falls before PREADY is abandoned and changes nothing."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(307)
-    bench.counters = [rng.randrange(1 << 32) for _ in range(CNT_NUM)]
+    bench.random_counters(rng)
     await bench.write(CDF0 + 64, 200)
     await bench.write(CDF0 + 68, 100)
     await bench.write(bench_address("CTRL"), 0x2001)
@@ -703,15 +703,13 @@ async def test_psel_dropped(dut):
     assert bench.tables == table_before
     assert await bench.read(COMMIT) == 0
     bench.check_live()
-    await bench.open_region(2, stay_open=False)
-    bench.check_records()
+    await bench.check_new_region(2)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_effect_cycle(dut):
     """A counter clear and a table write act in the cycle after the completing access cycle."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     seen = []
 
     def watch(cycle):
@@ -737,33 +735,33 @@ async def test_effect_cycle(dut):
 # ESTIMATE REGISTERS
 
 
+async def check_estimate(bench, means, ivars):
+    for zone in range(ZONES):
+        assert await bench.read(PU_RMEAN0 + 4 * zone) == means[zone], f"PU_RMEAN{zone}"
+        assert await bench.read(PU_RIVAR0 + 4 * zone) == ivars[zone], f"PU_RIVAR{zone}"
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_estimate_registers(dut):
     """PU_RMEAN and PU_RIVAR read the estimator outputs of their zone and refuse writes."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     rng = random.Random(308)
     for _ in range(4):
         means = [rng.choice([0, 0x7FFF, 0x8000, 0xFFFF, rng.randrange(1 << 16)]) for _ in range(ZONES)]
         ivars = [rng.choice([0, 0xFFFF, rng.randrange(1 << 16)]) for _ in range(ZONES)]
         bench.set_estimate(means, ivars)
         await bench.cycles(1)
-        for zone in range(ZONES):
-            assert await bench.read(PU_RMEAN0 + 4 * zone) == means[zone], f"PU_RMEAN{zone}"
-            assert await bench.read(PU_RIVAR0 + 4 * zone) == ivars[zone], f"PU_RIVAR{zone}"
+        await check_estimate(bench, means, ivars)
         for address in sorted(ESTIMATE):
             await bench.write(address, rng.randrange(1 << 32), refused=True)
-        for zone in range(ZONES):
-            assert await bench.read(PU_RMEAN0 + 4 * zone) == means[zone]
-            assert await bench.read(PU_RIVAR0 + 4 * zone) == ivars[zone]
+        await check_estimate(bench, means, ivars)
     bench.check_live()
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_estimate_sample_cycle(dut):
     """A read returns the estimate held in its first access cycle."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     old_means, old_ivars = [0x0123, 0x4567, 0x89AB, 0xCDEF], [0x1111, 0x2222, 0x3333, 0x4444]
     new_means, new_ivars = [0xFEDC, 0xBA98, 0x7654, 0x3210], [0xAAAA, 0xBBBB, 0xCCCC, 0xDDDD]
 
@@ -789,16 +787,13 @@ async def test_estimate_sample_cycle(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_wait_count(dut):
     """A table access waits one extra cycle for every access cycle in which its bank is still busy."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await start_bench(dut)
     for write, busy_cycles in ((True, 3), (False, 2), (True, 1)):
         # a region in flight on the bank that the swap makes the shadow bank
         tag = busy_cycles
-        await bench.open_region(tag)
-        await bench.close_region(tag)
+        await bench.region_in_flight(tag)
         await bench.write(CDF0 + 4 * tag, 40 + tag)
-        await bench.write(COMMIT, 1)
-        await bench.wait_commit()
+        await bench.commit()
 
         def drain(cycle, tag=tag, busy_cycles=busy_cycles):
             if cycle == busy_cycles:
