@@ -1,12 +1,17 @@
 """Unit tests of the slot accumulators and the log unit against the local reference."""
 
+import pathlib
 import random
+import sys
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import ref_accum_log as ref
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+
+from unit_bench import reset_at_falling_edge, report_errors  # noqa: E402
 
 SUM_W = 40
 REGION_SPACING = 36
@@ -68,15 +73,8 @@ class Bench:
         dut.ar_row_incone.value = 0
 
     async def reset(self):
-        dut = self.dut
-        Clock(dut.clk, 10, unit="ns").start()
         self.idle()
-        dut.rst_n.value = 0
-        dut.al_test_en.value = 0
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+        await reset_at_falling_edge(self.dut, self.dut.al_test_en)
 
     def add_region(self, start, tag, groups):
         """Schedule the 36 beats of a region from cycle start and record the expected alphas."""
@@ -145,9 +143,7 @@ class Bench:
             got = self.observed.get(cycle)
             if want != got:
                 errors.append(f"cycle {cycle}: expected {want}, got {got}")
-        for line in errors[:10]:
-            self.dut._log.error(line)
-        assert not errors, f"{len(errors)} mismatching output cycles"
+        report_errors(self.dut, errors, "mismatching output cycles")
         self.dut._log.info(f"{len(self.expected)} alpha pairs matched")
 
 

@@ -1,13 +1,18 @@
 """Unit tests of the weight unit against the local reference."""
 
 import dataclasses
+import pathlib
 import random
+import sys
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import ref_weight as ref
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+
+from unit_bench import reset_at_falling_edge, report_errors  # noqa: E402
 
 LANES = 2
 ALPHA_W = 16
@@ -108,18 +113,11 @@ class Bench:
         dut.pe_ivar.value = sum(value << (16 * zone) for zone, value in enumerate(ivar or []))
 
     async def reset(self):
-        dut = self.dut
-        Clock(dut.clk, 10, unit="ns").start()
         self.idle_slots()
         self.idle_table()
         self.set_running()
-        dut.cfg_rec_flat.value = ref.pack_records(self.records)
-        dut.rst_n.value = 0
-        dut.wt_test_en.value = 0
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+        self.dut.cfg_rec_flat.value = ref.pack_records(self.records)
+        await reset_at_falling_edge(self.dut, self.dut.wt_test_en)
 
     def set_records(self, records):
         self.records = records
@@ -257,9 +255,7 @@ class Bench:
                     errors.append(f"{label}: idx {got_idx[lane]}, expected {slot.idx}")
                 if slot.kind == ref.KIND_NEUTRAL and (got_key[lane], got_word[lane]) != (key, word):
                     errors.append(f"{label}: key {got_key[lane]} word {got_word[lane]:#x}, expected {key} {word:#x}")
-        for line in errors[:10]:
-            self.dut._log.error(line)
-        assert not errors, f"{len(errors)} mismatches"
+        report_errors(self.dut, errors, "mismatches")
         assert not self.readback, f"{len(self.readback)} readbacks missing"
         self.dut._log.info(
             f"{len(self.expected)} slot pairs matched, {kept} kept, {len(self.exponents)} of 32 sign and exponent codes"
@@ -276,7 +272,27 @@ def random_table(rng):
     return [rng.randint(0, ref.WEIGHT_ONE) for _ in range(ref.CDF_SIZE)]
 
 
-async def run_traffic(bench, rng, count, tags, density=0.8, table_ops=None):
+ALL_TAGS = tuple(range(ref.TAGS))
+
+
+async def start_bench(dut, seed, table):
+    """Reset a bench and load bank 0 with the table."""
+    rng = random.Random(seed)
+    bench = Bench(dut)
+    await bench.reset()
+    await load_table(bench, 0, table)
+    return bench, rng
+
+
+def neutral_pair(rng, record, incone):
+    slots = [random_slot(rng, record, kind=ref.KIND_NEUTRAL) for _ in range(LANES)]
+    for slot in slots:
+        slot.incone = incone
+    return slots
+
+
+async def run_traffic(bench, rng, count, density, tags=ALL_TAGS, table_ops=None):
+    """Random slot pairs with table accesses beside them, then a drain."""
     table_ops = list(table_ops or [])
     for _ in range(count):
         slots = None
@@ -287,15 +303,13 @@ async def run_traffic(bench, rng, count, tags, density=0.8, table_ops=None):
         await bench.step(slots=slots, table_op=table_ops.pop(0) if table_ops else None)
     for op in table_ops:
         await bench.step(table_op=op)
+    await bench.drain()
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_table_readback(dut):
     """Both banks written through the table port and read back two cycles later."""
-    rng = random.Random(601)
-    bench = Bench(dut)
-    await bench.reset()
-    await load_table(bench, 0, ref.standard_table())
+    bench, rng = await start_bench(dut, 601, ref.standard_table())
     await load_table(bench, 1, random_table(rng))
     for _ in range(300):
         op = None
@@ -309,24 +323,18 @@ async def test_table_readback(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_weights(dut):
     """Random alphas, constants and thresholds on both banks, with writes to the idle bank."""
-    rng = random.Random(602)
-    bench = Bench(dut)
-    await bench.reset()
-    await load_table(bench, 0, ref.standard_table())
+    bench, rng = await start_bench(dut, 602, ref.standard_table())
     await load_table(bench, 1, random_table(rng))
     bench.set_records([random_record(rng, bank=tag % 2) for tag in range(ref.TAGS)])
-    await run_traffic(bench, rng, 1500, list(range(ref.TAGS)), density=0.85)
-    await bench.drain()
+    await run_traffic(bench, rng, 1500, 0.85)
 
     # Bank 1 is rewritten while regions read bank 0, then read
     bench.set_records([random_record(rng, bank=0) for _ in range(ref.TAGS)])
     new_table = ref.standard_table()[::-1]
     writes = [(True, 1, addr, value) for addr, value in enumerate(new_table)]
-    await run_traffic(bench, rng, 1024, list(range(ref.TAGS)), density=1.0, table_ops=writes)
-    await bench.drain()
+    await run_traffic(bench, rng, 1024, 1.0, table_ops=writes)
     bench.set_records([random_record(rng, bank=1) for _ in range(ref.TAGS)])
-    await run_traffic(bench, rng, 600, list(range(ref.TAGS)), density=1.0)
-    await bench.drain()
+    await run_traffic(bench, rng, 600, 1.0)
     assert bench.check() > 0
     assert len(bench.exponents) == 32, "not every sign and exponent code was reached"
 
@@ -334,36 +342,26 @@ async def test_random_weights(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_bypass(dut):
     """Bypass regions keep every neutral with its word unchanged, mixed with weighted regions."""
-    rng = random.Random(603)
-    bench = Bench(dut)
-    await bench.reset()
-    await load_table(bench, 0, ref.standard_table())
+    bench, rng = await start_bench(dut, 603, ref.standard_table())
     records = [random_record(rng, bank=0, bypass=tag % 2) for tag in range(ref.TAGS)]
     for record in records:
         record.thr = [0xFFFF] * ref.ZONES
     bench.set_records(records)
-    await run_traffic(bench, rng, 800, list(range(ref.TAGS)), density=0.9)
-    await bench.drain()
+    await run_traffic(bench, rng, 800, 0.9)
     assert bench.check() > 0
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_zero_incone(dut):
     """Slots without a pair in the cone get weight 0 and weighted pT 0."""
-    rng = random.Random(604)
-    bench = Bench(dut)
-    await bench.reset()
-    await load_table(bench, 0, [ref.WEIGHT_ONE] * ref.CDF_SIZE)
+    bench, rng = await start_bench(dut, 604, [ref.WEIGHT_ONE] * ref.CDF_SIZE)
     records = [random_record(rng, bank=0) for _ in range(ref.TAGS)]
     for tag, record in enumerate(records):
         record.thr = [0 if tag < 4 else 1] * ref.ZONES
     bench.set_records(records)
     for _ in range(300):
         tag = rng.randrange(ref.TAGS)
-        slots = [random_slot(rng, records[tag], kind=ref.KIND_NEUTRAL) for _ in range(LANES)]
-        for slot in slots:
-            slot.incone = 0
-        await bench.step(slots=(tag, slots))
+        await bench.step(slots=(tag, neutral_pair(rng, records[tag], incone=0)))
     await bench.drain()
     bench.check()
 
@@ -371,17 +369,12 @@ async def test_zero_incone(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_threshold_edge(dut):
     """A neutral whose weighted pT equals the threshold is kept, one below it is dropped."""
-    rng = random.Random(605)
-    bench = Bench(dut)
-    await bench.reset()
     table = ref.standard_table()
-    await load_table(bench, 0, table)
+    bench, rng = await start_bench(dut, 605, table)
     base = random_record(rng, bank=0)
     plans = []
     for _ in range(200):
-        slots = [random_slot(rng, base, kind=ref.KIND_NEUTRAL) for _ in range(LANES)]
-        for slot in slots:
-            slot.incone = 1
+        slots = neutral_pair(rng, base, incone=1)
         zone = ref.zone_of(slots[0].word, base.bounds)
         wpt = ref.weigh(slots[0], base, table)[1]
         plans.append((zone, wpt, slots))
@@ -409,19 +402,14 @@ async def test_threshold_edge(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_running_constants(dut):
     """With pe_run high the estimator constants replace the record's, and PU slots reach the sample tap."""
-    rng = random.Random(606)
-    bench = Bench(dut)
-    await bench.reset()
-    await load_table(bench, 0, ref.standard_table())
+    bench, rng = await start_bench(dut, 606, ref.standard_table())
     records = [random_record(rng, bank=0) for _ in range(ref.TAGS)]
     bench.set_records(records)
     for _ in range(3):
         other = random_record(rng, bank=0)
         bench.set_running(other.mean, other.ivar)
-        await run_traffic(bench, rng, 400, list(range(ref.TAGS)), density=0.9)
-        await bench.drain()
+        await run_traffic(bench, rng, 400, 0.9)
     bench.set_running()
-    await run_traffic(bench, rng, 200, list(range(ref.TAGS)), density=0.9)
-    await bench.drain()
+    await run_traffic(bench, rng, 200, 0.9)
     assert bench.check() > 0
     assert bench.tap_count > 0, "no PU charged sample reached the tap"
