@@ -1,13 +1,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
 from classify_ref import DATA_W, NCAND, NCH, NNE, WORDS
+from store_bench import drive_store_writes, run_cycles
 
 LANES = 6
-IDX_W = 8
 CH_BEATS = NCH // WORDS
 NE_BEATS = NNE // WORDS
 PERIOD = 40
@@ -51,18 +49,7 @@ class StoreBench:
 
     def drive(self, cycle):
         dut = self.dut
-        enable = addresses = data = 0
-        bank = 0
-        if cycle in self.writes:
-            bank, writes = self.writes[cycle]
-            for lane, address, word in writes:
-                enable |= 1 << lane
-                addresses |= address << (IDX_W * lane)
-                data |= word << (DATA_W * lane)
-        dut.rx_st_we.value = enable
-        dut.rx_st_addr.value = addresses
-        dut.rx_st_data.value = data
-        dut.rx_st_bank.value = bank
+        drive_store_writes(dut, self.writes.get(cycle))
         reads = self.reads.get(cycle, {})
         for port in ("cs", "ns"):
             read_bank, beat = reads.get(port, (0, 0))
@@ -81,18 +68,7 @@ class StoreBench:
                     f"{got:#x}, expected {word:#x}")
 
     async def run(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.st_test_en.value = 0
-        self.drive(-1)
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-        for cycle in range(self.last_cycle):
-            await FallingEdge(dut.clk)
-            self.check(cycle)
-            self.drive(cycle)
+        await run_cycles(self, ["st_test_en"])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

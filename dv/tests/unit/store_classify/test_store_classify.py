@@ -1,14 +1,12 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
 from classify_ref import (DATA_W, NCAND, NCH, TAGS, WORDS, Record, classify,
                           make_word, pack_status, vertex_z0)
+from store_bench import drive_store_writes, run_cycles
 
 LANES = 6
-IDX_W = 8
 REC_W = 313
 RST_W = 26
 CH_BEATS = NCH // WORDS
@@ -67,18 +65,7 @@ class ClassifyBench:
     def drive(self, cycle):
         dut = self.dut
         events = self.events.get(cycle, {})
-        enable = addresses = data = 0
-        bank = 0
-        if "store" in events:
-            bank, writes = events["store"]
-            for lane, address, word in writes:
-                enable |= 1 << lane
-                addresses |= address << (IDX_W * lane)
-                data |= word << (DATA_W * lane)
-        dut.rx_st_we.value = enable
-        dut.rx_st_addr.value = addresses
-        dut.rx_st_data.value = data
-        dut.rx_st_bank.value = bank
+        drive_store_writes(dut, events.get("store"))
         if "record" in events:
             tag, record = events["record"]
             self.records[tag] = record
@@ -121,22 +108,7 @@ class ClassifyBench:
                 assert word == region.words[index], f"tag {region.tag} index {index} word"
 
     async def run(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.ns_rd_en.value = 0
-        dut.ns_rd_bank.value = 0
-        dut.ns_rd_beat.value = 0
-        dut.cfg_rec_flat.value = 0
-        dut.sq_stat_flat.value = 0
-        self.drive(-1)
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-        for cycle in range(self.last_cycle):
-            await FallingEdge(dut.clk)
-            self.check(cycle)
-            self.drive(cycle)
+        await run_cycles(self, ["ns_rd_en", "ns_rd_bank", "ns_rd_beat", "cfg_rec_flat", "sq_stat_flat"])
 
 
 def random_word(rng, vz, window, charged_share=0.85):
