@@ -1,11 +1,16 @@
+import pathlib
 import random
+import sys
 from collections import defaultdict
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from pack_model import Frame, Lane
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+
+from unit_bench import drive_inputs, enter_reset, report_errors  # noqa: E402
 
 # SCHEDULE, CYCLES AFTER H
 OPEN = -12
@@ -94,22 +99,8 @@ class Bench:
 
     async def reset(self, start_clock=True):
         dut = self.dut
-        if not start_clock:
-            await RisingEdge(dut.clk)
-        for name, value in self.idle().items():
-            getattr(dut, name).value = value
-        dut.sq_stat_flat.value = 0
-        dut.cfg_rec_flat.value = 0
-        dut.cfg_bp_limit.value = self.limit
-        dut.m_tready.value = 0
-        dut.pk_test_en.value = 0
-        # A real falling edge, so the asynchronous reset acts before the first clock.
-        dut.rst_n.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        if start_clock:
-            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        inputs = dict(self.idle(), sq_stat_flat=0, cfg_rec_flat=0, cfg_bp_limit=self.limit, m_tready=0, pk_test_en=0)
+        await enter_reset(dut, inputs, start_clock)
         for _ in range(3):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -137,10 +128,7 @@ class Bench:
                 stat_flat = (stat_flat & ~mask) | (status << (tag * STAT_W))
             dut.sq_stat_flat.value = stat_flat
             dut.cfg_rec_flat.value = rec_flat
-            values = self.idle()
-            values.update(self.drive.get(cycle, {}))
-            for name, value in values.items():
-                getattr(dut, name).value = value
+            drive_inputs(dut, dict(self.idle(), **self.drive.get(cycle, {})))
             ready = [self.ready(cycle, lane) if cycle < self.last_cycle else 1 for lane in range(LANES)]
             dut.m_tready.value = ready[0] | (ready[1] << 1)
             await ReadOnly()
@@ -160,9 +148,7 @@ class Bench:
                     events[name][lane] += (int(getattr(dut, f"pk_ev_{name}").value) >> lane) & 1
         if stop is not None:
             # the lanes are still busy here, so only the flags checked so far count
-            for line in errors[:20]:
-                dut._log.error(line)
-            assert not errors, f"{len(errors)} mismatches before cycle {stop}"
+            report_errors(dut, errors, f"mismatches before cycle {stop}", shown=20)
             return seen
         for lane in range(LANES):
             model = self.lanes[lane]
@@ -180,9 +166,7 @@ class Bench:
             for name, count in expected.items():
                 if events[name][lane] != count:
                     errors.append(f"lane {lane}: {events[name][lane]} {name} events, expected {count}")
-        for line in errors[:20]:
-            dut._log.error(line)
-        assert not errors, f"{len(errors)} mismatches"
+        report_errors(dut, errors, "mismatches", shown=20)
         summary = [(len(lane.sent), lane.drops, lane.lost, lane.bp_events) for lane in self.lanes]
         dut._log.info("words, drops, lost, bp events per lane: %s", summary)
         return seen

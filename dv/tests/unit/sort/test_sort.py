@@ -1,11 +1,16 @@
+import pathlib
 import random
+import sys
 from collections import defaultdict
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from sort_model import Item, drain_pairs, sort_region
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+
+from unit_bench import drive_inputs, enter_reset, report_errors  # noqa: E402
 
 # SCHEDULE, CYCLES AFTER H
 PUSH_FIRST = 21
@@ -133,18 +138,7 @@ class Bench:
 
     async def reset(self, start_clock=True):
         dut = self.dut
-        if not start_clock:
-            await RisingEdge(dut.clk)
-        for name, value in self.idle().items():
-            getattr(dut, name).value = value
-        dut.so_test_en.value = 0
-        # A real falling edge, so the asynchronous reset acts before the first clock.
-        dut.rst_n.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        if start_clock:
-            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        await enter_reset(dut, dict(self.idle(), so_test_en=0), start_clock)
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -157,10 +151,7 @@ class Bench:
         checked = 0
         for cycle in range(last + 1):
             await RisingEdge(dut.clk)
-            values = self.idle()
-            values.update(self.drive.get(cycle, {}))
-            for name, value in values.items():
-                getattr(dut, name).value = value
+            drive_inputs(dut, dict(self.idle(), **self.drive.get(cycle, {})))
             await ReadOnly()
             self.fifo_peak = max(self.fifo_peak, int(dut.u_fifo.cf_count.value))
             popped = int(dut.u_fifo.cf_pop_n.value)
@@ -170,9 +161,7 @@ class Bench:
             checked += cycle in self.expect
         if stop is None:
             assert checked == len(self.expect)
-        for line in errors[:20]:
-            dut._log.error(line)
-        assert not errors, f"{len(errors)} mismatches"
+        report_errors(dut, errors, "mismatches", shown=20)
         if stop is not None:
             return
         dut._log.info("drain pairs checked %d, FIFO peak %d", checked, self.fifo_peak)
