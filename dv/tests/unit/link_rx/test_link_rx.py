@@ -983,28 +983,15 @@ async def check_recovery(dut, seed, numbers, own, bad, discard=None, regnum=None
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_replay_of_eight_discarded(dut):
     """A replay of BEHIND_MAX frames is behind and discarded, and no region is bad."""
-    await check_recovery(
-        dut,
-        41,
-        numbers=range(50, 60),
-        own=list(range(50, 56)) + list(range(48, 60)),
-        bad=(),
-        discard=[0, 8, 0, 0, 0, 0],
-    )
+    await check_recovery(dut, 41, numbers=range(50, 60), own=list(range(50, 56)) + list(range(48, 60)), bad=(),
+                         discard=[0, 8, 0, 0, 0, 0])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_replay_of_nine_taken(dut):
     """A replay of nine frames is taken, and every region it reaches is bad."""
-    await check_recovery(
-        dut,
-        42,
-        numbers=range(50, 60),
-        own=list(range(50, 56)) + list(range(47, 51)),
-        bad=range(56, 60),
-        discard=[0] * LANES,
-        regnum=[0, 4, 0, 0, 0, 0],
-    )
+    await check_recovery(dut, 42, numbers=range(50, 60), own=list(range(50, 56)) + list(range(47, 51)),
+                         bad=range(56, 60), discard=[0] * LANES, regnum=[0, 4, 0, 0, 0, 0])
 
 
 async def close_by_watchdog(bench, closes):
@@ -1050,42 +1037,22 @@ async def test_lateness_saturates(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_hold_after_two_lost(dut):
     """Two lost frames: 104 is taken with a = 2, 105 confirms it and is held twice, so three regions are bad."""
-    await check_recovery(
-        dut,
-        44,
-        numbers=range(100, 110),
-        own=[100, 101] + list(range(104, 110)),
-        bad=(102, 103, 104),
-        discard=[0] * LANES,
-        regnum=[0, 3, 0, 0, 0, 0],
-        idle=0.1,
-    )
+    await check_recovery(dut, 44, numbers=range(100, 110), own=[100, 101] + list(range(104, 110)), bad=(102, 103, 104),
+                         discard=[0] * LANES, regnum=[0, 3, 0, 0, 0, 0], idle=0.1)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_hold_after_eight_lost(dut):
     """LOSS_MAX lost frames: the lane is held for eight regions and takes part again in region 111."""
-    await check_recovery(
-        dut,
-        45,
-        numbers=range(100, 116),
-        own=[100, 101] + list(range(110, 116)),
-        bad=range(102, 111),
-        regnum=[0, 9, 0, 0, 0, 0],
-    )
+    await check_recovery(dut, 45, numbers=range(100, 116), own=[100, 101] + list(range(110, 116)), bad=range(102, 111),
+                         regnum=[0, 9, 0, 0, 0, 0])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_no_hold_beyond_loss_max(dut):
     """Nine lost frames: no header is held by confirmation, and every later region is bad."""
-    await check_recovery(
-        dut,
-        46,
-        numbers=range(100, 108),
-        own=[100, 101] + list(range(111, 117)),
-        bad=range(102, 108),
-        regnum=[0, 6, 0, 0, 0, 0],
-    )
+    await check_recovery(dut, 46, numbers=range(100, 108), own=[100, 101] + list(range(111, 117)), bad=range(102, 108),
+                         regnum=[0, 6, 0, 0, 0, 0])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1107,16 +1074,9 @@ async def test_recorded_distance_cleared(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_header_leaves_window(dut):
     """A header held by confirmation is behind once the region number jumps past it, and is discarded."""
-    await check_recovery(
-        dut,
-        48,
-        numbers=[100, 101, 102, 103, 110, 111, 112],
-        own=list(range(100, 102)) + list(range(105, 113)),
-        bad=(102, 103, 110),
-        discard=[0, 5, 0, 0, 0, 0],
-        regnum=[0, 3, 0, 0, 0, 0],
-        idle=0.1,
-    )
+    await check_recovery(dut, 48, numbers=[100, 101, 102, 103, 110, 111, 112],
+                         own=list(range(100, 102)) + list(range(105, 113)), bad=(102, 103, 110),
+                         discard=[0, 5, 0, 0, 0, 0], regnum=[0, 3, 0, 0, 0, 0], idle=0.1)
 
 
 async def commit_at_t0(bench, frames, mask):
@@ -1289,6 +1249,15 @@ async def hand_phase(bench, numbers):
     await bench.drain()
 
 
+async def hand_two_lanes(dut, seed, numbers):
+    """Send lanes 0 and 1 one frame per number, each with a single charged candidate."""
+    bench = HandBench(dut, seed=seed, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, numbers, charged=1, neutral=0)
+    await bench.drain()
+    return bench
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_loss_confirmed(dut):
     """Three lost frames: the first header after them is taken and recorded, the next one is held for three regions."""
@@ -1310,11 +1279,7 @@ async def test_loss_confirmed(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_loss_window_edges(dut):
     """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more is never realigned."""
-    bench = HandBench(dut, seed=52, mask=0b000011)
-    await bench.start()
-    numbers = {0: list(range(10, 22)), 1: [10, 19, 20, 21]}
-    push_numbers(bench, numbers, charged=1, neutral=0)
-    await bench.drain()
+    bench = await hand_two_lanes(dut, 52, {0: list(range(10, 22)), 1: [10, 19, 20, 21]})
     assert regions_of(bench) == [(number, 11 <= number <= 19) for number in range(10, 22)]
     assert bench.dut_events["regnum"][:2] == [0, 9]
 
@@ -1329,11 +1294,7 @@ async def test_loss_window_edges(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_behind_window_edges(dut):
     """A replay of BEHIND_MAX frames is discarded, and a replay of one more is taken into bad regions."""
-    bench = HandBench(dut, seed=53, mask=0b000011)
-    await bench.start()
-    numbers = {0: list(range(10, 21)), 1: list(range(10, 18)) + list(range(10, 21))}
-    push_numbers(bench, numbers, charged=1, neutral=0)
-    await bench.drain()
+    bench = await hand_two_lanes(dut, 53, {0: list(range(10, 21)), 1: list(range(10, 18)) + list(range(10, 21))})
     assert regions_of(bench) == [(number, False) for number in range(10, 21)]
     assert bench.dut_events["discard"][:2] == [0, 8]
 
@@ -1347,12 +1308,8 @@ async def test_behind_window_edges(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_confirmed_jump(dut):
     """A header held by confirmation is judged as one held once when the region number jumps out of 0..LOSS_MAX."""
-    bench = HandBench(dut, seed=54, mask=0b000011)
-    await bench.start()
-
     # The jump leaves the held header behind, so it and the frames up to R are discarded
-    push_numbers(bench, {0: [10, 11, 12, 13, 20, 21, 22], 1: [10, 11] + list(range(14, 23))}, charged=1, neutral=0)
-    await bench.drain()
+    bench = await hand_two_lanes(dut, 54, {0: [10, 11, 12, 13, 20, 21, 22], 1: [10, 11] + list(range(14, 23))})
     assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, True), (20, True), (21, False), (22, False)]
     assert bench.dut_events["regnum"][:2] == [0, 3]
     assert bench.dut_events["discard"][:2] == [0, 6]
@@ -1397,10 +1354,7 @@ async def test_record_without_crc(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_record_mask_change(dut):
     """A lane that recorded a distance and leaves the mask at T0 clears it, and the other lane goes on alone."""
-    bench = HandBench(dut, seed=56, mask=0b000011)
-    await bench.start()
-    push_numbers(bench, {0: [10, 11], 1: [10, 11]}, charged=1, neutral=0)
-    await bench.drain()
+    bench = await hand_two_lanes(dut, 56, {0: [10, 11], 1: [10, 11]})
     bench.sources[0].push(frame(bench.rng, 12, [candidate(bench.rng)]))
     bench.sources[1].push(frame(bench.rng, 14, [candidate(bench.rng)]))
     opened = len(bench.open_cycles)
