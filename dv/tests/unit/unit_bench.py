@@ -10,6 +10,11 @@ def drive_inputs(dut, values):
         getattr(dut, name).value = value
 
 
+def zero_inputs(dut, names):
+    for name in names:
+        getattr(dut, name).value = 0
+
+
 def report_errors(dut, errors, what, shown=10):
     for line in errors[:shown]:
         dut._log.error(line)

@@ -11,7 +11,7 @@ import ref_accum_log as ref
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 
-from unit_bench import reset_at_falling_edge, report_errors  # noqa: E402
+from unit_bench import report_errors, reset_at_falling_edge, zero_inputs  # noqa: E402
 
 SUM_W = 40
 REGION_SPACING = 36
@@ -61,16 +61,8 @@ class Bench:
         self.observed = {}
 
     def idle(self):
-        dut = self.dut
-        dut.sq_acc_v.value = 0
-        dut.sq_acc_tag.value = 0
-        dut.ar_v.value = 0
-        dut.ar_tag.value = 0
-        dut.ar_group.value = 0
-        dut.ar_first.value = 0
-        dut.ar_last.value = 0
-        dut.ar_row_sum.value = 0
-        dut.ar_row_incone.value = 0
+        zero_inputs(self.dut, ("sq_acc_v", "sq_acc_tag", "ar_v", "ar_tag", "ar_group", "ar_first", "ar_last",
+                               "ar_row_sum", "ar_row_incone"))
 
     async def reset(self):
         self.idle()

@@ -12,7 +12,7 @@ import ref_weight as ref
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 
-from unit_bench import reset_at_falling_edge, report_errors  # noqa: E402
+from unit_bench import report_errors, reset_at_falling_edge, zero_inputs  # noqa: E402
 
 LANES = 2
 ALPHA_W = 16
@@ -83,26 +83,11 @@ class Bench:
         self.tap_count = 0
 
     def idle_slots(self):
-        dut = self.dut
-        dut.al_v.value = 0
-        dut.al_tag.value = 0
-        dut.al_group.value = 0
-        dut.al_pair.value = 0
-        dut.al_alpha.value = 0
-        dut.al_incone.value = 0
-        dut.bc_slot_v.value = 0
-        dut.bc_slot_tag.value = 0
-        dut.bc_slot_kind.value = 0
-        dut.bc_slot_word.value = 0
-        dut.bc_slot_idx.value = 0
+        zero_inputs(self.dut, ("al_v", "al_tag", "al_group", "al_pair", "al_alpha", "al_incone", "bc_slot_v",
+                               "bc_slot_tag", "bc_slot_kind", "bc_slot_word", "bc_slot_idx"))
 
     def idle_table(self):
-        dut = self.dut
-        dut.cfg_cdf_we.value = 0
-        dut.cfg_cdf_re.value = 0
-        dut.cfg_cdf_bank.value = 0
-        dut.cfg_cdf_addr.value = 0
-        dut.cfg_cdf_wdata.value = 0
+        zero_inputs(self.dut, ("cfg_cdf_we", "cfg_cdf_re", "cfg_cdf_bank", "cfg_cdf_addr", "cfg_cdf_wdata"))
 
     def set_running(self, mean=None, ivar=None):
         """Drive the estimator constants; None drops pe_run and the records' constants apply."""
