@@ -24,6 +24,9 @@ LOGGED = re.compile(r"^\s*[-\d.]+\w*s (ERROR|CRITICAL)\s+(.*)$")
 TIMESTAMPED = re.compile(r"^\s*[-\d.]+\w*s [A-Z]+\s")
 RAISED = re.compile(r"^\s+((?:[A-Za-z_][\w]*\.)*[A-Za-z_]\w*(?:Error|Exception|Failure|Timeout)\w*)(?::\s.*)?$")
 SIMRUN = re.compile(r"^simrun: (\S+): (.*)$")
+ENTRY = re.compile(r"^([^:@\s]+):([^:@\s]+)@(\S+)$")
+WILDCARD = re.compile(r"[*?\[\]]")
+SHARDED = re.compile(r"^(top|top_random)/\*$")
 
 
 @dataclass
@@ -107,6 +110,15 @@ def read_known_failures():
         parts = text.split(None, 1)
         if len(parts) < 2:
             raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: every entry needs a reason")
+        # A wildcard in the test name would also cover tests added later. Only the simulator and the
+        # shard of a top-level suite may be left open, since a test moves between shards as tests are added.
+        name = ENTRY.match(parts[0])
+        if not name:
+            raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: {parts[0]} is not of the form SUITE:TEST@SIM")
+        suite, test, _ = name.groups()
+        if WILDCARD.search(test) or (WILDCARD.search(suite) and not SHARDED.match(suite)):
+            raise SystemExit(f"{KNOWN_FAILURES.name}:{number}: {parts[0]} must name its suite and test "
+                             f"without wildcards")
         entries.append(KnownFailure(parts[0], parts[1], line=number))
     for entry in entries:
         if entry.match is None:
@@ -217,7 +229,7 @@ def run_job(job, timeout):
         job.failed.append(job.name(f"exit_status_{status}"))
     if status == 0 and job.failed:
         job.failed.append(job.name("exit_status_0_with_failures"))
-    if not (job.passed or job.failed or job.skipped):
+    if not (job.passed or job.failed):
         job.failed.append(job.name("no_tests"))
     return job
 
@@ -226,8 +238,11 @@ def main():
     parser = argparse.ArgumentParser(
         description="Run every unit and top-level test on each simulator.",
         epilog="Each entry of dv/known_failures.txt is a line with a test name and a reason, then a line "
-        "'match: REGEX' that every error report of the failing test must match. Names have the form "
-        "SUITE:TEST@SIM (unit/sort:test_sort.test_ties@verilator) and may hold shell wildcards.",
+        "'match: REGEX' that every error report of the failing test, or the reason of a skipped test, must "
+        "match. A listed test that reports no error fails the run. Names have the form SUITE:TEST@SIM "
+        "(unit/sort:test_sort.test_ties@verilator). The suite and test are written out in full, and only "
+        "the simulator and the shard of a top-level suite (top/*) may be shell wildcards. A skipped test "
+        "that is not listed fails the run.",
     )
     parser.add_argument("--sims", default=os.environ.get("SIMULATORS", ""), help="space-separated simulator names")
     parser.add_argument("--random-sims", default=os.environ.get("RANDOM_SIMULATORS", ""),
@@ -279,10 +294,10 @@ def main():
         futures = [pool.submit(run_job, job, args.timeout) for job in plan]
         for future in futures:
             job = future.result()
-            state = "FAIL" if job.failed else "PASS"
+            state = "FAIL" if job.failed or job.skipped else "PASS"
             print(
-                f"{state} {job.label}: {len(job.passed)} passed, {len(job.failed)} failed"
-                f" in {job.seconds:.0f} s, log {job.log.relative_to(build.parent)}"
+                f"{state} {job.label}: {len(job.passed)} passed, {len(job.failed)} failed, "
+                f"{len(job.skipped)} skipped in {job.seconds:.0f} s, log {job.log.relative_to(build.parent)}"
             )
             sys.stdout.flush()
 
@@ -294,18 +309,27 @@ def main():
         return None
 
     # A listed test counts as known only when every error it reported fits the entry's match line,
-    # because a known test that fails for a new reason must fail the run.
+    # because a known test that fails for a new reason must fail the run. A skipped test is held to
+    # its skip reason in the same way.
     passed, failed, skipped, expected, fixed, strays = [], [], [], [], [], []
     used = set()
     for job in plan:
         skipped += job.skipped
-        for name in job.failed:
+        outcomes = [(name, job.reports.get(name)) for name in job.failed]
+        for entry_text in job.skipped:
+            name, _, reason = entry_text.partition(" ")
+            reason = reason.strip()[1:-1] if reason.strip().startswith("(") else reason.strip()
+            outcomes.append((name, [reason] if reason else None))
+        for name, reports in outcomes:
             entry = known_entry(name)
             if entry is None:
                 failed.append(name)
                 continue
             used.add(entry.pattern)
-            reports = job.reports.get(name) or [name]
+            if not reports:
+                failed.append(name)
+                strays.append((name, entry, None))
+                continue
             unmatched = [report for report in reports if not entry.match.search(report)]
             if unmatched:
                 failed.append(name)
@@ -330,8 +354,12 @@ def main():
     for name, entry in expected:
         print(f"KNOWN ISSUE {name}: {entry.reason}")
     for name, entry, report in strays:
-        print(f"NEW FAILURE {name}: listed in dv/known_failures.txt line {entry.line}, but this error does not "
-              f"match '{entry.match.pattern}': {report}")
+        if report is None:
+            print(f"NEW FAILURE {name}: listed in dv/known_failures.txt line {entry.line}, but no error report "
+                  f"was captured to hold against its match line")
+        else:
+            print(f"NEW FAILURE {name}: listed in dv/known_failures.txt line {entry.line}, but this error does "
+                  f"not match '{entry.match.pattern}': {report}")
     for name in fixed:
         print(f"NOW PASSES {name}: remove its entry from dv/known_failures.txt, it must keep passing")
     for entry in unused:
