@@ -11,6 +11,8 @@ from pathlib import Path
 REPO_ROOT = Path(__file__).resolve().parent.parent
 CHECKER_DIR = REPO_ROOT / "dv" / "checkers"
 TOOLS_DIR = REPO_ROOT / "tools"
+VERILATOR_ERROR = re.compile(r"^(?:\[(\d+)\] )?%Error: (.*)$")
+TICKS_PER_NS = {"1fs": 1000000, "10fs": 100000, "100fs": 10000, "1ps": 1000, "10ps": 100, "100ps": 10, "1ns": 1}
 
 
 def simulators():
@@ -196,6 +198,8 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
         if stale.exists():
             stale.unlink()
     coverage_target = [f"+verilator+coverage+file+{coverage_file}"] if coverage else []
+    log = build_dir / "sim.log"
+    log.unlink(missing_ok=True)
     status = 0
     try:
         runner.test(
@@ -207,11 +211,31 @@ def _run_verilator(toplevel, sources, includes, test_module, test_dir, build_dir
             seed=seed,
             testcase=testcase,
             plusargs=random_start + coverage_target + list(plusargs),
+            log_file=str(log),
         )
     except RuntimeError as error:
         print(f"simrun: {error}")
         status = 1
-    return results, status, []
+    except SystemExit as stop:
+        # The runner calls sys.exit with the simulator's status on some paths. Keep the status and go on
+        # to the results, so that the caller's other runs still take place.
+        status = stop.code if isinstance(stop.code, int) else 0 if stop.code is None else 1
+        print(f"simrun: the runner stopped with status {stop.code}")
+
+    # SIMULATOR LOG
+    # The runner writes the simulator's output to the log, which is copied to stdout for the test
+    # runner and scanned for the simulator's own errors, such as a failed assertion.
+    errors = []
+    ticks_per_ns = TICKS_PER_NS.get(timescale[1], 1000)
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    sys.stdout.write(text)
+    sys.stdout.flush()
+    for line in text.splitlines():
+        match = VERILATOR_ERROR.match(line.strip())
+        if match:
+            time_ns = int(match.group(1)) / ticks_per_ns if match.group(1) else None
+            errors.append((time_ns, match.group(2).strip()))
+    return results, status, errors
 
 
 def _run_helper(sim, toplevel, sources, includes, test_module, test_dir, build_dir,
@@ -295,7 +319,7 @@ def run(sim, toplevel, sources, includes, test_module, build_dir,
             toplevel, sources, includes, test_module, Path(test_dir).resolve(), build_dir,
             defines, parameters, seed, testcase, timescale, plusargs, extra_args,
         )
-    except Exception as error:  # a build failure must count, whatever raised it
+    except (Exception, SystemExit) as error:  # a build failure must count, whatever raised it
         print(f"simrun: {label}: {type(error).__name__}: {error}")
         return Result(failed=[f"{label}.build"])
 
