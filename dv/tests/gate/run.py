@@ -133,6 +133,7 @@ def main():
             f"{len(board.errors)} errors")
     for error in board.errors[:10]:
         print(f"gate: {error}")
+    check(result, "latency", board.latency_checked > 0, f"{board.latency_checked} latency checks")
     if args.power:
         check(result, "model", not board.errors and board.words_checked > 0, text)
         if args.warmup:

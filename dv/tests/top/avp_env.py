@@ -778,6 +778,7 @@ class AvpTest(uvm_test):
         assert not board.error_count, f"{board.error_count} errors, first: {board.errors[0]}"
         assert board.frames_checked > 0, "no output frame was checked"
         assert board.invariants.regions_checked > 0, "no region was checked against the invariants"
+        assert board.latency_checked > 0, "no output word was checked for latency"
 
 
 # REGISTER HEADER
