@@ -330,9 +330,11 @@ the Verilator half of the tests again on its own for the same report.
 
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``.
 A line names a file, a line span of a file, or a cover bin
-(``cover:POINT/BIN``, with shell wildcards). The report prints every file and
-span that it excluded with the first excluded line, and flags an exclusion
-that matches nothing.
+(``cover:POINT/BIN``, with shell wildcards). A span also gives the text of its
+first line, or a part of it, in double quotes, because an edit above the span
+moves it onto other code. The report prints every file and span that it
+excluded with the first excluded line. It fails when a span's first line no
+longer holds the quoted text, and when an exclusion matches nothing.
 
 Cover points
 ------------

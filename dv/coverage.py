@@ -5,6 +5,7 @@ import fnmatch
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from collections import defaultdict
@@ -24,6 +25,7 @@ GOAL = 90.0
 SIM = "verilator"
 TARGET = "make coverage"
 SUMMARY = re.compile(r"^\s*(lines|branches)\.+:\s*([\d.]+)% \((\d+) of (\d+) ")
+COMMAND_TIMEOUT = 3600  # seconds, for the inventory build and each lcov step
 
 # Builds the design with coverage on and writes every point with a zero count,
 # so units that no test reaches still count against the total.
@@ -47,6 +49,7 @@ class Exclusion:
     first: int
     last: int
     reason: str
+    fragment: str = None  # text of the first line of a span
     used: bool = False
 
     @property
@@ -71,14 +74,20 @@ def read_exclusions():
         if len(parts) < 2:
             raise SystemExit(f"{EXCLUSIONS.name}:{number}: every exclusion needs a reason")
         target, reason = parts
-        first = last = None
+        first = last = fragment = None
         if not target.startswith("cover:") and ":" in target:
             target, span = target.split(":", 1)
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
             if not match:
                 raise SystemExit(f"{EXCLUSIONS.name}:{number}: lines must read FILE:LINE or FILE:FIRST-LAST")
             first, last = int(match.group(1)), int(match.group(2) or match.group(1))
-        entries.append(Exclusion(target, first, last, reason))
+            # A span names its first line by number and by text, so that an edit above it shows
+            quoted = re.fullmatch(r'"([^"]+)"\s+(\S.*)', reason)
+            if not quoted:
+                raise SystemExit(f"{EXCLUSIONS.name}:{number}: a line span needs the text of its first line "
+                                 f"in double quotes before the reason")
+            fragment, reason = quoted.groups()
+        entries.append(Exclusion(target, first, last, reason, fragment))
     return entries
 
 
@@ -101,8 +110,17 @@ def ranges(numbers):
 
 def run(command, log, **options):
     with open(log, "w") as out:
-        status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                **options).returncode
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True, **options)
+        try:
+            status = process.wait(timeout=COMMAND_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            # The Verilator build runs make and the compiler below it, so the whole group is ended
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            print(f"coverage: {' '.join(str(word) for word in command[:2])} did not finish in "
+                  f"{COMMAND_TIMEOUT} s, see {log}")
+            return False
     if status != 0:
         print(f"coverage: {' '.join(str(word) for word in command[:2])} exited {status}, see {log}")
     return status == 0
@@ -244,7 +262,9 @@ def main():
         description="Line and branch coverage of the RTL over every unit and top-level test on Verilator, "
         "with the cover points of the verification plan.",
         epilog=f"Each line of {relative(EXCLUSIONS)} is FILE, FILE:LINE, FILE:FIRST-LAST or cover:POINT/BIN "
-        "(shell wildcards allowed), then a reason.",
+        "(shell wildcards allowed), then a reason. A line span gives the text of its first line, or a part of "
+        "it, in double quotes before the reason. An exclusion that matches nothing, or a span whose first "
+        "line no longer holds its text, fails the report.",
     )
     parser.add_argument("--build", default=str(REPO_ROOT / "build" / "coverage"), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS") or 0), help="parallel jobs")
@@ -358,13 +378,15 @@ def main():
         if entry.cover_bin:
             continue
         if not entry.used:
-            notes.append(f"unused exclusion {entry.target}: it matches no point of the design")
+            check(f"coverage:exclusions@{SIM}", False, f"exclusion {entry.target} matches no point of the design")
         elif entry.first is None:
             notes.append(f"excluded {entry.target}: {entry.reason}")
         else:
-            # Show the first excluded line, because an edit above the span moves it.
             source = (REPO_ROOT / entry.target).read_text().splitlines()
             first_line = source[entry.first - 1].strip() if entry.first <= len(source) else ""
+            check(f"coverage:exclusions@{SIM}", entry.fragment in first_line,
+                  f"line {entry.first} of {entry.target} reads '{first_line}', the exclusion expects "
+                  f"'{entry.fragment}', so the span no longer covers the code it was written for")
             notes.append(f"excluded {entry.target}:{entry.first}-{entry.last} ({first_line}): {entry.reason}")
 
     report = build / "report.txt"
@@ -410,7 +432,7 @@ def main():
                 (waived if entry else unhit).append(key)
     for entry in exclusions:
         if entry.cover_bin and not entry.used:
-            print(f"unused exclusion {entry.target}: it matches no bin")
+            check(f"coverage:exclusions@{SIM}", False, f"exclusion {entry.target} matches no bin")
     print(f"cover bins: {len(unhit)} not hit, {len(waived)} excluded with a reason")
     print()
 
