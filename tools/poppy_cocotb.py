@@ -3,6 +3,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ERROR_LINE = re.compile(r"^(ERROR|FATAL): (.*)$")
@@ -16,7 +17,7 @@ class PoppyError(RuntimeError):
 
 def _cocotb_config(*args):
     command = [sys.executable, "-m", "cocotb_tools.config", *args]
-    return subprocess.run(command, check=True, capture_output=True, text=True).stdout.strip()
+    return subprocess.run(command, check=True, capture_output=True, text=True, timeout=120).stdout.strip()
 
 
 def run(
@@ -103,6 +104,11 @@ def run(
         text=True,
         errors="replace",
     )
+    # The caller's limit per script is the outer bound; this one stops a
+    # simulator that hangs with no output.
+    limit = float(os.environ.get("POPPY_RUN_LIMIT", "7200"))
+    timer = threading.Timer(limit, process.kill)
+    timer.start()
     for line in process.stdout:
         sys.stdout.write(line)
         match = ERROR_LINE.match(line)
@@ -118,5 +124,9 @@ def run(
     if pending is not None:
         errors.append((None, pending))
     status = process.wait()
+    if not timer.is_alive():
+        errors.append((None, f"simulator stopped after {limit:.0f} s"))
+        status = status or 124
+    timer.cancel()
     sys.stdout.flush()
     return results, status, errors

@@ -4,12 +4,14 @@ import time
 from pathlib import Path
 
 
-def run(sources, top, build_dir, plusargs=(), threads=1, activity=None, activity_scope=None, activity_from=0):
+def run(sources, top, build_dir, plusargs=(), threads=1, activity=None, activity_scope=None, activity_from=0,
+        limit=7200):
     """Runs a plain Verilog testbench of a netlist. Returns the exit status and the seconds taken.
 
     The cell models run with zero delay and no timing checks. With activity set,
     the switching activity of activity_scope is written as SAIF from the time
-    activity_from (ps) to the end of the run.
+    activity_from (ps) to the end of the run. A run that is still going after
+    limit seconds is stopped and returns status 124.
     """
     executable = shutil.which("poppy")
     if executable is None:
@@ -28,5 +30,10 @@ def run(sources, top, build_dir, plusargs=(), threads=1, activity=None, activity
 
     start = time.monotonic()
     with open(build_dir / "sim.log", "w") as log:
-        status = subprocess.run(command, cwd=build_dir, stdout=log, stderr=subprocess.STDOUT).returncode
+        try:
+            status = subprocess.run(command, cwd=build_dir, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            log.write(f"poppy_gate: stopped after {limit} s\n")
+            status = 124
     return status, time.monotonic() - start
