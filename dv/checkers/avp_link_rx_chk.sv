@@ -129,8 +129,10 @@ module avp_link_rx_chk (
   else $error("tready high in reset or in the first cycle after it");
 
   // AXI4-STREAM PER LANE
-  // Lane conditions are folded into vectors first. Verilator shared the state
-  // of one |=> among the copies of a generate loop, so no assertion sits in one.
+  // Lane conditions are folded into vectors first. A generate loop would also
+  // do, because |=>, $past and $rose keep a history per copy in both simulators
+  // (Verilator 5.052 included), as long as every signal they sample is declared
+  // outside the loop.
   logic [       LANES-1:0] stall_q;
   logic [LANES*WORD_W-1:0] data_q;
   logic [       LANES-1:0] last_q;

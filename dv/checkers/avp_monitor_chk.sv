@@ -18,8 +18,11 @@ module avp_monitor_chk #(
 );
 
   // COUNTERS
-  // Previous values are kept in plain registers, because $past of a signal
-  // declared inside a generate loop shares one history across the loop in Verilator.
+  // Every signal sampled below is declared outside the loop. In Verilator 5.052
+  // a signal declared inside a generate loop has one history for all copies,
+  // both in $past and in the antecedent of |=>, and every copy but the first
+  // fails on a correct design. Signals declared outside the loop and indexed
+  // by the genvar keep a history per copy.
   logic [CNT_NUM*CNT_W-1:0] count_prev;
   logic [CNT_NUM*INC_W-1:0] inc_prev;
 
