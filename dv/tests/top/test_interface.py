@@ -9,7 +9,7 @@ from avp_env import SYNC_EDGES, AvpTest, as_int
 from avp_model import config as C
 from avp_model import fields as F
 from avp_model import standard_cdf_table
-from avp_sources import cycle_after, source_done, wait_until
+from avp_sources import BAD_FLAGS, cycle_after, source_done, wait_until
 from workload import frame
 
 TIMEOUT_US = 2000
@@ -107,6 +107,30 @@ class InterfaceTest(AvpTest):
 
     async def all_sent(self):
         await wait_until(self, lambda: all(source_done(source) for source in self.bench.sources), "sources idle")
+
+    def region_frame(self, number):
+        return frame(number % 256, [charged(self.rng.randint(5, 400))], upper=self.rng.getrandbits(56))
+
+    # CHECKS
+    def check_regions(self, start, expected):
+        """Compare the model's regions from start, and every output lane's trailers, with (number, bad flags)."""
+        board = self.scoreboard
+        seen = [(result.number, result.flags & BAD_FLAGS) for result in board.results[start:]]
+        self.logger.info(f"regions (number, bad flags) {seen}")
+        if seen != expected:
+            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
+        for lane, sink in enumerate(self.bench.sinks):
+            trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
+            seen = [(word & 0xFF, {flag for flag in BAD_FLAGS if word >> flag & 1}) for word in trailers]
+            self.logger.info(f"m{lane} trailers (number, flags) {seen}")
+            if seen != expected:
+                board.error(f"m{lane} trailers (number, bad flags) {seen}, expected {expected}")
+
+    async def check_counters(self, counts):
+        for index, count in counts:
+            value = await self.registers.read_checked(C.CNT0 + 4 * index, f"counter {index}")
+            if value != count:
+                self.scoreboard.error(f"counter {index} reads {value}, expected {count}")
 
 
 # CDF BANK AFTER A SWAP
@@ -486,9 +510,6 @@ class DiscardCounterBehindWindow(InterfaceTest):
     watchdog = 60
     lane = 3
 
-    def region_frame(self, number):
-        return frame(number % 256, [charged(self.rng.randint(5, 400))], upper=self.rng.getrandbits(56))
-
     async def expect_count(self, regions, expected, what):
         await self.wait_regions(regions)
         await ClockCycles(self.dut.clk, 10)
@@ -534,20 +555,8 @@ class DiscardCounterBehindWindow(InterfaceTest):
 
         expected = [(number, {F.FLG_TIMEOUT} if number == 6 else {F.FLG_REGNUM} if number == 8 else set())
                     for number in range(10)]
-        bad = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
-        seen = [(result.number, result.flags & bad) for result in board.results[start:]]
-        if seen != expected:
-            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
-        for index, sink in enumerate(self.bench.sinks):
-            trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
-            seen = [(word & 0xFF, {flag for flag in bad if word >> flag & 1}) for word in trailers]
-            self.logger.info(f"m{index} trailers (number, flags) {seen}")
-            if seen != expected:
-                board.error(f"m{index} trailers (number, bad flags) {seen}, expected {expected}")
-        for index, count in ((C.CNT_BAD, 2), (C.CNT_REGNUM0 + lane, 1), (C.CNT_WATCHDOG, 1)):
-            value = await self.registers.read_checked(C.CNT0 + 4 * index)
-            if value != count:
-                board.error(f"counter {index} reads {value}, expected {count}")
+        self.check_regions(start, expected)
+        await self.check_counters(((C.CNT_BAD, 2), (C.CNT_REGNUM0 + lane, 1), (C.CNT_WATCHDOG, 1)))
 
 
 # REGION NUMBER AT A LANE MASK COMMIT
@@ -622,19 +631,7 @@ class RegionNumberAtMaskCommit(InterfaceTest):
 
         expected = [(n, {F.FLG_CRC}), (n + 5, {F.FLG_REGNUM}), (n + 6, set()), (n + 7, set()),
                     (n + 10, {F.FLG_CRC, F.FLG_REGNUM}), (n + 11, set()), (n + 12, set())]
-        bad = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
-        seen = [(result.number, result.flags & bad) for result in board.results[start:]]
-        self.logger.info(f"regions (number, flags) {seen}")
-        if seen != expected:
-            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
-
-        # the trailers at the ports
-        for lane, sink in enumerate(self.bench.sinks):
-            trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
-            seen = [(word & 0xFF, {flag for flag in bad if word >> flag & 1}) for word in trailers]
-            self.logger.info(f"m{lane} trailers (number, flags) {seen}")
-            if seen != expected:
-                board.error(f"m{lane} trailers (number, bad flags) {seen}, expected {expected}")
+        self.check_regions(start, expected)
         await self.registers.counters([C.CNT_BAD, C.CNT_CRC0, C.CNT_REGNUM0, C.CNT_DISCARD])
 
 
@@ -731,9 +728,6 @@ class HeldHeaderKeepsLateness(InterfaceTest):
     holder = 1
     absent = 4
 
-    def region_frame(self, number):
-        return frame(number % 256, [charged(self.rng.randint(5, 400))], upper=self.rng.getrandbits(56))
-
     async def body(self):
         board = self.scoreboard
         holder, absent = self.holder, self.absent
@@ -771,27 +765,13 @@ class HeldHeaderKeepsLateness(InterfaceTest):
                 self.queue(lane, self.region_frame(number))
         await self.drain()
 
-        bad = {F.FLG_CRC, F.FLG_REGNUM, F.FLG_TIMEOUT}
         expected = [(0, set()), (1, set()), (2, set()), (3, set()), (6, {F.FLG_REGNUM, F.FLG_TIMEOUT}),
                     (7, {F.FLG_REGNUM}), (8, set()), (9, set())]
-        seen = [(result.number, result.flags & bad) for result in board.results[start:]]
-        self.logger.info(f"regions (number, bad flags) {seen}")
-        if seen != expected:
-            board.error(f"regions (number, bad flags) in the model {seen}, expected {expected}")
-        for index, sink in enumerate(self.bench.sinks):
-            trailers = [sink.recv_nowait().tdata[-1] for _ in range(sink.count())]
-            seen = [(word & 0xFF, {flag for flag in bad if word >> flag & 1}) for word in trailers]
-            self.logger.info(f"m{index} trailers (number, flags) {seen}")
-            if seen != expected:
-                board.error(f"m{index} trailers (number, bad flags) {seen}, expected {expected}")
+        self.check_regions(start, expected)
 
         # held 5 and then 7 on lane 1, the late 4 and d = -9 on lane 4
-        counts = ((C.CNT_DISCARD, baseline + 4), (C.CNT_REGNUM0 + holder, 2), (C.CNT_REGNUM0 + absent, 0),
-                  (C.CNT_WATCHDOG, 1), (C.CNT_BAD, 2))
-        for index, count in counts:
-            value = await self.registers.read_checked(C.CNT0 + 4 * index, f"counter {index}")
-            if value != count:
-                board.error(f"counter {index} reads {value}, expected {count}")
+        await self.check_counters(((C.CNT_DISCARD, baseline + 4), (C.CNT_REGNUM0 + holder, 2),
+                                   (C.CNT_REGNUM0 + absent, 0), (C.CNT_WATCHDOG, 1), (C.CNT_BAD, 2)))
 
 
 # COUNTERS 6 AND 7 ON BAD REGIONS
