@@ -30,6 +30,7 @@ class RecoveryTest(AvpTest):
     gaps = 0.05
     count = STEPS
     bad = frozenset()  # bad regions by the recovery table of the interface note
+    changes = {}  # numbers sent instead on the faulty lane, None for no frame
 
     async def body(self):
         await self.registers.write(C.WATCHDOG, WATCHDOG)
@@ -53,7 +54,7 @@ class RecoveryTest(AvpTest):
         return None
 
     def inject(self, steps):
-        raise NotImplementedError
+        return self.replace(steps, self.changes)
 
     def replace(self, steps, changes):
         """Give the faulty lane other numbers, or no frame where the number is None."""
@@ -85,9 +86,7 @@ class RecoveryTest(AvpTest):
 class LostFrame(RecoveryTest):
     # The lane's next header is one ahead and is held once
     bad = {245, 255}
-
-    def inject(self, steps):
-        return self.replace(steps, {245: None, 255: None})
+    changes = {245: None, 255: None}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -169,9 +168,7 @@ class LockstepDuplicateFrameTwoLanes(DuplicateFrame):
 class FarAheadNumber(RecoveryTest):
     # 100 ahead is beyond LOSS_MAX, so the frame is taken and only its own region is bad
     bad = {245, 255}
-
-    def inject(self, steps):
-        return self.replace(steps, {245: 345, 255: 355})
+    changes = {245: 345, 255: 355}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -190,9 +187,7 @@ class WrongNumber(RecoveryTest):
     # E + 1 is held once and then taken by the next region, whose own frame on the lane is then behind.
     # E - 1 and E - 2 are behind and discarded, and the lane's next header is held once.
     bad = {245, 249, 252, 255, 1}
-
-    def inject(self, steps):
-        return self.replace(steps, {245: 246, 249: 248, 252: 250, 255: 256, 1: 255})
+    changes = {245: 246, 249: 248, 252: 250, 255: 256, 1: 255}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -209,9 +204,7 @@ class LockstepWrongNumber(WrongNumber):
 class TwoAheadNumber(RecoveryTest):
     # The frame is taken and records a = 2, and the lane's next header, with the right number, clears it
     bad = {245, 254}
-
-    def inject(self, steps):
-        return self.replace(steps, {245: 247, 254: 256})
+    changes = {245: 247, 254: 256}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -229,11 +222,7 @@ class LockstepTwoAheadNumber(TwoAheadNumber):
 class RestartedNumbering(RecoveryTest):
     # Each wrong number is 12 ahead, beyond LOSS_MAX, so each frame is taken into its own region, which is bad
     bad = {244, 245, 246, 247}
-
-    def inject(self, steps):
-        wrong = {244 + offset: offset for offset in range(4)}
-        self.replace(steps, wrong)
-        return list(wrong)
+    changes = {244 + offset: offset for offset in range(4)}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
