@@ -729,6 +729,15 @@ class AvpTest(uvm_test):
         return [frame(number, split[lane], upper=self.rng.getrandbits(56)) if lane in split else None
                 for lane in range(F.LANES)]
 
+    def one_word_frames(self, number, words, faults=None):
+        """One frame of one word on each lane. A lane in faults sends its own (number, corrupt) instead."""
+        faults = faults or {}
+        frames = []
+        for lane, word in enumerate(words):
+            sent, corrupt = faults.get(lane, (number, False))
+            frames.append(frame(sent, [word], corrupt=corrupt))
+        return frames
+
     async def send_region(self, words, gap=0, **options):
         await self.send(self.frames_of(words, **options), gap)
 

@@ -323,10 +323,7 @@ class ErrorsTogether(AvpTest):
         # a CRC error and a number mismatch in one region
         number = self.number()
         self.number()
-        frames = [frame(number, [word]) for word in words]
-        frames[1] = frame(number, [words[1]], corrupt=True)
-        frames[4] = frame(number + 1, [words[4]])
-        await self.send(frames)
+        await self.send(self.one_word_frames(number, words, {1: (number, True), 4: (number + 1, False)}))
         await self.send_region(words, shuffle=False)
         await self.drain()
 
@@ -335,8 +332,7 @@ class ErrorsTogether(AvpTest):
         await self.registers.write(C.COMMIT, 1)
         await self.registers.wait_commit()
         number = self.number()
-        frames = [frame(number, [word]) for word in words[:5]] + [None]
-        frames[0] = frame(number, [words[0]], corrupt=True)
+        frames = self.one_word_frames(number, words[:5], {0: (number, True)}) + [None]
         done = len(self.scoreboard.results)
         await self.send(frames)
         await self.wait_regions(done + 1)
@@ -411,7 +407,7 @@ class WatchdogTopValue(AvpTest):
         # lane 5 stays silent, so only the watchdog closes the region
         number = self.number()
         done = len(self.scoreboard.results)
-        await self.send([frame(number, [word]) for word in words[:5]] + [None])
+        await self.send(self.one_word_frames(number, words[:5]) + [None])
         await self.wait_regions(done + 1, limit=limit + 1000)
         closed = self.scoreboard.results[-1].closed
         self.logger.info(f"region opened in cycle {closed.open_cycle} closed in cycle {closed.t0}")

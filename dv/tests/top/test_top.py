@@ -172,20 +172,14 @@ class CrcAndNumberErrors(AvpTest):
 
         await self.send_region(words, shuffle=False)
         number = self.number()
-        frames = [frame(number, [w]) for w in words]
-        frames[3] = frame(number, [words[3]], corrupt=True)
-        await self.send(frames)
+        await self.send(self.one_word_frames(number, words, {3: (number, True)}))
 
         number = self.number()
         self.number()
-        frames = [frame(number + 1, [w]) for w in words]
-        frames[5] = frame(number, [words[5]])
-        await self.send(frames)
+        await self.send(self.one_word_frames(number + 1, words, {5: (number, False)}))
 
         number = self.number()
-        frames = [frame(number, [w]) for w in words]
-        frames[1] = frame((number + 90) % 256, [words[1]], corrupt=True)
-        await self.send(frames)
+        await self.send(self.one_word_frames(number, words, {1: ((number + 90) % 256, True)}))
         for _ in range(3):
             await self.send_region(words, shuffle=False)
         await self.drain()
