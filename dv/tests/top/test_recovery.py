@@ -54,6 +54,8 @@ class RecoveryTest(AvpTest):
         return None
 
     def inject(self, steps):
+        if not self.changes:
+            raise NotImplementedError(f"{type(self).__name__} injects no fault")
         return self.replace(steps, self.changes)
 
     def replace(self, steps, changes):
