@@ -970,7 +970,8 @@ While a commit is pending, writes to the shadow registers (CTRL, 0x010 to
 ``apb_pslverr`` and change nothing, so a commit covers exactly the writes
 made before it. COMMIT reads 1 and STATUS bit 0 is set in a read whose data
 is taken after the effect cycle of the COMMIT write and no later than cycle
-c + 1. Writing COMMIT again while pending has no further effect.
+c + 1. Writing COMMIT again has no further effect when the commit is still
+pending in the effect cycle of that write.
 
 CDF table
 ~~~~~~~~~
@@ -1103,6 +1104,16 @@ Requests that meet
    * - Commit pending and T0
      - The commit takes effect at the end of the cycle after T0. The next
        region uses the new configuration.
+   * - A commit taking effect and the completing access cycle of a COMMIT
+       write
+     - The write acts in its effect cycle, the cycle after, where the commit
+       is no longer pending, so it requests a new commit. Its cycle c is
+       counted from the completing access cycle as in Commit. When a region
+       opens in the completing access cycle, the new commit waits for that
+       region's T0, and shadow and table writes are refused while it is
+       pending. A COMMIT write that completes one cycle earlier has its
+       effect cycle while the commit is still pending and has no further
+       effect.
    * - Last trailer and watchdog expiry
      - The region completes normally without the timeout flag.
    * - A trailer of another lane and watchdog expiry

@@ -178,6 +178,10 @@ class Config:
         """
         if not self.requested:
             return 0
+        if self.pending_until == self.cycle:
+            # the commit before this one ends here and the new one is pending afresh from its effect cycle
+            self.pending = False
+            self.status_bank = None
         old_mask = self.active[LANE_MASK]
         self.active = dict(self.shadow)
         self.requested = False
@@ -273,6 +277,12 @@ class Config:
             return value, False
         return 0, True
 
+    def pending_in(self, cycle):
+        """Whether the commit requested so far is pending in a later cycle."""
+        if not (self.pending or self.requested):
+            return False
+        return self.pending_until is None or self.pending_until >= cycle
+
     def refused(self, address):
         """Whether a write would complete with PSLVERR, judged in its first access cycle."""
         address &= 0x1FFC
@@ -288,7 +298,9 @@ class Config:
             return True
         effect = self.cycle + 1
         if address == COMMIT:
-            if data & 1 and not self.pending and not self.requested:
+            # Judged by the pending state of the effect cycle, so a commit that takes effect at the end of this
+            # cycle does not absorb the write.
+            if data & 1 and not self.pending_in(effect):
                 self.requested = True
                 self.deferred.append((effect, "begin", address, data))
             return False

@@ -1,3 +1,5 @@
+import pytest
+
 from avp_model import config as C
 from avp_model import fields as F
 from avp_model.fields import decode_trailer
@@ -172,6 +174,38 @@ def test_writes_refused_while_pending():
     results = [result for _, result in runner.apb_results]
     assert results[:4] == [(0, False), (0, True), (0, True), (1, False)]
     assert results[5] == (C.CONE2_MAX, False)
+
+
+@pytest.mark.parametrize("next_region", [True, False])
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_commit_written_as_a_commit_takes_effect(offset, next_region):
+    # The first commit is pending at T0 of region 2 and takes effect at the end of T0 + 1. The second COMMIT write
+    # completes in T0 + 1 + offset and starts a new commit unless the first is still pending in its effect cycle.
+    runner = fresh_runner()
+    for number in (1, 2, 3) if next_region else (1, 2):
+        runner.send_frames([frame(number, [charged_word(20 + lane)]) for lane in range(F.LANES)])
+    model = runner.model
+    while not (model.regions and model.receiver.open):
+        runner.step()
+    runner.write(C.COMMIT, 1)
+    runner.run(4)
+    assert model.config.pending and model.receiver.open
+
+    written = model.regions[0].t0 + F.INTERVAL + 1 + offset
+    runner.run(written - 1 - runner.cycle)
+    runner.write(C.COMMIT, 1)
+    runner.run(2)
+    commit = reads_by_cycle(runner, C.COMMIT, 2 * F.INTERVAL)
+    t0 = [result.t0 for result in model.regions]
+    assert t0[1] == t0[0] + F.INTERVAL
+    pending = [cycle for cycle, value in commit.items() if value]
+    if offset < 0:
+        assert pending == [t0[1] + 1]
+    elif next_region:
+        assert model.regions[2].closed.open_cycle == t0[1] + 1
+        assert pending == list(range(written + 2, t0[2] + 2))
+    else:
+        assert pending == []
 
 
 def test_default_mode_region_and_cdf_bank_swap():
