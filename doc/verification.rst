@@ -118,6 +118,14 @@ Test plan
        after a swap at the T0 of the last of four back-to-back full regions,
        with its first access cycle in S + 1, S + 124 and S + 125, checked
        against the bank being free from S + 125 (``ShadowBankFreeAfterSwap``)
+   * - Commit meeting a commit
+     - A commit pending over a region takes effect at the end of T0 + 1, the
+       next region opens in T0 + 1, and a second COMMIT write completes in
+       T0, T0 + 1 or T0 + 2 (``CommitWriteAsCommitTakesEffect``). COMMIT and
+       STATUS are read until the model shows no commit pending, and a CTRL
+       write is made in that time. Every read, ``apb_pslverr`` and output
+       word must equal the model, which absorbs the write in T0 and starts a
+       new commit, pending until the next region's T0, for the other two.
    * - Output
      - Sustained backpressure with drops and lost frames (DR-13), K below the
        count

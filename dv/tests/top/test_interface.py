@@ -852,3 +852,85 @@ class PileupCountersOnBadRegions(InterfaceTest):
                             f"reads {value}, model {model}, expected {expected}")
         await self.drain()
         await self.registers.counters([C.CNT_PV, C.CNT_CAPPED, C.CNT_BAD, C.CNT_REGIONS])
+
+
+# COMMIT WRITE AS A COMMIT TAKES EFFECT
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class CommitWriteAsCommitTakesEffect(InterfaceTest):
+    """A COMMIT write that completes one cycle before, in and one cycle after the cycle in which a commit pending
+    over a region takes effect, with the next region opening in the cycle after that region's T0."""
+
+    seed = 610
+    after_t0 = 1  # a commit pending at T0 takes effect at the end of T0 + 1
+    poll_limit = 40
+
+    def region(self):
+        number = self.number()
+        for lane in range(F.LANES):
+            words = [charged(self.rng.randint(5, 400)) for _ in range(2)]
+            self.queue(lane, frame(number, words, upper=self.rng.getrandbits(56)))
+
+    async def meet(self, offset, k):
+        board = self.scoreboard
+        config = board.model.config
+        receiver = board.model.receiver
+
+        # first commit pending over the second of three back-to-back regions
+        await self.registers.write(C.CTRL, k << 8 | 1)
+        done = len(board.results)
+        for _ in range(3):
+            self.region()
+        await wait_until(self, lambda: len(board.results) == done + 1 and receiver.open, "the second region open")
+        await self.registers.write(C.COMMIT, 1)
+        if not receiver.open or not (config.pending or config.requested):
+            board.error("the first COMMIT write did not stay pending over the second region")
+
+        # The second region's last trailers are held until 36 cycles after the first T0, so its T0 is known here.
+        t0 = board.results[-1].t0 + F.INTERVAL
+        written = t0 + self.after_t0 + offset
+        done_cycle, _, error = await self.apb_by_hand(written - 2, C.COMMIT, True, 1)
+        if done_cycle != written or error:
+            board.error(f"second COMMIT write completed in {done_cycle} (pslverr {error}), meant for {written}")
+
+        # pending state and a shadow write while the third region is open
+        shown = []
+        await self.registers.read_checked(C.COMMIT)
+        shown.append((board.first_access[-1][0], self.model_read(C.COMMIT)))
+        await self.registers.read_checked(C.STATUS)
+        setup = board.cycle + 2
+        _, _, refused = await self.apb_by_hand(setup, C.CTRL, True, (k + 20) << 8 | 1)
+        _, model_result = self.registers.last_model(C.CTRL)
+        model_refused = model_result is not None and model_result[1]
+        if model_result is None or refused != int(model_refused):
+            board.error(f"CTRL write set up in {setup}: pslverr {refused}, model {model_result}")
+        for _ in range(self.poll_limit):
+            await self.registers.read_checked(C.COMMIT)
+            shown.append((board.first_access[-1][0], self.model_read(C.COMMIT)))
+            await self.registers.read_checked(C.STATUS)
+            if not self.model_read(C.COMMIT):
+                break
+        else:
+            board.error(f"COMMIT still reads pending {self.poll_limit} reads after the second write")
+
+        # the case as the model gives it
+        await self.wait_regions(done + 3)
+        second, third = board.results[done + 1], board.results[done + 2]
+        pending = [cycle for cycle, value in shown if value]
+        self.logger.info(f"offset {offset}: second T0 {second.t0}, third region open in {third.closed.open_cycle} "
+                         f"with T0 {third.t0}, COMMIT write completed in {done_cycle}, CTRL write pslverr "
+                         f"{refused}, model COMMIT reads (first access, value) {shown}")
+        if second.t0 != t0 or third.closed.open_cycle != t0 + 1:
+            board.error(f"second region T0 {second.t0} and third opening cycle {third.closed.open_cycle}, "
+                        f"meant for {t0} and {t0 + 1}")
+        if (offset >= 0) != bool(pending and model_refused):
+            board.error(f"offset {offset}: the model shows COMMIT pending in {pending} and CTRL refused "
+                        f"{model_refused}, where the interface note gives a new commit only for offsets 0 and 1")
+        if pending and max(pending) > third.t0 + self.after_t0:
+            board.error(f"COMMIT reads pending in {max(pending)}, after the third region's commit at {third.t0}")
+
+    async def body(self):
+        self.bench.source_steady()
+        for offset, k in ((-1, 3), (0, 4), (1, 5)):
+            await self.meet(offset, k)
+        await self.drain()
+        await self.registers.read_checked(C.STATUS)
