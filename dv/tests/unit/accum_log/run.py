@@ -2,53 +2,21 @@
 import sys
 from pathlib import Path
 
-REPO_ROOT = Path(__file__).resolve().parents[4]
-sys.path.insert(0, str(REPO_ROOT / "dv"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import simrun  # noqa: E402
+import unit_runner  # noqa: E402
 
 SEED = 5501
+SOURCES = [
+    "rtl/avp_clock_gate.v",
+    "rtl/avp_log_rom.v",
+    "rtl/avp_ptab_rom.v",
+    "rtl/avp_accum_log.v",
+]
 RUNS = [
-    (
-        "avp_accum_log",
-        "test_accum_log",
-        [
-            "rtl/avp_clock_gate.v",
-            "rtl/avp_log_rom.v",
-            "rtl/avp_ptab_rom.v",
-            "rtl/avp_accum_log.v",
-        ],
-    ),
-    (
-        "avp_accum_log",
-        "test_accum_carry",
-        [
-            "rtl/avp_clock_gate.v",
-            "rtl/avp_log_rom.v",
-            "rtl/avp_ptab_rom.v",
-            "rtl/avp_accum_log.v",
-        ],
-    ),
+    ("avp_accum_log", "test_accum_log", SOURCES),
+    ("avp_accum_log", "test_accum_carry", SOURCES),
 ]
 
-
-def main():
-    sim = simrun.sim_from_env()
-    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "accum_log") / sim
-    result = simrun.Result()
-    for toplevel, test_module, sources in RUNS:
-        result += simrun.run(
-            sim=sim,
-            toplevel=toplevel,
-            sources=[REPO_ROOT / source for source in sources],
-            includes=[REPO_ROOT / "rtl" / "include"],
-            test_module=test_module,
-            build_dir=build_root / test_module,
-            seed=SEED,
-            test_dir=Path(__file__).resolve().parent,
-        )
-    simrun.finish(result)
-
-
 if __name__ == "__main__":
-    main()
+    unit_runner.main(Path(__file__).parent, SEED, RUNS)

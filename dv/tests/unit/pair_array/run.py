@@ -2,36 +2,19 @@
 import sys
 from pathlib import Path
 
-REPO_ROOT = Path(__file__).resolve().parents[4]
-sys.path.insert(0, str(REPO_ROOT / "dv"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import simrun  # noqa: E402
+import unit_runner  # noqa: E402
 
-SOURCES = [
-    REPO_ROOT / "rtl" / "avp_clock_gate.v",
-    REPO_ROOT / "rtl" / "avp_recip_rom.v",
-    REPO_ROOT / "rtl" / "avp_pair_engine.v",
-    REPO_ROOT / "rtl" / "avp_pair_row.v",
-    REPO_ROOT / "rtl" / "avp_pair_array.v",
-]
 SEED = 20262
-
-
-def main():
-    sim = simrun.sim_from_env()
-    build_dir = simrun.build_dir_from_env(REPO_ROOT / "build" / "pair_array") / sim
-    result = simrun.run(
-        sim=sim,
-        toplevel="avp_pair_array",
-        sources=SOURCES,
-        includes=[REPO_ROOT / "rtl" / "include"],
-        test_module="test_pair_array",
-        build_dir=build_dir,
-        seed=SEED,
-        test_dir=Path(__file__).resolve().parent,
-    )
-    simrun.finish(result)
-
+SOURCES = [
+    "rtl/avp_clock_gate.v",
+    "rtl/avp_recip_rom.v",
+    "rtl/avp_pair_engine.v",
+    "rtl/avp_pair_row.v",
+    "rtl/avp_pair_array.v",
+]
+RUNS = [("avp_pair_array", "test_pair_array", SOURCES)]
 
 if __name__ == "__main__":
-    main()
+    unit_runner.main(Path(__file__).parent, SEED, RUNS)

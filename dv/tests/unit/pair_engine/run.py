@@ -2,35 +2,17 @@
 import sys
 from pathlib import Path
 
-REPO_ROOT = Path(__file__).resolve().parents[4]
-sys.path.insert(0, str(REPO_ROOT / "dv"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import simrun  # noqa: E402
+import unit_runner  # noqa: E402
 
-TEST_DIR = Path(__file__).resolve().parent
-SOURCES = [
-    REPO_ROOT / "rtl" / "avp_recip_rom.v",
-    REPO_ROOT / "rtl" / "avp_pair_engine.v",
-    TEST_DIR / "tb_pair_engine.v",
-]
 SEED = 20261
-
-
-def main():
-    sim = simrun.sim_from_env()
-    build_dir = simrun.build_dir_from_env(REPO_ROOT / "build" / "pair_engine") / sim
-    result = simrun.run(
-        sim=sim,
-        toplevel="tb_pair_engine",
-        sources=SOURCES,
-        includes=[REPO_ROOT / "rtl" / "include"],
-        test_module="test_pair_engine",
-        build_dir=build_dir,
-        seed=SEED,
-        test_dir=TEST_DIR,
-    )
-    simrun.finish(result)
-
+SOURCES = [
+    "rtl/avp_recip_rom.v",
+    "rtl/avp_pair_engine.v",
+    "dv/tests/unit/pair_engine/tb_pair_engine.v",
+]
+RUNS = [("tb_pair_engine", "test_pair_engine", SOURCES)]
 
 if __name__ == "__main__":
-    main()
+    unit_runner.main(Path(__file__).parent, SEED, RUNS)

@@ -2,10 +2,9 @@
 import sys
 from pathlib import Path
 
-REPO_ROOT = Path(__file__).resolve().parents[4]
-sys.path.insert(0, str(REPO_ROOT / "dv"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import simrun  # noqa: E402
+import unit_runner  # noqa: E402
 
 SEED = 5514
 SOURCES = [
@@ -15,28 +14,7 @@ SOURCES = [
     "rtl/avp_pu_fold.v",
     "rtl/avp_pu_estimator.v",
 ]
-
-
-def main():
-    sim = simrun.sim_from_env()
-    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / "pu_estimator") / sim
-    missing = [source for source in SOURCES if not (REPO_ROOT / source).is_file()]
-    if missing:
-        for source in missing:
-            print(f"missing design file {source}")
-        simrun.finish(simrun.Result(failed=["test_pu_estimator.sources"]))
-    result = simrun.run(
-        sim=sim,
-        toplevel="avp_pu_estimator",
-        sources=[REPO_ROOT / source for source in SOURCES],
-        includes=[REPO_ROOT / "rtl" / "include"],
-        test_module="test_pu_estimator",
-        build_dir=build_root / "test_pu_estimator",
-        seed=SEED,
-        test_dir=Path(__file__).resolve().parent,
-    )
-    simrun.finish(result)
-
+RUNS = [("avp_pu_estimator", "test_pu_estimator", SOURCES)]
 
 if __name__ == "__main__":
-    main()
+    unit_runner.main(Path(__file__).parent, SEED, RUNS)

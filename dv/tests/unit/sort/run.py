@@ -2,35 +2,18 @@
 import sys
 from pathlib import Path
 
-REPO_ROOT = Path(__file__).resolve().parents[4]
-sys.path.insert(0, str(REPO_ROOT / "dv"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import simrun  # noqa: E402
+import unit_runner  # noqa: E402
 
-SOURCES = [
-    REPO_ROOT / "rtl" / "avp_sort.v",
-    REPO_ROOT / "rtl" / "avp_sort_array.v",
-    REPO_ROOT / "rtl" / "avp_chg_fifo.v",
-    REPO_ROOT / "rtl" / "avp_clock_gate.v",
-]
 SEED = 5301
-
-
-def main():
-    sim = simrun.sim_from_env()
-    build_dir = simrun.build_dir_from_env(REPO_ROOT / "build" / "sort") / sim
-    result = simrun.run(
-        sim=sim,
-        toplevel="avp_sort",
-        sources=SOURCES,
-        includes=[REPO_ROOT / "rtl" / "include"],
-        test_module="test_sort",
-        build_dir=build_dir,
-        seed=SEED,
-        test_dir=Path(__file__).resolve().parent,
-    )
-    simrun.finish(result)
-
+SOURCES = [
+    "rtl/avp_sort.v",
+    "rtl/avp_sort_array.v",
+    "rtl/avp_chg_fifo.v",
+    "rtl/avp_clock_gate.v",
+]
+RUNS = [("avp_sort", "test_sort", SOURCES)]
 
 if __name__ == "__main__":
-    main()
+    unit_runner.main(Path(__file__).parent, SEED, RUNS)
