@@ -119,6 +119,8 @@ class Bench:
         self.stalls = [0] * LANES
         self.trailer_stalls = 0
         self.dut_events = {"crc": [0] * LANES, "discard": [0] * LANES, "regnum": [0] * LANES, "watchdog": 0}
+        self.compared = {name: 0 for name in self.EVENT_LAG}
+        self.raised = {name: 0 for name in self.EVENT_LAG}
         self.dut_store = {}
         self.dut_hist = {}
 
@@ -241,7 +243,7 @@ class Bench:
             if dut.rx_t0_tag.value.to_unsigned() != expect.t0_tag:
                 self.fail(f"T0 tag {dut.rx_t0_tag.value.to_unsigned()}, model {expect.t0_tag}")
         self.model_events[self.cycle] = expect
-        self.model_events.pop(self.cycle - 4, None)
+        self.model_events.pop(self.cycle - max(self.EVENT_LAG.values()) - 1, None)
 
     def region_for_write(self, bank):
         for region in reversed(self.live):
@@ -340,6 +342,8 @@ class Bench:
             if expect is None:
                 continue
             want = int(getattr(expect, "ev_" + name if not name.endswith("drop") else name))
+            self.compared[name] += 1
+            self.raised[name] += want != 0
             if got[name] != want:
                 self.fail(f"{name} event {got[name]:#x}, model {want:#x}")
 
@@ -362,8 +366,12 @@ class Bench:
             self.fail("traffic did not drain")
         await self.run(8)
 
-    def finish(self):
+    def finish(self, compared=(), raised=()):
         assert not self.failures, "\n".join(self.failures)
+        for name in compared:
+            assert self.compared[name] > 0, f"the {name} event was never compared with the model"
+        for name in raised:
+            assert self.raised[name] > 0, f"the model raised no {name} event to compare"
 
     def region_results(self):
         return [region.status for _, region in self.statuses]
@@ -467,7 +475,7 @@ async def test_crc_error(dut):
             cands = candidates(bench.rng, 5, 3)
             bench.sources[lane].push(frame(bench.rng, 90 + index, cands, bad_crc=(index == 2 and lane == 3)))
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("crc",), raised=("crc",))
 
     statuses = bench.region_results()
     assert [status.crc for status in statuses] == [False, False, True, False, False]
@@ -487,7 +495,7 @@ async def test_region_number_error(dut):
                 number += 1
             bench.sources[lane].push(frame(bench.rng, number, candidates(bench.rng, 3, 1)))
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("regnum",), raised=("regnum",))
 
     statuses = bench.region_results()
     # Lane 4 holds 23 through region 22, then its own frame 23 is behind
@@ -549,7 +557,7 @@ async def test_watchdog_silent_lane(dut):
     bench.sources[4].push(words[3:])
     push_regions(bench, 16, 2)
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("watchdog",), raised=("watchdog",))
 
     statuses = bench.region_results()
     assert [status.bad for status in statuses[3:]] == [False] * 5
@@ -926,7 +934,7 @@ async def test_wrap(dut):
     assert bench.dut_events["discard"] == [0, 0, 0, 0, 1, 0]
 
 
-async def random_traffic(dut, seed, regions):
+async def random_traffic(dut, seed, regions, raised):
     bench = Bench(dut, seed=seed, idle=0.25, wd_limit=300)
     await bench.start()
     rng = bench.rng
@@ -944,21 +952,22 @@ async def random_traffic(dut, seed, regions):
         if rng.random() < 0.1:
             await bench.run(rng.randrange(40))
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("crc", "watchdog", "regnum"), raised=raised)
     return bench
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_a(dut):
     """Random traffic with stalls, errors and lost frames against the model."""
-    bench = await random_traffic(dut, 101, 40)
+    # This seed gives no watchdog close
+    bench = await random_traffic(dut, 101, 40, raised=("crc", "regnum"))
     assert len(bench.statuses) >= 30
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_b(dut):
     """Random traffic on a second seed."""
-    bench = await random_traffic(dut, 202, 40)
+    bench = await random_traffic(dut, 202, 40, raised=("crc", "watchdog", "regnum"))
     assert len(bench.statuses) >= 30
 
 
