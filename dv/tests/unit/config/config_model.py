@@ -100,6 +100,28 @@ CNT0, CDF0 = 0x100, 0x1000
 READ_ONLY = {ID: 0x41565055, VERSION: 0x00010000}
 ESTIMATE = {PU_RMEAN0 + 4 * zone for zone in range(4)} | {PU_RIVAR0 + 4 * zone for zone in range(4)}
 
+# COMMIT TIMING
+# The receiver names its cycles one before it acts, so its outputs for cycle c reach this unit in cycle c + 1.
+RECEIVER_DELAY = 1
+COMMIT_LAG = 1
+
+
+def commit_cycle(write, receiver):
+    """Cycle at whose end a commit takes effect, or None while the receiver inputs seen so far leave it open.
+
+    write is the completing access cycle of the COMMIT write, and receiver maps a cycle to the unit's inputs
+    (rx_region_open, rx_t0, rx_t0_tag, rx_open, rx_open_tag) in it.
+    """
+    cycle = write
+    while cycle + RECEIVER_DELAY in receiver:
+        region_open, t0, t0_tag, opening, open_tag = receiver[cycle + RECEIVER_DELAY]
+        other_opens = opening and not (t0 and open_tag == t0_tag)
+        if (not region_open or t0) and not other_opens:
+            return cycle + COMMIT_LAG
+        cycle += 1
+    return None
+
+
 # WAIT STATES
 # A table access with the shadow bank free, and the table readback two cycles after the request.
 REGISTER_READ_WAITS = 1

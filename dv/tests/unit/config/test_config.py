@@ -5,12 +5,13 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbHost
 
 from config_model import (CDF0, CNT0, CNT_NUM, COMMIT, ESTIMATE, ID, LAST_OCC, PU_RIVAR0, PU_RMEAN0, SHADOW,
-                          STATUS, TAGS, VERSION, ConfigModel, estimate_value, header_registers, is_unmapped)
+                          STATUS, TAGS, VERSION, ConfigModel, commit_cycle, estimate_value, header_registers,
+                          is_unmapped)
 
 CLOCK_NS = 10
 REC_W = 313
@@ -35,6 +36,11 @@ class Bench:
         self.clears = []
         self.table_checks = []
         self.apb = None
+        self.cycle = 0
+        self.receiver = {}
+        self.in_force = {}
+        self.commit_writes = []
+        self.in_force_checks = []
 
     async def start(self, reset_cycles=4):
         dut = self.dut
@@ -44,6 +50,7 @@ class Bench:
                      "wt_cdf_rdata", "wt_cdf_rvalid"):
             getattr(dut, name).value = 0
         self.set_estimate(RESET_MEAN, RESET_IVAR)
+        cocotb.start_soon(self.watch())
         dut.rst_n.value = 0
         dut.cfg_test_en.value = 0
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
@@ -57,6 +64,60 @@ class Bench:
         cocotb.start_soon(self.weight_unit())
         cocotb.start_soon(self.monitor_unit())
         await FallingEdge(dut.clk)
+
+    # CYCLE MONITOR
+
+    async def watch(self):
+        """Number the cycles at the rising edge and sample the unit's ports in the middle of each."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.cycle
+            self.receiver[cycle] = tuple(int(getattr(dut, name).value) for name in
+                                         ("rx_region_open", "rx_t0", "rx_t0_tag", "rx_open", "rx_open_tag"))
+            self.in_force[cycle] = tuple(getattr(dut, name).value.to_unsigned() if getattr(dut, name).value.is_resolvable
+                                         else None for name in ("cfg_lane_mask", "cfg_wd_limit", "cfg_bp_limit"))
+            if not all(signal.value.is_resolvable for signal in (dut.apb_psel, dut.apb_penable, dut.apb_pready)):
+                continue
+            completed = dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1
+            if (completed and dut.apb_pwrite.value == 1 and int(dut.apb_paddr.value) == COMMIT
+                    and int(dut.apb_pwdata.value) & 1):
+                self.commit_writes.append(cycle)
+
+    def live_values(self):
+        live = self.model.live
+        return (live["LANE_MASK"], live["WATCHDOG"], live["BP_LIMIT"])
+
+    def settle_commit(self, first_access):
+        """Apply a commit to the model when the model lands it before the given access cycle."""
+        if not self.commit_writes:
+            return
+        landing = commit_cycle(self.commit_writes[0], self.receiver)
+        if landing is None or landing >= first_access:
+            return
+        self.in_force_checks.append((landing, self.live_values(), landing))
+        self.model.commit()
+        self.in_force_checks.append((landing + 1, self.live_values(), landing))
+
+        # A COMMIT write whose effect cycle follows the landing starts a commit of its own
+        self.commit_writes = [write for write in self.commit_writes[1:] if write >= landing]
+        self.model.pending = bool(self.commit_writes)
+        self.check_in_force()
+
+    def check_in_force(self):
+        """The configuration in force holds the old values in the landing cycle and the new ones after it."""
+        waiting = []
+        for cycle, values, landing in self.in_force_checks:
+            if cycle not in self.in_force:
+                waiting.append((cycle, values, landing))
+                continue
+            assert self.in_force[cycle] == values, (
+                f"cycle {cycle}: lane mask, watchdog and BP limit in force {self.in_force[cycle]}, expected {values} "
+                f"for a commit that takes effect at the end of cycle {landing}")
+        self.in_force_checks = waiting
 
     # MODELS OF THE NEIGHBOURING UNITS
 
@@ -146,11 +207,11 @@ class Bench:
     async def land_commit(self, tag):
         """Close the open region, so that the pending commit lands at its T0."""
         await self.close_region(tag)
-        self.model.commit()
+        self.settle_commit(self.cycle)
         self.check_live()
 
     async def commit(self):
-        await self.write(COMMIT, 1)
+        await self.checked(COMMIT, write=True, data=1)
         await self.wait_commit()
 
     def random_counters(self, rng):
@@ -163,11 +224,19 @@ class Bench:
         self.set_estimate(means, [rng.randrange(1 << 16) for _ in range(ZONES)])
 
     async def wait_commit(self, limit=20):
+        """Read COMMIT and STATUS back to back until the model has landed the commit.
+
+        Each read is checked against the model in its first access cycle, so the first read after a
+        commit written with no region open reads COMMIT in the cycle after the commit lands.
+        """
         for _ in range(limit):
-            if await self.read(COMMIT) == 0:
-                self.model.commit()
+            pending = await self.checked(COMMIT)
+            await self.checked(STATUS)
+            if not pending and not self.model.pending:
+                self.check_in_force()
+                assert not self.in_force_checks, "the cycle after the landing was not sampled"
                 return
-        raise AssertionError("commit still pending")
+        raise AssertionError("commit still pending in the model")
 
     async def transfer(self, address, write=False, data=0, drop=None, on_cycle=None, after_drop=False):
         """Drive one transfer cycle by cycle from a falling edge.
@@ -217,15 +286,17 @@ class Bench:
             await FallingEdge(dut.clk)
 
     async def checked(self, address, write=False, data=0, after_drop=False):
-        """One transfer with the wait states, data and error of the model."""
+        """One transfer with the wait states, data and error of the model in its first access cycle."""
+        first_access = self.cycle + 1
+        waits, value, error = await self.transfer(address, write, data, after_drop=after_drop)
+        self.settle_commit(first_access)
         waits_expected = self.model.wait_states(address, write)
         if write:
             refused = self.model.write(address, data)
             expected = 0
         else:
             refused = is_unmapped(address)
-            expected = 0 if refused else self.expected_read(address)
-        waits, value, error = await self.transfer(address, write, data, after_drop=after_drop)
+            expected = 0 if refused else self.expected_read(address, self.receiver[first_access][0])
         kind = "write" if write else "read"
         assert waits == waits_expected, f"{kind} {address:#06x} took {waits} wait states, expected {waits_expected}"
         assert error == int(refused), f"{kind} {address:#06x} pslverr {error}"
@@ -257,7 +328,7 @@ class Bench:
             await task
         self.table_checks.clear()
 
-    def expected_read(self, address):
+    def expected_read(self, address, region_open=0):
         model = self.model
         if address >= CDF0:
             return self.table_entry(1 - model.bank, (address - CDF0) >> 2)
@@ -269,7 +340,7 @@ class Bench:
         if address == COMMIT:
             return int(model.pending)
         if address == STATUS:
-            return model.status()
+            return model.status(region_open=region_open)
         if address == ID:
             return ID_VALUE
         if address == VERSION:
@@ -284,6 +355,7 @@ class Bench:
 
     def check_live(self):
         dut = self.dut
+        self.check_in_force()
         live = self.model.live
         assert int(dut.cfg_lane_mask.value) == live["LANE_MASK"]
         assert int(dut.cfg_wd_limit.value) == live["WATCHDOG"]
@@ -652,11 +724,6 @@ async def test_back_to_back(dut):
         if write and CNT0 <= address < CNT0 + 4 * CNT_NUM:
             await bench.transfer(address, write, data)
             bench.counters[(address - CNT0) >> 2] = 0
-            continue
-        if write and address == COMMIT:
-            # no region is open, so the commit takes effect at the end of the write cycle
-            await bench.checked(address, write, data)
-            bench.model.commit()
             continue
         await bench.checked(address, write, data)
     await bench.finish_table_checks()
