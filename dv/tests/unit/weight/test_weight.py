@@ -81,6 +81,7 @@ class Bench:
         self.running = None
         self.taps = {}
         self.tap_count = 0
+        self.dut_keeps = {}
 
     def idle_slots(self):
         zero_inputs(self.dut, ("al_v", "al_tag", "al_group", "al_pair", "al_alpha", "al_incone", "bc_slot_v",
@@ -219,11 +220,14 @@ class Bench:
             await self.step()
 
     def check(self):
+        """Compare every slot pair with the reference and return the number of slots the unit kept."""
         errors = []
-        kept = 0
+        kept = dut_kept = 0
         for cycle in sorted(set(self.expected) | set(self.observed)):
             want = self.expected.get(cycle)
             got = self.observed.get(cycle)
+            if got is not None and got != "X":
+                dut_kept += bin(got[1] & ((1 << LANES) - 1)).count("1")
             if want is None or got is None or got == "X":
                 errors.append(f"cycle {cycle}: expected {want is not None}, got {got is not None}")
                 continue
@@ -233,6 +237,7 @@ class Bench:
                 errors.append(f"cycle {cycle}: tag {got_tag}, expected {tag}")
             for lane, (slot, (keep, key, word)) in enumerate(zip(slots, results)):
                 kept += keep
+                self.dut_keeps[id(slot)] = (got_tag, (got_keep >> lane) & 1)
                 label = f"cycle {cycle} lane {lane}"
                 if (got_keep >> lane) & 1 != keep:
                     errors.append(f"{label}: keep {(got_keep >> lane) & 1}, expected {keep}")
@@ -241,11 +246,18 @@ class Bench:
                 if slot.kind == ref.KIND_NEUTRAL and (got_key[lane], got_word[lane]) != (key, word):
                     errors.append(f"{label}: key {got_key[lane]} word {got_word[lane]:#x}, expected {key} {word:#x}")
         report_errors(self.dut, errors, "mismatches")
+        assert dut_kept == kept, f"the unit kept {dut_kept} slots, the reference {kept}"
         assert not self.readback, f"{len(self.readback)} readbacks missing"
         self.dut._log.info(
-            f"{len(self.expected)} slot pairs matched, {kept} kept, {len(self.exponents)} of 32 sign and exponent codes"
+            f"{len(self.expected)} slot pairs matched, {dut_kept} kept, {len(self.exponents)} of 32 sign and exponent "
+            "codes"
         )
-        return kept
+        return dut_kept
+
+    def dut_keep(self, slot):
+        """Tag and keep bit with which the unit returned the slot."""
+        assert id(slot) in self.dut_keeps, "slot never came out of the unit"
+        return self.dut_keeps[id(slot)]
 
 
 async def load_table(bench, bank, table):
@@ -344,11 +356,19 @@ async def test_zero_incone(dut):
     for tag, record in enumerate(records):
         record.thr = [0 if tag < 4 else 1] * ref.ZONES
     bench.set_records(records)
+    sent = []
     for _ in range(300):
         tag = rng.randrange(ref.TAGS)
-        await bench.step(slots=(tag, neutral_pair(rng, records[tag], incone=0)))
+        slots = neutral_pair(rng, records[tag], incone=0)
+        sent += slots
+        await bench.step(slots=(tag, slots))
     await bench.drain()
     bench.check()
+
+    # Weighted pT 0 meets threshold 0 of tags 0 to 3 and misses threshold 1 of tags 4 to 7
+    outcomes = [bench.dut_keep(slot) for slot in sent]
+    assert all(keep == int(tag < 4) for tag, keep in outcomes), "keep of a slot without a pair in the cone"
+    assert {tag for tag, _ in outcomes} == set(ALL_TAGS)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -382,6 +402,16 @@ async def test_threshold_edge(dut):
     kept = bench.check()
     expected_kept = sum(1 for index in range(len(plans)) if index % ref.TAGS < 4)
     assert kept >= expected_kept, f"{kept} kept, at least {expected_kept} expected at the edge"
+
+    # Lane 0 carries the edge slot. A threshold cannot go above 0xFFFF, so a weighted pT of 0xFFFF stays kept.
+    drops = 0
+    for index, (_, wpt, slots) in enumerate(plans):
+        tag, keep = bench.dut_keep(slots[0])
+        assert tag == index % ref.TAGS
+        edge_keep = int(tag < 4 or wpt >= 0xFFFF)
+        assert keep == edge_keep, f"slot {index} of tag {tag} with weighted pT {wpt}: keep {keep}, expected {edge_keep}"
+        drops += 1 - keep
+    assert drops > 0, "no edge slot was dropped"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
