@@ -80,11 +80,14 @@ module avp_config (
   localparam [1:0] ZB_END = BOUNDS[1:0];
 
   // APB STATES
-  localparam [2:0] APB_IDLE = 3'd0;
-  localparam [2:0] APB_RESP = 3'd1;
-  localparam [2:0] APB_DONE = 3'd2;
-  localparam [2:0] APB_TBL_WAIT = 3'd3;
-  localparam [2:0] APB_TBL_READ = 3'd4;
+  localparam integer APB_STATE_W = 3;
+
+  localparam [APB_STATE_W-1:0] APB_IDLE = 3'd0;
+  localparam [APB_STATE_W-1:0] APB_RESP = 3'd1;
+  localparam [APB_STATE_W-1:0] APB_DONE = 3'd2;
+  localparam [APB_STATE_W-1:0] APB_TBL_WAIT = 3'd3;
+  localparam [APB_STATE_W-1:0] APB_TBL_READ = 3'd4;
+  localparam integer RD_OUT_W = 2;  // table reads in flight
 
   input wire clk;
   input wire rst_n;
@@ -159,12 +162,12 @@ module avp_config (
   wire                    cfg_in_gclk;
 
   // APB SLAVE STATE
-  reg  [             2:0] cfg_apb_state;
+  reg  [ APB_STATE_W-1:0] cfg_apb_state;
   reg                     cfg_wr_ok_q;  // register write that takes effect if the transfer completes
   reg                     cfg_clr_q;
   reg                     cfg_tbl_we_q;  // table write held until the transfer completes
   reg                     cfg_init_q;  // high from reset to the first clock after it
-  reg  [             1:0] cfg_rd_out;  // table reads not yet answered
+  reg  [    RD_OUT_W-1:0] cfg_rd_out;  // table reads not yet answered
   reg                     cfg_clr_last_q;  // counter cleared in the cycle before
   wire                    cfg_clr_fresh;
   reg                     cfg_respond;
@@ -363,7 +366,7 @@ module avp_config (
       default:                       cfg_reg_mapped = 1'b0;
     endcase
 
-    // per-zone groups
+    // PER-ZONE GROUPS
     if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone < ZB_END) begin
       cfg_reg_shadow = 1'b1;
       cfg_reg_mapped = 1'b1;
@@ -419,7 +422,7 @@ module avp_config (
       end
     endcase
 
-    // per-zone groups
+    // PER-ZONE GROUPS
     if (cfg_group == AVP_REG_ZONE_B0[ADDR_W-1:4] && cfg_zone < ZB_END) begin
       cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone*ZB_W+:ZB_W];
     end
@@ -488,7 +491,7 @@ module avp_config (
       cfg_tbl_take = 1'b1;
       cfg_respond  = cfg_pwrite_q;
     end else if (cfg_apb_state == APB_TBL_READ && cfg_psel_q && wt_cdf_rvalid
-                 && cfg_rd_out == 2'd1 && !cfg_cdf_re) begin
+                 && cfg_rd_out == {{(RD_OUT_W - 1) {1'b0}}, 1'b1} && !cfg_cdf_re) begin
       cfg_respond      = 1'b1;
       cfg_respond_data = {{(DATA_W - CDF_W) {1'b0}}, wt_cdf_rdata};
     end
@@ -501,7 +504,7 @@ module avp_config (
       cfg_clr_q      <= 1'b0;
       cfg_tbl_we_q   <= 1'b0;
       cfg_init_q     <= 1'b1;
-      cfg_rd_out     <= 2'd0;
+      cfg_rd_out     <= {RD_OUT_W{1'b0}};
       cfg_clr_last_q <= 1'b0;
       apb_pready     <= 1'b0;
       apb_pslverr    <= 1'b0;
@@ -519,8 +522,8 @@ module avp_config (
       case ({
         cfg_cdf_re, wt_cdf_rvalid
       })
-        2'b10:   cfg_rd_out <= cfg_rd_out + 2'd1;
-        2'b01:   cfg_rd_out <= cfg_rd_out - 2'd1;
+        2'b10:   cfg_rd_out <= cfg_rd_out + 1'b1;
+        2'b01:   cfg_rd_out <= cfg_rd_out - 1'b1;
         default: cfg_rd_out <= cfg_rd_out;
       endcase
 
@@ -687,7 +690,7 @@ module avp_config (
         end
       end
 
-      // set wins over the clear
+      // SET WINS OVER THE CLEAR
       if (cfg_reg_write && cfg_word_q == AVP_REG_STATUS[ADDR_W-1:2]) begin
         cfg_lost <= (cfg_lost & ~cfg_pwdata_q[AVP_STAT_LOST0+:OUT_LANES]) | pk_ev_lost;
       end else begin
