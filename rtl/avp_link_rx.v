@@ -320,7 +320,7 @@ module avp_link_rx (
   //
   // The votes of a lane are kept as a thermometer (bit v set for more than v
   // votes) from a sorting network of AND and OR pairs, because an adder tree
-  // behind the CRC compare did not meet the clock.
+  // behind the CRC compare is too slow for 450 MHz.
   function [LANES-1:0] thermometer;
     input [LANES-1:0] ballots;
     reg     [LANES-1:0] sorted;
@@ -725,9 +725,9 @@ module avp_link_rx (
         .gclk   (write_gclk)
       );
 
-      // The address has a reset, because the store decodes it with a shift
-      // whatever its write enable, and an unknown address would spoil every
-      // entry of the bank in a four-state simulation.
+      // The address is reset so that it is known from the first cycle. The
+      // store decodes it by selection on the write enable of the lane, and a
+      // lane that does not write decodes to zero whatever its address.
       always @(posedge write_gclk or negedge rst_n) begin
         if (!rst_n) begin
           addr_q <= {IDX_W{1'b0}};

@@ -272,7 +272,7 @@ module avp_pair_engine (
   end
 
   // STAGE 8 PARTIAL PRODUCTS
-  // Four 8 x 8 products, because the ripple sum of a 16 x 8 product missed the clock
+  // Split into four 8 x 8 products, so that no 16 x 8 ripple sum limits the 450 MHz clock
   reg                      incone_s8;
   reg        [   PP_W-1:0] pp_ll_s8;
   reg        [   PP_W-1:0] pp_lh_s8;

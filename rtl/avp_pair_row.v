@@ -276,7 +276,7 @@ module avp_pair_row (
 
   // LOW HALF ADD
   // The last stage adds only the low half and passes its carry, and the array output stage adds
-  // the high half. A full-width add here missed the clock in synthesis of the whole array.
+  // the high half, because a full-width add here does not fit in one cycle at 450 MHz.
   reg [     LOW_W:0] low_q;
   reg [2*HIGH_W-1:0] high_q;
   reg                incone_q;

@@ -36,8 +36,8 @@ module avp_power (
 
   // ENGINE-CYCLE COUNTS
   // The valid rows are counted in groups of four and the group counts added, and the beat
-  // condition is applied last. A count of the enabled rows in one adder chain missed the clock
-  // in synthesis, with the input delay of the unit.
+  // condition is applied last. This keeps the count within one 450 MHz cycle behind the input
+  // delay of the unit, which a single adder chain over the enabled rows does not.
   reg     [ ROW_N_W-1:0] pw_rows_on;
   reg     [QUAD_N_W-1:0] pw_quad_n;
   integer                quad;

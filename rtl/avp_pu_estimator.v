@@ -215,7 +215,7 @@ module avp_pu_estimator (
   // region, and the gate opens only to clear or add, so the adds need no enable.
   // The square sum is kept in two halves, and the carry out of the lower half
   // enters the upper half with the next add, because a 36-bit add behind the
-  // lane sum missed the clock. The carry of the last add is taken in when the
+  // lane sum does not fit in one cycle. The carry of the last add is taken in when the
   // fold slot reads the sum.
   wire [      SETS*ZONES*N_W-1:0] pe_cnt_flat;
   wire [      SETS*ZONES*S_W-1:0] pe_ssum_flat;

@@ -223,7 +223,7 @@ module avp_pu_fold (
 
   // One copy of RC for each half of S and each slice of T. The keep
   // attribute stops synthesis from merging them, because one shared copy
-  // drove over 50 product cells through its recoding and missed the clock.
+  // would drive over 50 product cells through its recoding, too slow for 450 MHz.
   (* keep *)reg [   RC_W-1:0] pf_rc_slo_s2;
   (* keep *)reg [   RC_W-1:0] pf_rc_shi_s2;
   (* keep *)reg [   RC_W-1:0] pf_rc_t0_s2;
@@ -257,7 +257,7 @@ module avp_pu_fold (
 
   // STAGE 3, PARTIAL PRODUCTS
   // T is cut into three 12-bit slices, because the product adders of two
-  // 18-bit halves were too long for one cycle.
+  // 18-bit halves are too long for one cycle.
   wire        [    S_LO-1:0] pf_s_lo = pf_s_s2[S_LO-1:0];
   wire signed [    S_HI-1:0] pf_s_hi = pf_s_s2[S_W-1:S_LO];
   wire signed [     RC_LO:0] pf_rc_lo = {1'b0, pf_rc_shi_s2[RC_LO-1:0]};
@@ -352,10 +352,10 @@ module avp_pu_fold (
   // STAGE 5, SEEDED MEAN SQUARE, LOWER REGION MEAN SQUARE, SHIFTED MEANS
   // The step (m - M) >>> s is formed as (m >>> s) - (M >>> s) - borrow, with
   // the borrow set when the low s bits of m are below those of M, because the
-  // 35-bit difference ahead of the shift missed the clock. A zone that does
+  // 35-bit difference ahead of the shift does not fit in one cycle. A zone that does
   // not fold shifts M in place of m, which gives a zero step.
   // The region mean square is added in two halves over stages 5 and 6 with the
-  // carry registered, because the 48-bit sum missed the clock in one stage.
+  // carry registered, because the 48-bit sum does not fit in one stage.
   wire [      Q_W-1:0] pf_q_seed = ({{(Q_W - VS_W) {1'b0}}, pf_vs_s4}
                                   + {{(Q_W - SQ_W - PM2_SH) {1'b0}}, pf_pm2_s4, {PM2_SH{1'b0}}}) << Q0_SH;
   wire [Q_W-1:0] pf_qr_a = {{(Q_W - TQL_W) {1'b0}}, pf_tq_lo_s4};

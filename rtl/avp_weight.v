@@ -550,7 +550,7 @@ module avp_weight (
       // STAGE 6, BYTE PRODUCTS OF THE SQUARE AND THE INVERSE VARIANCE
       // Each square byte has its own copy of the inverse variance, and the
       // keep attribute stops synthesis from merging the copies, because one
-      // register driving every product missed the clock.
+      // register driving every product is too heavily loaded for 450 MHz.
       for (i = 0; i < SQ_BYTES; i = i + 1) begin : g_sq_byte
         (* keep *) reg [IVAR_W-1:0] ivar_s5;
 

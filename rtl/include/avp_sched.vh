@@ -1,3 +1,5 @@
+// Fixed schedule offsets and port buffer latencies
+
 // Port buffers
 localparam integer AVP_IN_BUF_LAT = 1;  // port accept to receiver take, lane not held
 localparam integer AVP_OUT_BUF_LAT = 1;  // output FIFO head to port tvalid
