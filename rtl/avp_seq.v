@@ -32,8 +32,8 @@ module avp_seq (
   parameter integer TAG_W = AVP_TAG_W;
   parameter integer TAGS = AVP_TAGS;
   parameter integer STAT_W = AVP_RST_W;
-  parameter integer SLOTS = 5;  // regions in flight, above AVP_SCH_LAST / AVP_INTERVAL
-  parameter integer CNT_W = 8;
+  parameter integer SLOTS = (AVP_SCH_LAST + AVP_INTERVAL) / AVP_INTERVAL;  // regions in flight
+  parameter integer CNT_W = $clog2(AVP_SCH_LAST + 1);
   parameter integer OFS_CLS = AVP_SCH_CH_RD;
   parameter integer OFS_BC = AVP_SCH_BC_START;
   parameter integer OFS_ACC = AVP_SCH_ACC;
