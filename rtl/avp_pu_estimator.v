@@ -46,10 +46,10 @@ module avp_pu_estimator (
   localparam integer SETS = 2;
   localparam integer SQ_W = 2 * ALPHA_W;
   localparam integer MAG_HALF = ALPHA_W / 2;
-  localparam integer DN_W = 2;  // samples of one zone in one cycle
+  localparam integer DN_W = $clog2(LANES + 1);  // samples of one zone in one cycle
   localparam integer T_LO = T_W / 2;  // lower half of the square sum
   localparam integer T_HI = T_W - T_LO;
-  localparam integer T_CARRY_W = (LANES < 2) ? 1 : ((LANES < 4) ? 2 : 3);  // lower half carry of one add
+  localparam integer T_CARRY_W = $clog2(LANES + 1);  // lower half carry of one add
   localparam integer FOLD_LAST = AVP_SCH_FOLD_END - AVP_SCH_FOLD;
   localparam integer STEP_W = $clog2(FOLD_LAST + 1);  // fold slot step, 0..FOLD_LAST
   localparam integer SMP_STAGES = 4;  // sample pipeline depth

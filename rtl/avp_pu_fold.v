@@ -84,6 +84,7 @@ module avp_pu_fold (
   localparam integer SHL_W = 6;
   localparam [SHL_W-1:0] V1_SHL = V1[SHL_W-1:0];
   localparam [IVAR_W-1:0] IVAR_FLOOR = AVP_PE_IVAR_FLOOR[IVAR_W-1:0];
+  localparam integer FLOOR_MSB = $clog2(AVP_PE_IVAR_FLOOR);  // leading one of the floor
   localparam [ALPHA_W-1:0] MEAN_MAX = {1'b0, {(ALPHA_W - 1) {1'b1}}};
   localparam [ALPHA_W-1:0] MEAN_MIN = {1'b1, {(ALPHA_W - 1) {1'b0}}};
 
@@ -208,11 +209,11 @@ module avp_pu_fold (
 
   assign pf_seed_ivar = (pf_pu_ivar_s1 < IVAR_FLOOR) ? IVAR_FLOOR : pf_pu_ivar_s1;
 
-  // The floor keeps the leading one at bit 8 or above
+  // The floor keeps the leading one at FLOOR_MSB or above
   always @(*) begin
     pf_seed_msb   = {P_W{1'b0}};
     pf_seed_align = {IVAR_W + FRAC_W{1'b0}};
-    for (bit_pos = 8; bit_pos < IVAR_W; bit_pos = bit_pos + 1) begin
+    for (bit_pos = FLOOR_MSB; bit_pos < IVAR_W; bit_pos = bit_pos + 1) begin
       if (pf_seed_ivar[bit_pos]) begin
         pf_seed_msb   = bit_pos[P_W-1:0];
         pf_seed_align = {pf_seed_ivar, {FRAC_W{1'b0}}} >> bit_pos;
