@@ -56,8 +56,8 @@ module avp_pair_array (
   parameter integer LATENCY = AVP_SCH_ARR_LAT;
 
   // Stage counts of avp_pair_row and avp_pair_engine
-  localparam integer OPERAND_LAT = 5;  // column pT squared, cone and floor used at stage 5
-  localparam integer ROW_LAT = 10 + $clog2(COLS);
+  localparam integer OPERAND_LAT = AVP_ENG_FRONT_LAT;  // column pT squared, cone and floor
+  localparam integer ROW_LAT = AVP_ENG_LAT + $clog2(COLS);
   localparam integer NODE_W = SUM_W + $clog2(COLS);
   localparam integer LOW_W = (NODE_W + 1) / 2;  // split of the row sum, as in avp_pair_row
   localparam integer HIGH_W = NODE_W - LOW_W;

@@ -37,10 +37,10 @@ module avp_pair_engine (
   parameter integer SUM_W = AVP_SUM_W;
 
   localparam integer DIFF_W = PHI_W + 1;
-  localparam integer MAG_W = 8;  // clamped magnitude, 0..AVP_DIFF_CLAMP
+  localparam integer MAG_W = $clog2(AVP_DIFF_CLAMP + 1);  // clamped magnitude, 0..AVP_DIFF_CLAMP
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer DR2_W = AVP_DR2_W;
-  localparam integer MSB_W = 5;  // leading-one position of dr2f, 0..16
+  localparam integer MSB_W = $clog2(AVP_DR2_W);  // leading-one position of dr2f
   localparam integer FRAC_W = AVP_RECIP_IDX_W;
   localparam integer RECIP_W = AVP_RECIP_W;
   localparam integer MANT_W = AVP_PT2_MANT_W;
@@ -49,8 +49,10 @@ module avp_pair_engine (
   localparam integer MHALF_W = MANT_W / 2;
   localparam integer PP_W = MHALF_W + HALF_W;
   localparam integer PROD_W = AVP_PROD_W;
-  localparam integer K_W = 7;  // signed term shift
   localparam integer K_MAX = (1 << SHIFT_W) - 1 + AVP_TERM_SHIFT_OFS;
+  localparam integer K_W = $clog2(K_MAX + 1) + 1;  // signed term shift
+  localparam integer SHIFT_PAD = K_W - SHIFT_W;
+  localparam integer MSB_PAD = K_W - MSB_W;
   localparam integer WIDE_W = PROD_W + K_MAX;
   localparam integer LAST_PBIN = AVP_PHI_BINS - 1;
 
@@ -96,9 +98,18 @@ module avp_pair_engine (
                    (pe_row_pbin + 1'b1 == pe_col_pbin) || pbin_wrap;
   wire pe_active = pe_row_v && pe_col_v && (pe_row_idx != pe_col_idx) && ebin_near && pbin_near;
 
+  // STAGE COUNTS
+  // The row and the array take the stage counts from the numeric include, and
+  // the stages below are written out, so the two must agree.
+  generate
+    if (AVP_ENG_FRONT_LAT != 5 || AVP_ENG_LAT != 10) begin : g_stage_check
+      avp_pair_engine_needs_five_front_and_ten_stages u_stop ();
+    end
+  endgenerate
+
   // STAGE 1 OPERAND CAPTURE
   // Operands load only for an active pair, so a skipped pair leaves the datapath still.
-  reg active_s1;
+  reg                    active_s1;
   reg signed [ETA_W-1:0] row_eta_s1;
   reg signed [ETA_W-1:0] col_eta_s1;
   reg signed [PHI_W-1:0] row_phi_s1;
@@ -268,7 +279,7 @@ module avp_pair_engine (
   always @(posedge clk_back) begin
     recip_s7 <= recip_s6;
     mant_s7  <= mant_s6;
-    k_s7     <= $signed({2'b00, shift_s6}) - $signed({2'b00, msb_s6}) + $signed(TERM_OFS);
+    k_s7     <= $signed({{SHIFT_PAD{1'b0}}, shift_s6}) - $signed({{MSB_PAD{1'b0}}, msb_s6}) + $signed(TERM_OFS);
   end
 
   // STAGE 8 PARTIAL PRODUCTS

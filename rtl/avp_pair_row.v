@@ -40,9 +40,9 @@ module avp_pair_row (
   parameter integer PT2_W = AVP_PT2_W;
   parameter integer SUM_W = AVP_SUM_W;
 
-  // Stage counts of avp_pair_engine, kept equal to the engine by hand
-  localparam integer FRONT_LAT = 5;
-  localparam integer ENGINE_LAT = 10;
+  // Stage counts of avp_pair_engine
+  localparam integer FRONT_LAT = AVP_ENG_FRONT_LAT;
+  localparam integer ENGINE_LAT = AVP_ENG_LAT;
   localparam integer TREE_LAT = $clog2(COLS);
   localparam integer ROW_LAT = ENGINE_LAT + TREE_LAT;
   localparam integer LEAVES = 1 << TREE_LAT;

@@ -10,6 +10,10 @@ localparam integer AVP_PT2_MANT_W = 16;
 localparam integer AVP_PT2_SHIFT_W = 5;
 localparam integer AVP_PT2_W = 21;  // {shift, mant}
 
+// Pair engine stages
+localparam integer AVP_ENG_FRONT_LAT = 5;  // stage that takes the column pT squared, cone and floor
+localparam integer AVP_ENG_LAT = 10;  // operand capture to term out
+
 // Reciprocal table, 1/dR2f ~= RECIP[frac] * 2^-(msb + 16), RECIP[i] = min(round(2^26 / (1024 + i)), 65535)
 localparam integer AVP_RECIP_IDX_W = 10;
 localparam integer AVP_RECIP_W = 16;
