@@ -5,7 +5,8 @@ Each row of the table below is a case in which an earlier version of the
 interface and microarchitecture notes failed: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
-rules of the receiver, and DR-A1 to DR-A4 its lane alignment windows. A row
+rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, and DR-36
+the commit rule as read before the release. A row
 gives the failing case, its severity, the fix in the specification, and the
 tests or runs that check it. Where they check the row only in part, the
 entry says what is missing.
@@ -366,3 +367,15 @@ entry says what is missing.
        passes its CRC carries. The interface note states the outcome.
      - Top-level tests ``IndependentWrongNumber``, ``LockstepWrongNumber``,
        ``StreamingWrongNumbers`` and ``RegionHeldWrongNumbers``
+   * - DR-36
+     - A COMMIT write completes in the cycle in which a pending commit takes
+       effect, while the next region opens. The note gave no outcome. The
+       model absorbed the write, and the design started a new commit that
+       waited for the next T0 and refused shadow writes until then.
+     - Low
+     - A COMMIT write acts in its effect cycle, like every register write,
+       so it requests a new commit when the earlier one no longer pends
+       there. The interface note gives the case in Requests that meet, and
+       the model follows it.
+     - Top-level test ``CommitWriteAsCommitTakesEffect`` (the write one cycle
+       before, in and after that cycle) and the model test of the same case

@@ -722,8 +722,9 @@ A write acts by the register it reaches.
      - None
    * - COMMIT
      - Low
-     - Bit 0 = 1 requests a commit when none is pending. Bit 0 = 0, or a
-       commit already pending, has no effect.
+     - Bit 0 = 1 requests a commit when none is pending in the write's
+       effect cycle. Bit 0 = 0, or a commit still pending there, has no
+       effect.
    * - STATUS
      - Low
      - Each of bits 5:4 written as 1 clears the LOST bit of its lane. The
