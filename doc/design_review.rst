@@ -294,7 +294,9 @@ entry says what is missing.
        of that region was taken into the next one.
      - Low
      - R keeps the region number (E) when it was valid.
-     - Receiver unit test ``test_watchdog_lane_outside_frame``
+     - Receiver unit tests ``test_watchdog_lane_outside_frame`` and
+       ``test_watchdog_close_without_clean_frame`` (no clean frame in the
+       closed region)
    * - DR-34
      - It was not stated how often a lane holding a header counts a number
        error.

@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from link_rx_model import D_RX, INTERVAL, LANES, NCH, NNE, LinkRxModel, frame_crc
+from link_rx_model import D_RX, DATA_MASK, INTERVAL, LANES, NCH, NNE, LinkRxModel, frame_crc
 
 WORD_W = 64
 DATA_W = 58
@@ -873,6 +873,51 @@ async def test_watchdog_lane_outside_frame(dut):
     assert regions_of(bench) == [(100, False), (101, True), (102, False), (103, False)]
     assert statuses[1].timeout
     assert bench.dut_events["discard"] == [0, 0, 0, 1, 1, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_watchdog_close_without_clean_frame(dut):
+    """A watchdog close with no clean frame keeps R, so a late clean frame of the closed region is behind."""
+    bench = Bench(dut, seed=58, wd_limit=80)
+    await bench.start()
+    push_numbers(bench, {lane: [100] for lane in range(LANES)})
+    await bench.drain()
+
+    # Region 101 gets CRC errors on lanes 0, 1 and 3, half a frame on lane 2 and nothing on lanes 4 and 5
+    for lane in (0, 1, 3):
+        bench.sources[lane].push(frame(bench.rng, 101, candidates(bench.rng, 3, 1), bad_crc=True))
+    cut = frame(bench.rng, 101, candidates(bench.rng, 3, 1))
+    bench.sources[2].push(cut[:3])
+    await bench.drain()
+    assert regions_of(bench) == [(100, False), (101, True)]
+
+    # R is 101, so lane 4's clean frame 101 is behind E = 102
+    bench.sources[2].push(cut[3:])
+    bench.sources[4].push(frame(bench.rng, 101, candidates(bench.rng, 3, 1)))
+    own = {lane: candidates(bench.rng, 3, 1) for lane in range(LANES)}
+    for lane in range(LANES):
+        bench.sources[lane].push(frame(bench.rng, 102, own[lane]))
+    push_numbers(bench, {lane: [103] for lane in range(LANES)})
+    await bench.drain()
+    bench.finish(compared=("discard", "crc", "watchdog"), raised=("discard", "crc", "watchdog"))
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (101, True), (102, False), (103, False)]
+    assert [(status.timeout, status.crc, status.regnum_err) for status in statuses] == [
+        (False, False, False),
+        (True, True, False),
+        (False, False, False),
+        (False, False, False),
+    ]
+    assert bench.dut_events["discard"] == [0, 0, 1, 0, 1, 0]
+    assert bench.dut_events["crc"] == [1, 1, 0, 1, 0, 0]
+    assert bench.dut_events["regnum"] == [0] * LANES
+    assert bench.dut_events["watchdog"] == 1
+
+    # The bench has matched the receiver's store writes to the model's store, so this checks both
+    region = bench.statuses[2][1]
+    assert (statuses[2].nch, statuses[2].nne) == (3 * LANES, LANES)
+    assert sorted(region.store.values()) == sorted(word & DATA_MASK for words in own.values() for word in words)
 
 
 async def hold_at_close(bench, base, lanes_sent):
