@@ -38,7 +38,10 @@ entry says what is missing.
        H - 1, and compute offsets count from H.
      - Top-level test ``VertexCorners`` (charged and neutral one cycle
        before T0); receiver proof in ``make formal`` (writes land by T0 + 3,
-       no write to a bank from its H)
+       no write to a bank from its H). The late charged of the test falls in
+       bin 138. A late write into bin 0, which the first readout beat reads,
+       is covered by the receiver and vertex finder proofs, and the receiver
+       unit test ``test_last_words_land`` checks that it lands by T0 + 3.
    * - DR-03
      - A region with no neighbor entries keeps the array off, so its slot sums
        hold the previous region's values.
@@ -60,7 +63,10 @@ entry says what is missing.
      - Medium
      - Clock gates per histogram set, store bank, buffer and FIFO group,
        enabled on write or clear only.
-     - Idle-gate assertion on the histogram sets in the vertex checker, and
+     - Idle-gate assertions on the histogram groups in the histogram bank
+       checker and on the holding FIFO rows in the holding FIFO checker. The
+       store banks, buffers and output FIFO groups have no such assertion.
+       Power is checked with
        ``make power`` at quarter and full occupancy. The last measured ratio
        is 28.5%, on the seed 0 netlist of commit 7218e66, which meets the 40%
        target. Partly: ``make power`` was started on the RTL after that
@@ -74,6 +80,7 @@ entry says what is missing.
        commit rule is superseded by DR-10, which also lets a commit take
        effect at T0.
      - Top-level test ``WatchdogSilentLane``; receiver unit test
+       ``test_watchdog_silent_lane``
    * - DR-07
      - Trailers on all six lanes in one cycle complete a region 26 cycles
        after the previous one while the store bank is still in use.
@@ -87,15 +94,18 @@ entry says what is missing.
      - High
      - Discard through the first tlast after reset, and realignment by
        region number.
-     - Top-level tests ``ResetMidTraffic`` and ``LostInputFrame``;
-       receiver unit test
+     - Top-level tests ``ResetMidTraffic``, ``LostInputFrame``,
+       ``IndependentResetAndMask`` and ``LockstepResetAndMask`` (a lane held
+       inside its frame at the reset); receiver unit tests
+       ``test_reset_mid_frame`` and ``test_lost_frame``
    * - DR-09
      - Region n's first weights leave while region n - 1's sort window is open.
      - High
      - The sort window opens with the region's first weight and lasts 36
        cycles, while a region's weights span 32 cycles.
      - Top-level test ``DefaultModeOccupancies`` (back-to-back full
-       regions at 36-cycle spacing); sorter unit test
+       regions at 36-cycle spacing); sorter unit tests
+       ``test_full_back_to_back_ties`` and ``test_full_back_to_back_wide``
    * - DR-10
      - A lane mask commit in the cycle of a first word splits a lane's frame
        across two configurations.
@@ -103,7 +113,8 @@ entry says what is missing.
      - A commit takes effect only at the end of a cycle with no region open
        or at T0, and tready for a first word comes from the configuration in
        force.
-     - Top-level test ``CommitTiming``; configuration unit test
+     - Top-level test ``CommitTiming``; configuration unit tests
+       ``test_commit_meets_first_word`` and ``test_commit_waits_for_t0``
    * - DR-11
      - The running estimate restarts at region open but folds after the
        weights, so it depends on region spacing, and bad regions fold.
@@ -126,16 +137,20 @@ entry says what is missing.
      - Medium
      - A candidate is written only with two free entries, and a frame with
        no room for its trailer is counted as lost with a sticky flag.
-     - Top-level test ``OutputBackpressure``; packer unit test and
-       packer proof in ``make formal``
+     - Top-level test ``OutputBackpressure``; packer unit test
+       ``test_stalled_sink_loses_frames``; packer proof in ``make formal``
+       (no write into a full FIFO, and a drop or loss event for every word
+       not written). The two-free-entry rule and the sticky flag are checked
+       in simulation only.
    * - DR-14
      - Six insertions per cycle into the 64-entry array need a compare and a
        13-way select in one loop, about 1.8 ns.
      - High
      - Keys are compared one cycle ahead and the compare bits move with the
        entries, so the loop holds only the select.
-     - ``make synth`` at full size: the sorter's update loop is not among
-       the failing paths
+     - ``make synth`` at full size with seeds 0 and 1 reports no failing
+       endpoint, so the sorter's update loop meets 450 MHz (Synthesis and
+       layout, section Receiver recovery windows)
    * - DR-15
      - In the charged plus neutral mode 48 neutrals and 60 PV charged need
        more pairs than 36 beats provide.
@@ -158,7 +173,10 @@ entry says what is missing.
      - The reference number is set at completion from CRC-clean frames only,
        so a CRC error costs its own region, and the next one as well when
        the corrupted number is E + 1.
-     - Top-level test ``CrcAndNumberErrors``; receiver unit test
+     - Top-level tests ``CrcAndNumberErrors``,
+       ``StreamingCorruptedHeaders`` and ``RegionHeldCorruptedHeaders`` (a
+       corrupted number E + 1 costs two regions); receiver unit tests
+       ``test_crc_error`` and ``test_corrupt_header``
    * - DR-18
      - In the running-estimate mode a zone with one PU slot per region has a
        region variance of zero, and the running variance collapses.
@@ -183,6 +201,7 @@ entry says what is missing.
      - A watchdog close waits until 36 cycles after the previous T0, and the
        closing cycle is the region's T0.
      - Top-level test ``WatchdogShortLimit``; receiver unit test
+       ``test_watchdog_waits_for_interval``
    * - DR-21
      - Writes made while a commit is pending leak into that commit, giving a
        mix of two settings that was never committed.
@@ -190,7 +209,7 @@ entry says what is missing.
      - Shadow register and table writes are refused with PSLVERR while a
        commit is pending, and the pending state is readable.
      - Top-level test ``WritesRefusedWhilePending``; configuration unit
-       test
+       test ``test_commit_waits_for_t0``
    * - DR-22
      - After a watchdog close a lane with no frame in flight discards its next
        frame. With sources that hold each lane's next frame until every lane
@@ -242,7 +261,8 @@ entry says what is missing.
      - High
      - A lateness count per lane widens the behind window by one for each such
        close.
-     - Receiver unit test ``test_behind_late``
+     - Receiver unit tests ``test_behind_late`` (two closes) and
+       ``test_lateness_saturates`` (119 and 130 closes)
    * - DR-27
      - A corrupted header whose number lands one or two ahead is held for two
        regions and then taken, and the lane's real frames are discarded after
@@ -251,7 +271,9 @@ entry says what is missing.
      - Hold only at one ahead and only once. The note states that such a header
        costs up to two regions.
      - Receiver unit tests ``test_hold_then_take`` and
-       ``test_two_ahead_taken``
+       ``test_two_ahead_taken``; top-level tests
+       ``StreamingCorruptedHeaders`` and ``RegionHeldCorruptedHeaders``
+       (corrupted headers one and two ahead)
    * - DR-28
      - A CRC-clean frame numbered E + 1 that carries the candidates of region E
        is taken as a lost frame, and the region that takes it is marked good.
@@ -303,7 +325,10 @@ entry says what is missing.
        confirmation (DR-A3) is held for one region per frame lost. Each
        region in which a lane holds a header counts one error for it.
      - Receiver unit tests ``test_hold_then_take`` and
-       ``test_region_number_error``
+       ``test_region_number_error`` (a header held once), and
+       ``test_confirmed_hold_after_two_lost`` and
+       ``test_confirmed_hold_after_eight_lost`` (holds by confirmation, with
+       3 and 9 errors)
    * - DR-35
      - A registered tready cannot refuse a trailer at the port, so a source
        that sends a region's last trailer before the 36-cycle spacing has it
@@ -327,7 +352,8 @@ entry says what is missing.
      - Top-level tests ``StreamingReplayPair``,
        ``StreamingRepeatsAndReplays``, ``RegionHeldRepeatsAndReplays``,
        ``StreamingResetTie`` and ``RegionHeldResetTie``; receiver unit tests
-       of replays of 8 and 9 frames and of the lateness saturation
+       ``test_replay_of_eight_discarded``, ``test_replay_of_nine_taken`` and
+       ``test_lateness_saturates``
    * - DR-A2
      - A lane's source alone restarts at 0 while E is 200 (d = 56). Under a
        confirmed-ahead rule with no limit the lane would be held 56 regions,
@@ -335,9 +361,12 @@ entry says what is missing.
      - High
      - A confirmed hold only up to LOSS_MAX = 8. Beyond it the frames are
        taken and every region is bad until the lane is masked.
-     - Top-level tests ``StreamingLoneRestart``, ``RegionHeldLoneRestart``,
-       ``StreamingLostBeyondMax`` and ``RegionHeldLostBeyondMax``; receiver
-       unit test of 9 lost frames
+     - Top-level tests ``StreamingLoneRestart``, ``RegionHeldLoneRestart``
+       and ``StreamingLostBeyondMax``; receiver unit test
+       ``test_no_hold_beyond_loss_max`` (9 lost frames). With region-held
+       sources the watchdog closes keep E in step with the silent lane, so
+       ``RegionHeldLostBeyondMax`` checks k - 1 closes and recovery as in
+       DR-A3.
    * - DR-A3
      - A region-held source loses frames r and r + 1 on one lane. Its frame
        r + 2 waits for the other lanes' r + 1, which wait in the input
@@ -353,11 +382,12 @@ entry says what is missing.
        the longest lost burst that the default WATCHDOG covers.
      - Top-level tests ``StreamingLostPair``, ``StreamingLostBursts``,
        ``RegionHeldLostBursts``, ``StreamingLostMax`` and
-       ``RegionHeldLostMax``; receiver unit tests of confirmed holds after 2
-       and 8 lost frames. Partly: the longest lost burst that the default
-       WATCHDOG covers (about 27 frames at the nominal pace) is worked out in
-       the interface note, not tested, because the top-level tests drop lost
-       frames without their link time.
+       ``RegionHeldLostMax``; receiver unit tests
+       ``test_confirmed_hold_after_two_lost`` and
+       ``test_confirmed_hold_after_eight_lost``. Partly: the longest lost
+       burst that the default WATCHDOG covers (about 27 frames at the nominal
+       pace) is worked out in the interface note, not tested, because the
+       top-level tests drop lost frames without their link time.
    * - DR-A4
      - A lane sends region r's data numbered r + 1 with a clean CRC. The
        header is held, then taken by region r + 1, which is good and carries
