@@ -26,6 +26,13 @@ SYNTH_PATH_COUNT ?= 6
 synth-paths:
 	bash tools/synth_paths.sh $(TOP) $(SDC) $(BUILD)/synth $(SYNTH_PATH_COUNT)
 
+# Each unit synthesized alone at its default sizes, for the unit margins
+SYNTH_UNITS ?= $(shell awk '/^avp_/ {print $$1}' syn/layout/units.txt) avp_link_rx avp_out_fifo avp_power
+
+.PHONY: synth-units
+synth-units:
+	bash tools/synth_units.sh $(BUILD)/synth-units $(SYNTH_UNITS)
+
 # The full-size netlist for the gate-level targets
 SYNTH_NETLIST = $(BUILD)/synth/$(TOP).v
 
