@@ -5,6 +5,10 @@ SIMULATORS ?= verilator poppy
 # Poppy counts no coverage, so line coverage comes from the other Verilator runs.
 RANDOM_SIMULATORS ?= poppy
 
+# The mutant rows run on Poppy, which gave every row the same result as
+# Verilator on the release RTL without a model build per row
+MUTANT_SIM ?= poppy
+
 # ELABORATION
 .PHONY: elab
 elab:
