@@ -35,7 +35,7 @@ formal:
 MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim $(MUTANT_SIM)
 
 # GATE LEVEL, OUTSIDE CI
 # Both run on the netlist of make synth, which is made again when its inputs change.
