@@ -67,10 +67,9 @@ entry says what is missing.
        checker and on the holding FIFO rows in the holding FIFO checker. The
        store banks, buffers and output FIFO groups have no such assertion.
        Power is checked with
-       ``make power`` at quarter and full occupancy. The last measured ratio
-       is 28.5%, on the seed 0 netlist of commit 7218e66, which meets the 40%
-       target. Partly: ``make power`` was started on the RTL after that
-       commit and did not finish (Avens-PUPPI, section Known issues).
+       ``make power`` at quarter and full occupancy. On the seed 0 netlist of
+       the release RTL the ratio is 28.7%, which meets the 40% target
+       (Synthesis and layout, section Release measurements).
    * - DR-06
      - A lane whose link is down never sends its trailer, the region never
        completes and a lane mask commit waits forever.
@@ -149,8 +148,9 @@ entry says what is missing.
      - Keys are compared one cycle ahead and the compare bits move with the
        entries, so the loop holds only the select.
      - ``make synth`` at full size with seeds 0 and 1 reports no failing
-       endpoint, so the sorter's update loop meets 450 MHz (Synthesis and
-       layout, section Receiver recovery windows)
+       endpoint on the release RTL, so the sorter's update loop meets
+       450 MHz in synthesis (Synthesis and layout, section Release
+       measurements). The sorter is laid out at KMAX=16 only.
    * - DR-15
      - In the charged plus neutral mode 48 neutrals and 60 PV charged need
        more pairs than 36 beats provide.
@@ -164,7 +164,11 @@ entry says what is missing.
      - Medium
      - Those units are laid out at reduced sizes through their parameters,
        and the full design is synthesized and timed.
-     - ``make pnr`` at reduced sizes and ``make synth`` at full size
+     - ``make pnr`` at reduced sizes and ``make synth`` at full size. On the
+       release RTL every unit of the layout list met every layout check, the
+       receiver laid out with its input buffers, and both seeds of the full
+       design met the clock in synthesis (Synthesis and layout, section
+       Release measurements).
    * - DR-17
      - A bit error in one header number (100 read as 164) makes every lane
        discard good frames for up to 64 regions, because the number was
