@@ -507,8 +507,9 @@ not timed here.
 
 The whole of ``.ci/run`` is timed on a clean clone, pinned to the cores
 given, and includes the installation of the Debian and Python packages. The
-runs below are those recorded so far. The present RTL has not been timed on
-2 cores.
+runs below are those recorded so far. The last three are on the release
+RTL, each pinned to 2 cores of the 8-core machine while synthesis, layout
+and power runs loaded the other cores.
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +545,32 @@ runs below are those recorded so far. The present RTL has not been timed on
      - 662
      - 24
      - 30
+   * - Fresh clone of commit 2b1636e, ``taskset -c 0,1``, 189% of one core
+     - the release RTL
+     - 2
+     - 89 min (5,342 s)
+     - 670
+     - 24
+     - 30
+   * - Fresh clone of commit bae01f6, ``taskset -c 6,7``, 189% of one core
+     - the release RTL, one more receiver unit test
+     - 2
+     - 90 min (5,370 s)
+     - 672
+     - 24
+     - 30
+   * - Fresh clone of commit 7599c19, ``taskset -c 0,1``, 191% of one core
+     - the release RTL, mutant rows on the second simulator
+     - 2
+     - 48 min (2,874 s)
+     - 672
+     - 24
+     - 30
 
 Later RTL added tests and formal tasks and changed the mutant table, so an
-earlier time is no bound for the present run.
+earlier time is no bound for the present run. In the run of commit bae01f6
+the tests took 33 minutes, the proofs 16 and the mutant rows 39 on
+Verilator. The mutant rows then moved to the second simulator, which gave
+every row the same result without a model build per row (Tools note).
+In the run of commit 7599c19 the tests took 28 minutes, the proofs 11 and
+the mutant rows 8.

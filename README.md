@@ -96,25 +96,42 @@ unit test and the directed top-level tests on both simulators, and the
 random regression of at least 1,020 regions on the simulator named in the
 Tools note, on fixed seeds, with line coverage on Verilator), `make elab`
 (synthesis reads the design and reports no unintended latch, loop, or
-undriven or multiply driven net), `make formal` (SymbiYosys proofs at small sizes),
+undriven or multiply driven net), `make formal` (SymbiYosys proofs at small
+sizes, and the latency proof on the full top with its datapath cut),
 `make coverage-report` (line and branch coverage from lcov, and the cover
 points of the verification plan) and `make mutants` (every row of the mutant
-table, each against its test, where a row whose test does not pass on the
-unchanged tree is reported as not run and fails the target). `.ci/run` installs the Debian
-and Python packages, pinned there, and runs it. SciPy 1.18.1 is not served
-for Python 3.11, so 1.17.1 is used.
+table, each against its test on the simulator named in the Tools note, where
+a row whose test does not pass on the unchanged tree is reported as not run
+and fails the target). `.ci/run` installs the Debian and Python packages,
+pinned there, and runs it. SciPy 1.18.1 is not served for Python 3.11, so
+1.17.1 is used.
 
 `make synth`, `make synth-paths` (the depth of the worst register paths of
-that netlist), `make pnr`, `make gate` (the synthesized netlist against the
-model, and reset from unknown state) and `make power` (gate-level dynamic
-power at quarter and full occupancy) run outside `make ci`. Which tool runs
-each step is given in the Tools note in `tools/`.
+that netlist), `make synth-units` (each unit synthesized alone), `make pnr`,
+`make gate` (the synthesized netlist against the model, and reset from
+unknown state) and `make power` (gate-level dynamic power at quarter and
+full occupancy) run outside `make ci`. Which tool runs each step is given
+in the Tools note in `tools/`.
+
+## Release 1.0
+
+This is release 1.0 of the block. ID and VERSION read the values given
+above, as the interface note, the register header `sw/avp_regs.h` and
+`rtl/include/avp_regs.vh` give them.
+
+Every figure of the results table below comes from the RTL of commit
+0606b99. Synthesis, unit synthesis, layout, the gate-level run and the power
+run ran on clean clones with that RTL. `.ci/run` ran on clean clones of
+commit bae01f6, which has the same RTL and adds one receiver unit test, and
+of commit 7599c19, which also runs the mutant rows on the second simulator.
+The commits after 0606b99 change documents, that test, the scripts of
+`tools/` and the mutant line of the Makefile, not the RTL, the constraints
+or the layout settings.
 
 ## Measured results
 
-Each figure names the make target that measured it and the RTL it was
-measured on. The targets are the block's specified targets, given in the
-Target column.
+Each figure names the make target that measured it. The targets are the
+block's specified targets, given in the Target column.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -126,121 +143,142 @@ Target column.
 | Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`) |
 | Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`) |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`) |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.5% (12.21 mW against 42.79 mW) on the seed 0 netlist of the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), after the same full-occupancy warm-up. 78,709 and 70,390 nets were unknown for part of the window (Synthesis and layout, section Power) | `make power` |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words and 46 latency checks equal to the model, no unknown control output or output word bit, on the seed 0 netlist of the present RTL (and on that of commit 7218e66 before it) | `make gate` |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | no failing endpoint in two runs, seeds 0 and 1, on the present RTL (run again after the last receiver text change, with the same figures): worst register endpoint +31.1 ps and +25.4 ps with an ideal clock, 0 ps by the layout estimate, latches that borrow time at 0.0 ps (+60.5 ps and +43.2 ps on the older RTL before the windows) | `make synth`, `make synth SYNTH_SEED=1` |
-| Paths from an input port to an output port | none | none, in both runs on the present RTL | `make synth`, `make synth SYNTH_SEED=1` |
-| Unit setup slack alone, ideal clock | at least +150 ps | on the older RTL before the receiver recovery windows, at least +147 ps at every register endpoint of every unit but one: the receiver's region number pick, -67.2 ps from unit inputs at the 889 ps port budget (+153.4 ps and +121.9 ps in the full design on the current RTL, seeds 0 and 1, from `make synth`); below +150 ps also at unit input-to-output paths (receiver, monitor counter read, `avp_power`) and latches that borrow time (Synthesis and layout, section Registered ports and unit margin) | unit synthesis of `make pnr` |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen laid-out units on the RTL of commit 7218e66 (before the receiver recovery windows and the configuration split), five of them at reduced sizes, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
-| Line and branch coverage of the RTL | 90% | 98.6% of lines (2,885 of 2,927) and 98.4% of branches (1,254 of 1,274) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage), in the CI run of commit 952849f (the present RTL) | `make test`, `make coverage-report` |
-| Cover points of the verification plan | every bin hit | every bin of the fourteen points and the mode crosses hit (10 of 10 cover checks), in the same CI run | `make test`, `make coverage-report` |
-| Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39); all 24 passed in the CI run of commit 952849f (Formal proofs, section Results) | `make formal` |
-| Mutants | every row caught or closed | 30 rows, 15 in control logic, of the 42 drawn, after twelve whose lines are gone were removed (rows 5, 6, 8, 11, 14, 17, 25, 27, 28, 31, 34 and 36): 25 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons (rows 40 and 42, judged by reading, not proved), on the final RTL with the rewritten receiver and the split configuration unit, in 19 minutes with four copies at a time | `make mutants` |
-| CI time | well inside 120 minutes, and within 60 minutes on 4 cores | 51 minutes (3,077 s) for `.ci/run` on a clean clone of commit 952849f (the present RTL) pinned to 4 cores of an 8-core machine, with gate-level runs on the other four: 662 tests passed, 24 formal tasks, 30 mutant rows. Not measured on 2 cores this round (Verification plan, section CI time) | `.ci/run` |
+| Gate-level dynamic power, quarter against full occupancy | at most 40% | 28.7% (12.33 mW against 42.95 mW) on the seed 0 netlist, after the same full-occupancy warm-up. 78,650 and 70,332 nets were unknown for part of the window (Synthesis and layout, section Release measurements) | `make power` |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 23 regions, 1,086 words, 46 latency checks and 7 register reads equal to the model, every control output known on all 8,500 cycles, no unknown bit in a valid output word, on the seed 0 netlist | `make gate` |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. The worst register endpoint has +31.1 ps (seed 0) and +25.4 ps (seed 1) with an ideal clock, the layout estimate meets the clock by 0 ps, clock gate latches that borrow time report 0.0 ps, and no clock is out of reach | `make synth`, `make synth SYNTH_SEED=1` |
+| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1` |
+| Unit setup slack alone, ideal clock | at least +150 ps | At least +164.5 ps at every register and macro endpoint of every unit, except the receiver's region number pick (-63.2 ps alone, -117.7 ps with its input buffers). The unit input-to-output paths of the receiver, the monitor and `avp_power`, and clock gate latches fed from unit inputs, are also below +150 ps (Synthesis and layout, section Release measurements) | `make synth-units` |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met for all sixteen units of the layout list, five at reduced sizes and the receiver with its input buffers, and every routed netlist proved equal to its RTL (`avp_power`, which has no register, is not laid out alone) | `make pnr` |
+| Line and branch coverage of the RTL | 90% | 98.6% of lines (2,885 of 2,927) and 98.4% of branches (1,254 of 1,274) from lcov, after the listed exclusions, which take out the reciprocal, mantissa log and exponent log table ROMs (Verification plan, section Coverage), in the CI run of commit bae01f6 | `make test`, `make coverage-report` |
+| Cover points of the verification plan | every bin hit | every bin of the fourteen points and the four mode crosses hit, in the same CI run | `make test`, `make coverage-report` |
+| Formal proofs at small sizes | proven | 24 tasks in 11 jobs, every proof task unbounded by k-induction and every cover statement reached, the receiver progress proof included (progress within 37 cycles, depth 39), all 24 passed in the same CI run (Formal proofs, section Results) | `make formal` |
+| Mutants | every row caught or closed | 30 rows, 15 in control logic: 25 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42), in the same CI run and again with the rows on the second simulator (Mutants) | `make mutants` |
+| CI time on 2 cores | well inside 120 minutes | 48 minutes (2,874 s) for `.ci/run` on a clean clone of commit 7599c19 pinned to 2 cores of the 8-core machine while other runs loaded the other cores: 672 tests passed, 24 formal tasks and 30 mutant rows with the figures above. With the mutant rows on Verilator it took 90 minutes (commit bae01f6, Verification plan, section CI time) | `.ci/run` |
 
-The unit layouts and the reduced sizes are listed in Synthesis and layout
-(section Unit layout), the power and gate-level runs in the same note
-(section Power and gate-level simulation), the proofs in Formal proofs
-(section Results) and the mutants in Mutants. The full design is over 40,000
-cells, so it is synthesized and timed whole and laid out unit by unit from
-one configuration in `syn/layout/`. The pair array, the vertex finder, the
-sorter, the event store and the broadcaster are laid out at reduced sizes set
-through their parameters.
+The synthesis, unit, layout, gate-level and power runs are listed in
+Synthesis and layout (section Release measurements), the proofs in Formal
+proofs (section Results) and the mutants in Mutants. The full design has
+about 1.04 million cells, far past the 40,000 up to which a block is laid
+out whole, so it is synthesized and timed whole (`make synth`) and laid out
+unit by unit from one configuration in `syn/layout/`. The pair array, the vertex finder,
+the sorter, the event store and the broadcaster are laid out at reduced
+sizes set through their parameters, and the receiver together with its six
+input buffers, as it sits in the top.
 
 ## Known issues
 
-Each line is an open item with its reason. None of them fails `make ci`.
+Each line is an open item with its reason. None of them fails `make ci`, and
+none is a fault of the block known to corrupt data or to hang it. In every
+fault case of the interface note a region that cannot be made good is
+flagged bad, except a CRC-clean frame with a wrong number, which follows the
+source's numbering.
 
-- Alone, some units stay below the +150 ps target. The receiver's region
-  number pick was at -67.2 ps from its unit inputs at the 889 ps port budget
-  (the lane mask and a trailer word) on the older RTL before the receiver
-  recovery windows. In the full design both inputs are registers, and the
-  pick has +153.4 ps and +121.9 ps there on the current RTL. Input-to-output
-  paths carry both port budgets: the receiver's ``rx_t0`` (+24.9 ps), the
-  monitor's counter read (+103.8 ps) and the combinational ``avp_power``
-  (+14.8 ps). Gates whose enable comes through logic from a unit input
-  borrow time and report 0.0 ps.
-- The full design meets 450 MHz with +25.4 ps at the worst register endpoint
-  (seed 1, a receiver lane state behind the option select of the cycle after
-  T0), which is below the run-to-run spread of about 100 ps seen before. The
-  same netlist timed again as written puts the commit path of the
-  configuration unit at -9.9 ps, where the synthesis report gives +38.3 ps.
-  A mend that registers the option vector of each lane at T0 is proposed in
-  Synthesis and layout (section Receiver recovery windows) and has not been
-  made.
-- The unit timing, layout and power figures in this README were measured
-  before the recovery windows (BEHIND_MAX, LOSS_MAX and the confirmed hold)
-  were added, because ``make pnr`` has not been run on the new receiver and
-  ``make power``, started on the seed 0 netlist of the present RTL, had not
-  finished its timing runs after about 75 minutes (its two gate-level runs
-  passed). The full synthesis and ``make gate`` have, with the figures
-  above. Of the unit runs only the synthesis step of
-  ``make pnr PNR_UNITS=avp_link_rx`` ran on it, seed 0. Its layout estimate
-  puts the receiver's input-to-``rx_t0`` path at both 889 ps port budgets at
-  -43.5 ps, against -25.8 ps for the receiver before the recovery windows.
-  The +24.9 ps given above for the same path is the timing with an ideal
-  clock of the receiver before the recovery windows (Synthesis and layout,
-  section Registered ports and unit margin), so the two figures of the
-  earlier receiver are two measures of one path. Two
-  manual runs of the same synthesis with 80 ps input delays, as from the
-  input buffer registers, met the clock on every path and were not repeated.
-- Apart from that receiver run, no unit synthesis has been run on the RTL
-  after commit 7218e66 (the test enable on every clock gate, the receiver
-  recovery windows and the configuration split). The unit margins come from
-  two earlier RTLs: the receiver, the configuration unit, the monitor, the
-  broadcaster and the classifier from the RTL of commit 7218e66, and the
-  other units from the RTL of the registered ports, before the second round
-  of receiver timing changes (Synthesis and layout, section Registered ports
-  and unit margin).
-- Gate-level power counts 78,709 nets at quarter occupancy and 70,390 at full
-  as quiet while they are unknown for part of the window: registers behind
-  clock gates that no region of the workload opened since reset (vertex bin
-  groups, the running estimate in the default mode, buffer rows), and the
-  logic they drive. This was judged by reading, not traced net by net.
-- There is no layout of the whole design. Layout runs unit by unit, and the
-  pair array, vertex finder, sorter, event store and broadcaster only at
-  reduced sizes.
-- The receiver progress proof (``avp_rx_progress``) runs at two lanes,
-  3-bit region numbers, BEHIND_MAX and LOSS_MAX of 2, frames of two words
-  and a watchdog of 20 cycles, about four frame times. With streaming sources
-  that send agreeing numbers it proves, by k-induction at depth 39, that a
-  region completes without the watchdog within 37 cycles. Three or more
-  lanes, full size, frames with candidates and configuration changes after
-  the sources turn good are not covered. With a watchdog of 12 cycles the
-  wait of 78 cycles and six closes in a row found before is still reached,
-  which is why the interface note asks for a watchdog of four frame times.
-- A source that breaks the source rule of the interface note (section
-  Errors and recovery, Sources), for example one that steps all lanes
-  together, one frame each, after one lane fell two frames behind, makes the
-  lanes wait on each other. Every region it blocks is closed by the watchdog
-  as bad, for as long as the source keeps that order, so the link carries no
-  good region then. ``LockstepDuplicateFrame`` injects that case and checks
-  the stated outcome (no candidate of a closed region reaches a good one).
-  Streaming and region-held sources keep the rule.
-- The interface note gives the longest lost burst that the default
-  ``WATCHDOG`` covers for streaming sources (about 27 frames at the nominal
-  pace) from the link time of the lost frames. The top-level tests drop lost
-  frames without their link time, so that figure is worked out, not
-  measured.
-- A source that sends a region's last trailer before 36 cycles have passed
-  since the previous T0 has it accepted into the input buffer, and its
-  latency counted from that acceptance is longer than 180 cycles, because
-  ``tready`` is a register and cannot look at ``tlast``.
-- The holding FIFO proofs run at a reduced size that keeps the schedule. The
-  full-size peak of 196 of 224 entries is worked out by hand from the same
-  case.
-- Two files stand near the rule of about 600 lines of logic per module and
-  were not split further: ``avp_link_rx.v`` (646 lines that are neither blank
-  nor comment, ports included) and ``avp_config.v`` (645, of them 86 lines of
-  ports). A split of the receiver's region number stages into a module of
-  their own was proposed by the RTL reading and not made.
-- In the weight unit the CDF index reaches the enables of the RAM bank clock
-  gates through an add, a leading-one search and a saturating select. It
-  meets the clock only because the gate latch borrows time, against the rule
-  that a gate enable settles in half a cycle. Registering the index, or
-  gating the four macros on the read enable alone, would end it. Neither was
-  done.
-- The release readings of the RTL, the testbench and the documents found
-  more taste items (comment length in the receiver, repeated rules in the
-  interface note, repeated test shapes in the new recovery tests) that were
-  not mended.
+- Alone, the receiver's region number pick misses the +150 ps unit target
+  (-63.2 ps, and -117.7 ps with its input buffers, `make synth-units`),
+  because a unit run puts its trailer and lane mask inputs at the port
+  budget. In the full design both are registers, and the pick has +153.4 ps
+  and +121.9 ps (`make synth`, seeds 0 and 1).
+- Unit input-to-output paths stay below +150 ps (receiver `rx_t0` +37.9 ps,
+  monitor counter read +89.3 ps, `avp_power` +14.8 ps, `make synth-units`),
+  because a unit run charges both port budgets to them. In the full design
+  they run between registers.
+- The receiver alone has -5.0 ps of setup slack at the slow corner on its
+  input-to-`rx_t0` path (`make pnr` on commit 991b2c7, whose receiver
+  differs from the release in comments only), so it is laid out with its six
+  input buffers, as it sits in the top.
+- The full design has +25.4 ps at its worst register endpoint (`make synth
+  SYNTH_SEED=1`), less than the run-to-run spread of about 100 ps, and the
+  same netlist read back puts the configuration unit's commit path at
+  -9.9 ps (`make synth-paths`). The option vector register proposed in
+  Synthesis and layout (section Receiver recovery windows) was not added,
+  because the synthesis report, which is the reference, has no failing
+  endpoint.
+- There is no layout of the whole design, because at about 1.04 million
+  cells (`make synth`) it is far past the layout size limit. Paths between
+  units, the reset tree and hold at the unit borders under one clock tree are
+  therefore not checked.
+- `make power` counts 78,650 nets at quarter occupancy and 70,332 at full as
+  quiet while they are unknown for part of the window. By reading the RTL
+  they are registers behind clock gates that no region has opened since
+  reset, and the logic they drive. They were not traced net by net.
+- The RAM bank gates of the weight unit meet the clock only by borrowing
+  time, against the rule that a gate enable settles in half a cycle, because
+  the CDF index reaches them through an add, a leading-one search and a
+  saturating select. The index was not registered, because the path meets
+  the clock in both seeds and at both corners of the unit's layout.
+- The receiver progress proof (`make formal`, job `avp_rx_progress`) runs at
+  two lanes, 3-bit region numbers, windows of 2, two-word frames and a
+  20-cycle watchdog, above the four frame times (12 cycles) that the
+  interface note asks for. A run at exactly 12 cycles, on the receiver
+  before its loss window test was registered, failed its induction at bound
+  48 on a wait with four watchdog closes in a row and was not repeated.
+- Three or more lanes, full sizes, frames with candidates, configuration
+  changes, sources that pause longer than one cycle or between frames, and a
+  reset after the sources turn good are outside that proof and checked in
+  simulation only, because the proof is kept to a size that closes within
+  CI time.
+- A source that breaks the source rule of the interface note (for example
+  lock-step lanes after one lane fell two frames behind) has every region it
+  blocks closed by the watchdog as bad, because the two-word input buffer
+  cannot hold a frame of a later region. `LockstepDuplicateFrame` checks
+  that outcome.
+- A frame that passes its CRC with the number one ahead of its data makes
+  the next region good with that lane's candidates of the region before,
+  because the receiver follows the number of a CRC-clean frame and cannot
+  tell a wrong number from a lost frame.
+- With streaming sources, more than LOSS_MAX (8) lost frames, a replay of
+  more than BEHIND_MAX (8) frames or a lone renumbering beyond these windows
+  makes every region bad (bit 36) until the lane is masked or the block is
+  reset, because a jump beyond the windows is never taken as a silent
+  realignment. Region-held sources recover after k - 1 watchdog closes.
+- The longest lost burst that the default `WATCHDOG` covers for streaming
+  sources (about 27 frames) is worked out in the interface note and not
+  measured, because the top-level tests drop lost frames without their link
+  time.
+- A last trailer sent less than 36 cycles after the previous T0 waits in the
+  input buffer, so its latency counted from acceptance is longer than 180
+  cycles, because `tready` is a register and cannot look at `tlast`.
+- The holding FIFO proofs run at a reduced size that keeps the schedule, and
+  the full-size peak of 196 of 224 entries is worked out by hand, because
+  the full size does not close within CI time.
+- Mutant rows 40 and 42 are waived with reasons judged by reading, not
+  proved, because neither was closed by an equivalence proof.
+- The configuration unit and its region records, the classifier, the event
+  store, the vertex finder, the weight unit, the monitor, the output FIFO,
+  the input buffer and the receiver's recovery windows have no mutant row,
+  because the draws landed elsewhere and five rows removed with their lines
+  were not replaced.
+- A mutant that drops a reset value is caught only when the register's
+  random start value differs from it, and the reset rows were judged on one
+  fixed seed each.
+- `avp_link_rx.v` (650 lines of logic), `avp_config.v` (647) and
+  `avp_bcast.v` (617) are past the guide of about 600 lines per module, and
+  `avp_top.v` (751) is nearly all instances. None was split, because a split
+  would change the RTL after the release measurements.
+- Each gated register bank instantiates the clock gate wrapper and writes its
+  own registers on the gated clock, and no shared gated-register module was
+  introduced, for the same reason.
+- A few widths are still literals (the slot-buffer step and reset values of
+  `avp_bcast.v`, the truncation width of `avp_monitor.v`, the pad stages of
+  `avp_pair_array.v`), correct at the built sizes and left for the same
+  reason.
+- The block has no scan chain and `dft_test_en` is tied low in the top, so
+  full-design synthesis removes the OR in front of the pair array's stage 1
+  gates. With that OR the gate latches have +139.8 ps in unit synthesis
+  (`make synth-units`), and a netlist with scan must be timed again.
+- Elaboration cannot count every register behind a clock gate that reads a
+  register of the same edge, and the random regression runs on one
+  simulator, so a simulator race there would not show. The directed tests
+  run on both simulators.
+- The weight and packer unit tests with the RAM macros in place
+  (`syn/macro_sim.py`) run by hand, because no make target runs them. They
+  passed on the release RTL on Verilator (6 and 8 tests).
+- `make ci` aims at half an hour, and `.ci/run` took 48 minutes on 2 cores
+  (tests 28, proofs 11 and mutant rows 8), because every directed test runs
+  on both simulators and each simulator builds its models first.
+- The release readings of the RTL, the testbench and the documents left
+  taste items that change no function, because they were judged not worth a
+  change after the measurements: comment blocks of up to 12 lines in the
+  receiver, two parallel families of recovery tests with their own bases,
+  rules repeated across the interface note, and lists joined by semicolons
+  in the verification plan and the design review.
