@@ -31,7 +31,7 @@ for unit in "$@"; do
 
   # READ THE REPORTS
   missing=""
-  for file in results.txt worst_slack.txt paths_end.txt paths_port_to_port.txt; do
+  for file in report.txt results.txt worst_slack.txt paths_end.txt paths_port_to_port.txt; do
     [ -s "$dir/$file" ] || missing+=" $file"
   done
   if [ -n "$missing" ]; then
@@ -51,17 +51,17 @@ for unit in "$@"; do
   # Register and macro pins end in /pin; latches are clock gate enables; the rest are ports
   register=$(grep -v 'DLATCH' "$dir/paths_end.txt" | grep '^Endpoint [^,]*/' | worst_of)
   latch=$(grep 'DLATCH' "$dir/paths_end.txt" | worst_of)
-  if grep -q '^no path is found' "$dir/paths_port_to_port.txt"; then
-    port_paths="0"
-  else
-    count=$(grep -c '^Endpoint ' "$dir/paths_port_to_port.txt")
-    if [ "$count" -eq 0 ]; then
-      echo "$unit: paths_port_to_port.txt has no path line" | tee -a "$summary"
+  # synth.sh has counted the port-to-port paths, or written unknown
+  count=$(sed -n 's/^input to output paths: //p' "$dir/report.txt")
+  case $count in
+    0) port_paths="0" ;;
+    [1-9]*) port_paths="$count, worst $(worst_of < "$dir/paths_port_to_port.txt")" ;;
+    *)
+      echo "$unit: input to output paths not counted (${count:-no line}) in report.txt" | tee -a "$summary"
       failures=$((failures + 1))
       continue
-    fi
-    port_paths="$count, worst $(worst_of < "$dir/paths_port_to_port.txt")"
-  fi
+      ;;
+  esac
   {
     echo "unit: $unit"
     echo "  cells: $cells ($registers registers)"
