@@ -73,15 +73,29 @@ class Program:
     def read(self, address, cycle=0):
         self.accesses.append((cycle, APB_READ, address, 0))
 
-    def load_default_mode(self, cycle=0, k=64):
+    def load_default_mode(self, cycle=0, k=64, pumode=C.PUMODE_FIXED):
         for index, value in enumerate(standard_cdf_table()):
             self.write(C.CDF0 + 4 * index, value, cycle)
         for zone in range(4):
             self.write(C.PU_MEAN0 + 4 * zone, DEFAULT_MEANS[zone] & 0xFFFF, cycle)
             self.write(C.PU_IVAR0 + 4 * zone, DEFAULT_IVARS[zone], cycle)
             self.write(C.THRESH0 + 4 * zone, 0, cycle)
-        self.write(C.CTRL, k << 8, cycle)
+        self.write(C.CTRL, C.ctrl_word(pumode=pumode, k=k), cycle)
         self.write(C.COMMIT, 1, cycle)
+
+    def load_median_mode(self, medmin, cycle=0, k=64):
+        for address, data in C.median_mode_writes(medmin, k=k):
+            self.write(address, data, cycle)
+        self.write(C.COMMIT, 1, cycle)
+
+    def read_median(self, cycle):
+        for address in [C.MEDMIN, C.MED_STAT, C.MED_COUNT]:
+            self.read(address, cycle)
+        for zone in range(4):
+            self.read(C.MED_MEAN0 + 4 * zone, cycle)
+            self.read(C.MED_IVAR0 + 4 * zone, cycle)
+        for index in [C.CNT_FALLBACK, C.CNT_RESERVED_MODE, C.CNT_REGIONS]:
+            self.read(C.CNT0 + 4 * index, cycle)
 
     # SINK
     def backpressure(self, share, seed, first, last):
@@ -143,8 +157,29 @@ def signoff(seed=102):
     program.read(C.STATUS, reads)
     for index in [C.CNT_REGIONS, C.CNT_BAD, C.CNT_CH_KEPT, C.CNT_NE_KEPT, C.CNT_CH_TRUNC]:
         program.read(C.CNT0 + 4 * index, reads)
-    program.stop_cycle = reads + 200
+
+    # median mode, then a MEDMIN field of 0, which is stored as 1
+    start = reads + 200
+    program.notes["median_regions"] = sum(len(occupancies) for _, occupancies in MEDIAN_PHASES)
+    for medmin, occupancies in MEDIAN_PHASES:
+        program.load_median_mode(medmin, cycle=start)
+        start += 200
+        for occupancy in occupancies:
+            program.generated(occupancy, start)
+        reads = start + 200 + len(occupancies) * 2 * F.INTERVAL
+        program.read_median(reads)
+        start = reads + 100
+    program.stop_cycle = start + 100
     return program
+
+
+# Generated regions lie in one or two eta zones, so every median region has
+# zones without samples, which fall back. Full regions fill every row slot
+# with neutrals and leave no slot to the PU charged.
+MEDIAN_PHASES = [
+    (6, ["quarter", "typical", "quarter", "full", "typical", "quarter", "typical"]),
+    (0, ["quarter", "typical", "quarter"]),
+]
 
 
 # A generated full region has about 36 primary-vertex charged, which leaves
@@ -157,15 +192,19 @@ def crowded(words):
     return [word if F.Candidate(word).ident & 4 else F.put(word, F.Z0_LSB, F.Z0_W, 0) for word in words]
 
 
-def power(occupancy, first_cycle, warmup, regions, stop_cycle, seed=202):
-    """Default mode, then one region every interval from first_cycle, lanes evenly loaded.
+POWER_MODES = {"default": C.PUMODE_FIXED, "median": C.PUMODE_MEDIAN}
+
+
+def power(occupancy, first_cycle, warmup, regions, stop_cycle, seed=202, mode="default"):
+    """Default mode, or the median mode with the reset MEDMIN, then one region every interval from first_cycle,
+    lanes evenly loaded.
 
     The first warmup regions are full whatever the occupancy and come from the
     same seed, so every occupancy starts its own regions from the same state.
     """
     program = Program(seed)
     program.sync()
-    program.load_default_mode(cycle=SYNC_CYCLE + 20)
+    program.load_default_mode(cycle=SYNC_CYCLE + 20, pumode=POWER_MODES[mode])
     for index in range(warmup + regions):
         if index < CROWDED_REGIONS:
             words = crowded(program.generator.region("full")["words"])

@@ -77,12 +77,34 @@ def check_drained(result, frame_ends, warmup, window_cycle):
           f"last warm-up frame ends at cycles {last}, window opens at cycle {window_cycle}")
 
 
+def check_median(result, regions, expected=None):
+    """Median regions whose zones take their own median and zones that fall back, as the model decided.
+
+    Without expected, every completed region must be a median region, and a
+    run of full regions, which leave no row slot to the PU charged, passes
+    with every zone fallen back.
+    """
+    median = [region for region in regions if region.median is not None and not region.bad]
+    expected = len(regions) if expected is None else expected
+    zones = [zone for region in median for zone in region.median.zones]
+    own = sum(not zone.fallback for zone in zones)
+    below = sum(zone.fallback and zone.n > 0 for zone in zones)
+    empty = sum(zone.n == 0 for zone in zones)
+    limits = sorted({region.record.medmin for region in median})
+    mixed = own > 0 and below + empty > 0
+    check(result, "median", len(median) == expected > 0 and (mixed or expected == len(regions)),
+          f"{len(median)} of {expected} median regions, MEDMIN {limits}, {own} zones on their own median, "
+          f"{below} below MEDMIN and {empty} without samples fell back")
+
+
 def main():
     parser = argparse.ArgumentParser(description="The synthesized top in a file-driven testbench, checked against the model.")
     parser.add_argument("--netlist", type=Path, default=REPO_ROOT / "build" / "synth" / "avp_top.v")
     parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "gate")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--power", choices=sorted(programs.OCCUPANCY), help="run the power workload instead")
+    parser.add_argument("--power-mode", choices=sorted(programs.POWER_MODES), default="default",
+                        help="power workload: pileup mode of every region")
     parser.add_argument("--first-cycle", type=int, help="power workload: cycle of the first region")
     parser.add_argument("--warmup", type=int, default=0, help="power workload: full regions sent first")
     parser.add_argument("--regions", type=int, help="power workload: regions of the occupancy after the warm-up")
@@ -97,7 +119,8 @@ def main():
     if args.power:
         if None in (args.first_cycle, args.regions, args.stop_cycle):
             raise SystemExit("--power needs --first-cycle, --regions and --stop-cycle")
-        stimulus = programs.power(args.power, args.first_cycle, args.warmup, args.regions, args.stop_cycle)
+        stimulus = programs.power(args.power, args.first_cycle, args.warmup, args.regions, args.stop_cycle,
+                                  mode=args.power_mode)
     else:
         stimulus = programs.signoff()
     build = args.build.resolve()
@@ -126,7 +149,8 @@ def main():
     board, unknown, unknown_data, unknown_at_start, commit_cycle, frame_ends = replay(trace, programs.RESET_RELEASE)
     result = simrun.Result()
     first_region = min(cycle for beats in stimulus.beats for cycle, _, _ in beats if cycle > programs.SYNC_CYCLE)
-    check(result, "default_mode", commit_cycle is not None and commit_cycle < first_region,
+    mode = args.power_mode if args.power else "default"
+    check(result, f"{mode}_mode", commit_cycle is not None and commit_cycle < first_region,
           f"configuration committed at cycle {commit_cycle}, first region released at cycle {first_region}")
     text = (f"{len(board.results)} regions, {board.frames_checked} frames, {board.words_checked} words, "
             f"{board.latency_checked} latency checks, {board.reads_checked} register reads, "
@@ -136,6 +160,8 @@ def main():
     check(result, "latency", board.latency_checked > 0, f"{board.latency_checked} latency checks")
     if args.power:
         check(result, "model", not board.errors and board.words_checked > 0, text)
+        if args.power_mode == "median":
+            check_median(result, board.results)
         if args.warmup:
             check_warmup(result, board.results, args.warmup)
             check_drained(result, frame_ends, args.warmup, args.activity_from // CLOCK_PS)
@@ -147,6 +173,7 @@ def main():
               f"every control output known on all {stimulus.stop_cycle} cycles, reset released at cycle "
               f"{programs.RESET_RELEASE}" if not unknown else
               "unknown: " + ", ".join(f"{name} at cycle {cycle} {phase}" for name, (cycle, phase) in unknown.items()))
+        check_median(result, board.results, stimulus.notes["median_regions"])
         check(result, "tdata_known", unknown_data == 0, f"{unknown_data} valid output words with unknown bits")
         even = [result.t0 for result in board.results if result.t0 >= stimulus.notes["even_from"]]
         even = even[:stimulus.notes["even_regions"]]
