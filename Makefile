@@ -39,13 +39,16 @@ mutants:
 
 # GATE LEVEL, OUTSIDE CI
 # Both run on the netlist of make synth, which is made again when its inputs change.
+# POWER_MODE=median runs the same workloads in the median mode, in a build folder of its own.
 .PHONY: gate power
+POWER_MODE ?= default
+POWER_BUILD = $(BUILD)/power$(if $(filter-out default,$(POWER_MODE)),_$(POWER_MODE))
 
 gate: $(SYNTH_NETLIST)
 	$(PYTHON) dv/tests/gate/run.py --netlist $(SYNTH_NETLIST) --build $(BUILD)/gate
 
 power: $(SYNTH_NETLIST)
-	$(PYTHON) syn/power/power.py --netlist $(SYNTH_NETLIST) --build $(BUILD)/power
+	$(PYTHON) syn/power/power.py --netlist $(SYNTH_NETLIST) --build $(POWER_BUILD) --mode $(POWER_MODE)
 
 clean:
 	rm -rf $(BUILD)

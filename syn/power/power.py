@@ -18,6 +18,7 @@ from avp_model import fields as F  # noqa: E402
 
 TARGET = 0.40
 OCCUPANCIES = ["quarter", "full"]
+MODES = ["default", "median"]
 
 # WORKLOAD AND WINDOW, in clock cycles
 # Both occupancies send the same full regions first, so every register holds
@@ -97,7 +98,7 @@ def closing_line(log):
     return lines[-1] if lines else "(empty log)"
 
 
-def simulate(occupancy, netlist, build, threads):
+def simulate(occupancy, netlist, build, threads, mode):
     folder = build / occupancy
     folder.mkdir(parents=True, exist_ok=True)
     window_ps = (WINDOW[0] * CLOCK_PS, WINDOW[1] * CLOCK_PS)
@@ -108,6 +109,7 @@ def simulate(occupancy, netlist, build, threads):
     # GATE-LEVEL RUN
     # Cycle N of the testbench falls at N clock periods, and the run ends at the stop cycle.
     command = [sys.executable, str(REPO_ROOT / "dv" / "tests" / "gate" / "run.py"), "--power", occupancy,
+               "--power-mode", mode,
                "--first-cycle", str(FIRST_REGION_CYCLE), "--warmup", str(WARMUP_REGIONS), "--regions", str(REGIONS),
                "--stop-cycle", str(WINDOW[1]),
                "--netlist", str(netlist), "--build", str(folder / "sim"), "--threads", str(threads),
@@ -195,7 +197,11 @@ def main():
     parser.add_argument("--netlist", type=Path, default=REPO_ROOT / "build" / "synth" / "avp_top.v")
     parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "power")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--mode", choices=MODES, default="default",
+                        help="pileup mode of both workloads: default (fixed constants, as released) or median")
     parser.add_argument("--only", choices=OCCUPANCIES, help="measure one occupancy, for a trial")
+    parser.add_argument("--activity-only", action="store_true",
+                        help="stop after the gate-level runs and the pin activity, for a trial; no power is reported")
     parser.add_argument("--report-only", action="store_true", help="summarize the reports of an earlier run")
     parser.add_argument("--no-leakage", action="store_true",
                         help="leave the leakage groups of the cells out, which saves about a quarter of the timer's "
@@ -212,24 +218,30 @@ def main():
     if args.report_only:
         for occupancy in OCCUPANCIES:
             results[occupancy] = read_report(occupancy, build, written_records(build, occupancy))
-        return summarize(results, build, leakage=not args.no_leakage)
+        return summarize(results, build, args.mode, leakage=not args.no_leakage)
 
-    libraries = timer_libraries(build, not args.no_leakage)
+    libraries = None if args.activity_only else timer_libraries(build, not args.no_leakage)
 
     # The runs are simulated one after the other, and the timer of each starts
     # as soon as its activity is written, so the two timers run side by side.
     with ThreadPoolExecutor(max_workers=len(OCCUPANCIES)) as timer:
         pending = {}
         for occupancy in [args.only] if args.only else OCCUPANCIES:
-            written = simulate(occupancy, netlist, build, args.threads)
+            written = simulate(occupancy, netlist, build, args.threads, args.mode)
+            if args.activity_only:
+                continue
             pending[occupancy] = timer.submit(analyse, occupancy, netlist, build, written, args.threads, libraries)
         for occupancy, future in pending.items():
             results[occupancy] = future.result()
-    return summarize(results, build, leakage=not args.no_leakage)
+    if args.activity_only:
+        print("power: activity only, no timer run")
+        return 0
+    return summarize(results, build, args.mode, leakage=not args.no_leakage)
 
 
-def summarize(results, build, leakage=True):
-    lines = [f"window: cycles {WINDOW[0]} to {WINDOW[1]} ({WINDOW_INTERVALS} region intervals at {CLOCK_PS} ps), "
+def summarize(results, build, mode, leakage=True):
+    lines = [f"mode: {mode}",
+             f"window: cycles {WINDOW[0]} to {WINDOW[1]} ({WINDOW_INTERVALS} region intervals at {CLOCK_PS} ps), "
              f"after {WARMUP_REGIONS} full regions and {SETTLE_INTERVALS} of the occupancy",
              f"{'occupancy':10} {'internal W':>12} {'switching W':>12} {'dynamic W':>12} {'leakage W':>12} "
              f"{'macros, dynamic W':>18}"]
