@@ -127,7 +127,8 @@ class Program:
 
 # WORKLOADS
 def signoff(seed=102):
-    """The default-mode test of the top level: several occupancies, then evenly spread full regions."""
+    """The test of the top level: several occupancies and evenly spread full regions in default mode, then median
+    regions."""
     program = Program(seed)
     program.sync()
     program.load_default_mode(cycle=SYNC_CYCLE + 20)
