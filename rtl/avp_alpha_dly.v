@@ -43,6 +43,7 @@ module avp_alpha_dly (
   parameter integer KIND_W = AVP_KIND_W;
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer IDX_W = AVP_IDX_W;
+  parameter integer DELAY = AVP_SCH_ADLY;  // al_v to ad_v, at least 3
 
   localparam integer HALVES = 2;  // entries of tag bit 0 and 1
   localparam integer ENTRIES = HALVES * GROUPS * PAIRS;
@@ -55,6 +56,9 @@ module avp_alpha_dly (
   localparam [BEAT_W-1:0] PAIR_LAST = PAIR_LAST_AT[BEAT_W-1:0];
   localparam integer PAIRS_AT = PAIRS;
   localparam [BEAT_W-1:0] BEAT_PAIRS = PAIRS_AT[BEAT_W-1:0];
+  localparam integer WAIT_W = $clog2(DELAY);
+  localparam integer WAIT_LAST_AT = DELAY - 2;  // count in the cycle before the first read
+  localparam [WAIT_W-1:0] WAIT_LAST = WAIT_LAST_AT[WAIT_W-1:0];
   localparam integer GROUP_LAST_AT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_AT[GROUP_W-1:0];
 
@@ -84,13 +88,54 @@ module avp_alpha_dly (
   output wire [LANES*DATA_W-1:0] ad_word;
   output wire [LANES*IDX_W-1:0] ad_idx;
 
-  // Only tag bit 0 selects entries. Slot valid and tag are checked against
-  // al_v and al_tag by the bound checker.
-  wire               ad_unused = &{1'b0, al_tag[TAG_W-1:1], bc_slot_v, bc_slot_tag};
+  // The sequencer's delayed alpha strobe is compared with the first read by
+  // the bound checker. Only tag bit 0 selects entries.
+  wire                    ad_unused = &{1'b0, bc_slot_v, bc_slot_tag, sq_walpha_v, sq_walpha_tag};
+
+  // READ START
+  // Each half counts from the write of pair 0 of group 0 of its region, and
+  // loads the read counter DELAY - 1 cycles after that write, so that the
+  // registered read reaches the outputs exactly DELAY cycles after it.
+  wire [      HALVES-1:0] ad_start;
+  wire [HALVES*TAG_W-1:0] ad_start_tags;
+  wire [       TAG_W-1:0] ad_start_tag;
+
+  genvar h;
+  generate
+    for (h = 0; h < HALVES; h = h + 1) begin : g_wait
+      wire              first;
+      reg               run;
+      reg  [WAIT_W-1:0] count;
+      reg  [ TAG_W-1:0] tag;
+
+      assign first = al_v && (al_tag[0] == h) && (al_group == {GROUP_W{1'b0}}) && (al_pair == {PAIR_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run   <= 1'b0;
+          count <= {WAIT_W{1'b0}};
+          tag   <= {TAG_W{1'b0}};
+        end else if (first) begin
+          run   <= 1'b1;
+          count <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          tag   <= al_tag;
+        end else if (run) begin
+          count <= count + 1'b1;
+          if (count == WAIT_LAST) begin
+            run <= 1'b0;
+          end
+        end
+      end
+
+      assign ad_start[h]                   = run && (count == WAIT_LAST);
+      assign ad_start_tags[h*TAG_W+:TAG_W] = tag;
+    end
+  endgenerate
+
+  // Halves start at least one region interval apart
+  assign ad_start_tag = ad_start[1] ? ad_start_tags[TAG_W+:TAG_W] : ad_start_tags[0+:TAG_W];
 
   // READ SEQUENCE
-  // The delayed alpha strobe reads pair 0 of group 0 in its own cycle, and the
-  // counter takes over from the next cycle with the spacing of the writes.
   reg                ad_rd_run;
   reg  [  TAG_W-1:0] ad_rd_tag_q;
   reg  [GROUP_W-1:0] ad_rd_group_q;
@@ -106,11 +151,11 @@ module avp_alpha_dly (
       ad_rd_tag_q   <= {TAG_W{1'b0}};
       ad_rd_group_q <= {GROUP_W{1'b0}};
       ad_rd_beat_q  <= {BEAT_W{1'b0}};
-    end else if (sq_walpha_v) begin
+    end else if (|ad_start) begin
       ad_rd_run     <= 1'b1;
-      ad_rd_tag_q   <= sq_walpha_tag;
+      ad_rd_tag_q   <= ad_start_tag;
       ad_rd_group_q <= {GROUP_W{1'b0}};
-      ad_rd_beat_q  <= {{(BEAT_W - 1) {1'b0}}, 1'b1};
+      ad_rd_beat_q  <= {BEAT_W{1'b0}};
     end else if (ad_rd_run) begin
       if (ad_rd_beat_q == PITCH_LAST) begin
         ad_rd_beat_q  <= {BEAT_W{1'b0}};
@@ -124,25 +169,23 @@ module avp_alpha_dly (
     end
   end
 
-  assign ad_rd       = sq_walpha_v || (ad_rd_run && (ad_rd_beat_q < BEAT_PAIRS));
-  assign ad_rd_tag   = sq_walpha_v ? sq_walpha_tag : ad_rd_tag_q;
-  assign ad_rd_group = sq_walpha_v ? {GROUP_W{1'b0}} : ad_rd_group_q;
-  assign ad_rd_pair  = sq_walpha_v ? {PAIR_W{1'b0}} : ad_rd_beat_q[PAIR_W-1:0];
+  assign ad_rd       = ad_rd_run && (ad_rd_beat_q < BEAT_PAIRS);
+  assign ad_rd_tag   = ad_rd_tag_q;
+  assign ad_rd_group = ad_rd_group_q;
+  assign ad_rd_pair  = ad_rd_beat_q[PAIR_W-1:0];
 
   // ENTRIES
   // Entry (h, g, k) holds pair k of group g of the region whose tag bit 0 is
-  // h. Region n + 2 starts to write its half while region n still reads the
-  // last pairs of it, so each entry has its own valid bit, set by its write
-  // and cleared by its read.
+  // h. Region n + 2 writes its half while region n still reads the last pairs
+  // of it, which the read sequence allows for as long as DELAY is at most two
+  // region intervals.
   wire [        ENT_W-1:0] ad_wdata;
   wire [ENTRIES*ENT_W-1:0] ad_store;
   wire [      ENTRIES-1:0] ad_we;
   wire [      ENTRIES-1:0] ad_re;
-  reg  [      ENTRIES-1:0] ad_valid;
 
   assign ad_wdata = {bc_slot_idx, bc_slot_word, bc_slot_kind, al_incone, al_alpha};
 
-  genvar h;
   genvar g;
   genvar k;
   generate
@@ -175,14 +218,6 @@ module avp_alpha_dly (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_valid <= {ENTRIES{1'b0}};
-    end else begin
-      ad_valid <= (ad_valid & ~ad_re) | ad_we;
-    end
-  end
-
   // READ SELECT
   reg     [ENT_W-1:0] ad_rdata;
   integer             entry;
@@ -194,10 +229,50 @@ module avp_alpha_dly (
     end
   end
 
-  assign ad_v                                            = ad_rd;
-  assign ad_tag                                          = ad_rd_tag;
-  assign ad_group                                        = ad_rd_group;
-  assign ad_pair                                         = ad_rd_pair;
-  assign {ad_idx, ad_word, ad_kind, ad_incone, ad_alpha} = ad_rdata;
+  // READ REGISTER
+  wire               ad_rd_gclk;
+  reg                ad_v_q;
+  reg  [  TAG_W-1:0] ad_tag_q;
+  reg  [GROUP_W-1:0] ad_group_q;
+  reg  [ PAIR_W-1:0] ad_pair_q;
+  reg  [  ENT_W-1:0] ad_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_v_q <= 1'b0;
+    end else begin
+      ad_v_q <= ad_rd;
+    end
+  end
+
+  avp_clock_gate u_gate_read (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (ad_rd),
+    .test_en(ad_test_en),
+    .gclk   (ad_rd_gclk)
+  );
+
+  always @(posedge ad_rd_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_tag_q   <= {TAG_W{1'b0}};
+      ad_group_q <= {GROUP_W{1'b0}};
+      ad_pair_q  <= {PAIR_W{1'b0}};
+    end else if (ad_rd) begin
+      ad_tag_q   <= ad_rd_tag;
+      ad_group_q <= ad_rd_group;
+      ad_pair_q  <= ad_rd_pair;
+    end
+  end
+
+  always @(posedge ad_rd_gclk) begin
+    ad_data_q <= ad_rdata;
+  end
+
+  assign ad_v                                            = ad_v_q;
+  assign ad_tag                                          = ad_tag_q;
+  assign ad_group                                        = ad_group_q;
+  assign ad_pair                                         = ad_pair_q;
+  assign {ad_idx, ad_word, ad_kind, ad_incone, ad_alpha} = ad_data_q;
 
 endmodule

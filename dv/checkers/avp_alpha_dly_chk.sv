@@ -1,6 +1,8 @@
 // Entry ownership and fixed delay of the alpha delay buffer
 module avp_alpha_dly_chk #(
   parameter int TAG_W   = 3,
+  parameter int GROUP_W = 2,
+  parameter int PAIR_W  = 3,
   parameter int ENTRIES = 48,
   parameter int DELAY   = 48
 ) (
@@ -10,11 +12,14 @@ module avp_alpha_dly_chk #(
   input logic [  TAG_W-1:0] al_tag,
   input logic               bc_slot_v,
   input logic [  TAG_W-1:0] bc_slot_tag,
+  input logic               sq_walpha_v,
+  input logic [  TAG_W-1:0] sq_walpha_tag,
   input logic [ENTRIES-1:0] ad_we,
   input logic [ENTRIES-1:0] ad_re,
-  input logic [ENTRIES-1:0] ad_valid,
   input logic               ad_v,
-  input logic [  TAG_W-1:0] ad_tag
+  input logic [  TAG_W-1:0] ad_tag,
+  input logic [GROUP_W-1:0] ad_group,
+  input logic [ PAIR_W-1:0] ad_pair
 );
 
   // SLOT INPUT
@@ -29,16 +34,33 @@ module avp_alpha_dly_chk #(
   else $error("slot pair with a group or pair outside the buffer");
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ad_re) && (ad_v == (ad_re != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ad_re));
 
   // OWNERSHIP
-  a_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (ad_we & ad_valid) == '0)
-  else $error("write to entries %h that still hold a slot pair", ad_we & ad_valid);
+  // An entry is held from its write to its read
+  logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] read_q;  // entries read in the previous cycle
 
-  a_read_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (ad_re & ~ad_valid) == '0)
-  else $error("read of entries %h that hold no slot pair", ad_re & ~ad_valid);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held   <= '0;
+      read_q <= '0;
+    end else begin
+      held   <= (held & ~ad_re) | ad_we;
+      read_q <= ad_re;
+    end
+  end
+
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (ad_we & held) == '0)
+  else $error("write to entries %h that still hold a slot pair", ad_we & held);
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (ad_re & ~held) == '0)
+  else $error("read of entries %h that hold no slot pair", ad_re & ~held);
+
+  a_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_v == (read_q != '0));
 
   // FIXED DELAY
   // Cycles are counted here, because long $past delays are slow in Verilator
@@ -66,9 +88,15 @@ module avp_alpha_dly_chk #(
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     a_delay :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ad_re[entry] |-> cycle - write_cycle[entry] == DELAY && write_tag[entry] == 32'(ad_tag))
-    else $error("entry %0d read %0d cycles after its write", entry, cycle - write_cycle[entry]);
+      read_q[entry] |-> cycle - write_cycle[entry] == DELAY && write_tag[entry] == 32'(ad_tag))
+    else $error("entry %0d at the outputs %0d cycles after its write", entry, cycle - write_cycle[entry]);
   end
+
+  // The buffer starts its reads on its own, in step with the sequencer
+  a_walpha :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_walpha_v == (ad_v && ad_group == '0 && ad_pair == '0) && (sq_walpha_v -> ad_tag == sq_walpha_tag))
+  else $error("first delayed slot pair and delayed alpha strobe apart");
 
   // Region n + 2 writes a half while region n still reads it
   c_overlap :
@@ -78,18 +106,23 @@ endmodule
 
 bind avp_alpha_dly avp_alpha_dly_chk #(
   .TAG_W  (TAG_W),
+  .GROUP_W(GROUP_W),
+  .PAIR_W (PAIR_W),
   .ENTRIES(ENTRIES),
-  .DELAY  (AVP_SCH_ADLY)
+  .DELAY  (DELAY)
 ) u_chk (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .al_v       (al_v),
-  .al_tag     (al_tag),
-  .bc_slot_v  (bc_slot_v),
-  .bc_slot_tag(bc_slot_tag),
-  .ad_we      (ad_we),
-  .ad_re      (ad_re),
-  .ad_valid   (ad_valid),
-  .ad_v       (ad_v),
-  .ad_tag     (ad_tag)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .al_v         (al_v),
+  .al_tag       (al_tag),
+  .bc_slot_v    (bc_slot_v),
+  .bc_slot_tag  (bc_slot_tag),
+  .sq_walpha_v  (sq_walpha_v),
+  .sq_walpha_tag(sq_walpha_tag),
+  .ad_we        (ad_we),
+  .ad_re        (ad_re),
+  .ad_v         (ad_v),
+  .ad_tag       (ad_tag),
+  .ad_group     (ad_group),
+  .ad_pair      (ad_pair)
 );

@@ -1,18 +1,26 @@
 [tasks]
-prove
-cover
+prove small
+full
+cover small
+cover_full
 
 [options]
 prove: mode prove
 prove: depth 4
+full: mode prove
+full: depth 4
 cover: mode cover
 cover: depth 30
+cover_full: mode cover
+cover_full: depth 90
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv
+small: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv
+full: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1
+cover_full: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1 -G STEADY=1
 prep -top avp_alpha_dly_fv
 
 [files]

@@ -1,10 +1,7 @@
 // Formal harness for the per-entry ownership of the alpha delay buffer
 module avp_alpha_dly_fv #(
-  parameter integer GROUPS   = 2,
-  parameter integer PAIRS    = 2,
-  parameter integer PITCH    = 3,
-  parameter integer DELAY    = 8,
-  parameter integer INTERVAL = 6,
+  parameter integer FULL     = 0,  // groups, pairs, delay and interval of the design
+  parameter integer STEADY   = 0,  // regions exactly INTERVAL apart from reset
   parameter integer LANES    = 1,
   parameter integer ALPHA_W  = 2,
   parameter integer DATA_W   = 2,
@@ -20,13 +17,21 @@ module avp_alpha_dly_fv #(
   input logic [LANES*IDX_W-1:0]   bc_slot_idx
 );
 
-  localparam integer TAG_W   = 3;
-  localparam integer GROUP_W = $clog2(GROUPS);
-  localparam integer PAIR_W  = $clog2(PAIRS);
-  localparam integer ENTRIES = 2 * GROUPS * PAIRS;
-  localparam integer SPAN    = (GROUPS - 1) * PITCH + PAIRS;  // cycles from the first to the last pair
-  localparam integer REGIONS = 3;                              // regions that can hold entries at once
-  localparam integer NONE    = 8'hFF;
+  `include "avp_params.vh"
+  `include "avp_sched.vh"
+
+  localparam integer GROUPS   = FULL ? AVP_GROUPS : 2;
+  localparam integer PAIRS    = FULL ? AVP_ROWS / 2 : 2;
+  localparam integer PITCH    = FULL ? AVP_BEATS : 3;
+  localparam integer DELAY    = FULL ? AVP_SCH_ADLY : 8;
+  localparam integer INTERVAL = FULL ? AVP_INTERVAL : 6;
+  localparam integer TAG_W    = 3;
+  localparam integer GROUP_W  = $clog2(GROUPS);
+  localparam integer PAIR_W   = $clog2(PAIRS);
+  localparam integer ENTRIES  = 2 * GROUPS * PAIRS;
+  localparam integer SPAN     = (GROUPS - 1) * PITCH + PAIRS;  // cycles from the first to the last pair
+  localparam integer REGIONS  = 3;                              // regions that can hold entries at once
+  localparam integer NONE     = 8'hFF;
 
   logic               al_v;
   logic [TAG_W-1:0]   al_tag;
@@ -50,7 +55,8 @@ module avp_alpha_dly_fv #(
     .ALPHA_W(ALPHA_W),
     .KIND_W (2),
     .DATA_W (DATA_W),
-    .IDX_W  (IDX_W)
+    .IDX_W  (IDX_W),
+    .DELAY  (DELAY)
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -83,7 +89,8 @@ module avp_alpha_dly_fv #(
   // Reset is held in the first cycle. Regions start at least INTERVAL cycles
   // apart with tags counting up. Pair k of group g of a region is written at
   // age 1 + PITCH * g + k, and the sequencer gives the delayed alpha strobe at
-  // age 1 + DELAY. Region 0 of the arrays is the latest.
+  // age 1 + DELAY, which the buffer does not use. Region 0 of the arrays is
+  // the latest.
   logic             started;
   logic             seen;
   logic [      7:0] age[REGIONS];
@@ -118,6 +125,7 @@ module avp_alpha_dly_fv #(
   always @(*) begin
     assume (rst_n == started);
     if (start) assume (age[0] >= INTERVAL);
+    if (STEADY && rst_n) assume (start == (age[0] == NONE || age[0] == INTERVAL));
   end
 
   // Place of a slot pair in the write or read sequence at an offset, if any
@@ -141,8 +149,18 @@ module avp_alpha_dly_fv #(
   end
 
   // EXCLUSIVE OWNERSHIP
-  // A write finds its entry free, a read finds it written, and the reads come
-  // at the write places DELAY cycles later with the region's tag.
+  // An entry is held from its write to its read. A write finds its entry
+  // free, a read finds it held, and the reads reach the outputs at the write
+  // places DELAY cycles later with the region's tag.
+  logic [ENTRIES-1:0] valid;
+
+  initial valid = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) valid <= '0;
+    else valid <= (valid & ~dut.ad_re) | dut.ad_we;
+  end
+
   logic             read_want;
   logic [TAG_W-1:0] read_tag;
   int               read_offset;
@@ -163,8 +181,8 @@ module avp_alpha_dly_fv #(
   always @(*) begin
     if (rst_n) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        if (dut.ad_we[e]) assert (!dut.ad_valid[e]);
-        if (dut.ad_re[e]) assert (dut.ad_valid[e]);
+        if (dut.ad_we[e]) assert (!valid[e]);
+        if (dut.ad_re[e]) assert (valid[e]);
       end
       assert (ad_v == read_want);
       if (read_want) begin
@@ -175,33 +193,47 @@ module avp_alpha_dly_fv #(
   end
 
   // INDUCTION STRENGTHENING
-  // An entry is valid exactly from its write to its read, and the read
-  // counter follows the region in its read sequence.
+  // An entry is valid from its write to its read select, one cycle before
+  // the outputs. Each half waits from the first write of its region, and the
+  // read counter follows the region in its read sequence.
   function automatic logic [7:0] gap(input logic [7:0] value);
     gap = (value + INTERVAL > NONE) ? NONE : value + INTERVAL;
   endfunction
 
   logic [ENTRIES-1:0] held;
+  logic [1:0]         wait_want;
+  logic [TAG_W-1:0]   wait_tag   [2];
+  int                 wait_count [2];
   logic               run_want;
   logic [TAG_W-1:0]   run_tag;
   int                 run_offset;
 
   always @(*) begin
+    wait_want = '0;
+    for (int h = 0; h < 2; h++) begin
+      wait_tag[h]   = '0;
+      wait_count[h] = 0;
+    end
     run_want   = 1'b0;
     run_tag    = '0;
     run_offset = 0;
     for (int r = 0; r < REGIONS; r++) begin
-      if (age[r] != NONE && int'(age[r]) - 1 - DELAY >= 1 && int'(age[r]) - 1 - DELAY < SPAN) begin
+      if (age[r] != NONE && int'(age[r]) >= 2 && int'(age[r]) <= DELAY - 1) begin
+        wait_want[tag[r][0]]  = 1'b1;
+        wait_tag[tag[r][0]]   = tag[r];
+        wait_count[tag[r][0]] = int'(age[r]) - 1;
+      end
+      if (age[r] != NONE && int'(age[r]) - DELAY >= 0 && int'(age[r]) - DELAY < SPAN) begin
         run_want   = 1'b1;
         run_tag    = tag[r];
-        run_offset = int'(age[r]) - 1 - DELAY;
+        run_offset = int'(age[r]) - DELAY;
       end
     end
     held = '0;
     for (int r = 0; r < REGIONS; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
         for (int k = 0; k < PAIRS; k++) begin
-          if (age[r] != NONE && int'(age[r]) > 1 + PITCH * g + k && int'(age[r]) <= 1 + PITCH * g + k + DELAY) begin
+          if (age[r] != NONE && int'(age[r]) > 1 + PITCH * g + k && int'(age[r]) <= PITCH * g + k + DELAY) begin
             held[(int'(tag[r][0]) * GROUPS + g) * PAIRS + k] = 1'b1;
           end
         end
@@ -218,7 +250,10 @@ module avp_alpha_dly_fv #(
         if (age[r] != NONE) assert (seen && age[r] >= gap(age[r-1]) && tag[r] == tag[0] - 3'(r));
         else if (r + 1 < REGIONS) assert (age[r+1] == NONE);
       end
-      assert (dut.ad_valid == held);
+      assert (valid == held);
+      assert (dut.g_wait[0].run == wait_want[0] && dut.g_wait[1].run == wait_want[1]);
+      if (wait_want[0]) assert (dut.g_wait[0].tag == wait_tag[0] && int'(dut.g_wait[0].count) == wait_count[0]);
+      if (wait_want[1]) assert (dut.g_wait[1].tag == wait_tag[1] && int'(dut.g_wait[1].count) == wait_count[1]);
       assert (dut.ad_rd_run == run_want);
       if (run_want) begin
         assert (dut.ad_rd_tag_q == run_tag && dut.ad_rd_group_q == GROUP_W'(run_offset / PITCH));
