@@ -1,8 +1,8 @@
 [tasks]
 prove small
-full
+full large
 cover small
-cover_full
+cover_full large
 
 [options]
 prove: mode prove
@@ -15,12 +15,14 @@ cover_full: mode cover
 cover_full: depth 90
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+full: smtbmc yices
+cover: smtbmc yices
+cover_full: smtbmc bitwuzla
 
 [script]
 small: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv
-full: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1
-cover_full: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1 -G STEADY=1
+large: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1
 prep -top avp_alpha_dly_fv
 
 [files]

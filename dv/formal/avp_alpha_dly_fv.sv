@@ -1,7 +1,6 @@
 // Formal harness for the per-entry ownership of the alpha delay buffer
 module avp_alpha_dly_fv #(
   parameter integer FULL     = 0,  // groups, pairs, delay and interval of the design
-  parameter integer STEADY   = 0,  // regions exactly INTERVAL apart from reset
   parameter integer LANES    = 1,
   parameter integer ALPHA_W  = 2,
   parameter integer DATA_W   = 2,
@@ -125,7 +124,6 @@ module avp_alpha_dly_fv #(
   always @(*) begin
     assume (rst_n == started);
     if (start) assume (age[0] >= INTERVAL);
-    if (STEADY && rst_n) assume (start == (age[0] == NONE || age[0] == INTERVAL));
   end
 
   // Place of a slot pair in the write or read sequence at an offset, if any
