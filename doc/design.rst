@@ -62,7 +62,7 @@ Units
    * - ``avp_alpha_dly``
      - Alpha delay buffer, the alphas and slot information of a region held
        for its weight window
-     - 2 x 24 entries of two slots
+     - 2 x 24 entries of two slots, read register
    * - ``avp_pu_sample``
      - Pileup sample tap, zone of the PU charged with a pair in the cone
      - Pipeline registers
@@ -1005,11 +1005,11 @@ Buffers
        so the weights need no fourth buffer.
    * - Alpha delay buffer (2 x 24)
      - Alphas and slot information, entry tag[0], g, k at H + 74 + 12g + k
-     - Weight unit, H + 122 + 12g + k
-     - 48 cycles per entry
-     - Region n + 2 writes the same entry 24 cycles after its read. Its first
+     - Read register, H + 121 + 12g + k, at the weight unit one cycle later
+     - 47 cycles per entry
+     - Region n + 2 writes the same entry 25 cycles after its read. Its first
        group (H + 146 .. H + 153) meets the reads of the last group of region
-       n in the same half, so each entry has its own valid bit.
+       n (H + 145 .. H + 152) in the same half, so ownership is per entry.
    * - Charged holding FIFO
      - Scheduler, H + 22 .. H + 33, written one cycle later
      - Sorter, four per cycle from H + 132
@@ -1034,6 +1034,20 @@ Buffers
      - Elastic
      - Candidate written only with two free entries, counted with the
        registered tready
+
+The alpha delay buffer reads each slot pair into a read register, so that
+stage 1 of the weight unit starts at a register. Each half of the buffer
+counts from the write of pair 0 of group 0 of its region and starts the read
+sequence ``AVP_SCH_ADLY`` - 1 cycles after that write. The slot pair then
+reaches the outputs exactly ``AVP_SCH_ADLY`` cycles after its write, for any
+value from 3 to 72 (two region intervals), and the read sequence does not
+use the ``walpha`` strobe. The bound checker asserts that the first delayed
+slot pair of a region comes with that strobe and its tag.
+
+Every entry is written and read at fixed cycles, so the buffer keeps no valid
+bits. The checker keeps one per entry, set by the write and cleared by the
+read, and asserts that a write finds its entry free and a read finds it
+written.
 
 Power
 -----
@@ -1099,8 +1113,7 @@ banks and their enables:
      - Each input row on its in-cone bit, each of the 48 slots on its first
        beat or a beat that adds to it, the log stages on their valid bits
    * - ``avp_alpha_dly``
-     - Each entry only on its write. Reads take the entries through a
-       select, so the buffer clocks no data register on a read
+     - Each entry only on its write, the read register only on a read
    * - ``avp_pu_sample``
      - Alpha and zone of each lane only on a sample, the tag on a slot pair
    * - ``avp_weight``
