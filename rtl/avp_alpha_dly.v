@@ -88,8 +88,8 @@ module avp_alpha_dly (
   output wire [LANES*DATA_W-1:0] ad_word;
   output wire [LANES*IDX_W-1:0] ad_idx;
 
-  // The sequencer's delayed alpha strobe is compared with the first read by
-  // the bound checker. Only tag bit 0 selects entries.
+  // The bound checker compares the slot valid and tag with al_v and al_tag,
+  // and the delayed alpha strobe with the first read of each region.
   wire                    ad_unused = &{1'b0, bc_slot_v, bc_slot_tag, sq_walpha_v, sq_walpha_tag};
 
   // READ START
