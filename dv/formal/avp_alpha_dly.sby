@@ -1,18 +1,28 @@
 [tasks]
-prove
-cover
+prove small
+full large
+cover small
+cover_full large
 
 [options]
 prove: mode prove
 prove: depth 4
+full: mode prove
+full: depth 4
 cover: mode cover
 cover: depth 30
+cover_full: mode cover
+cover_full: depth 90
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+full: smtbmc yices
+cover: smtbmc yices
+cover_full: smtbmc bitwuzla
 
 [script]
-read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv
+small: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv
+large: read_slang -I include avp_clock_gate_fv.v avp_alpha_dly.v avp_alpha_dly_fv.sv --top avp_alpha_dly_fv -G FULL=1
 prep -top avp_alpha_dly_fv
 
 [files]
