@@ -13,7 +13,9 @@ dv/checkers/avp_event_store_chk.sv
 dv/checkers/avp_hist_bank_chk.sv
 dv/checkers/avp_lane_rx_chk.sv
 dv/checkers/avp_link_rx_chk.sv
+dv/checkers/avp_median_calc_chk.sv
 dv/checkers/avp_median_chk.sv
+dv/checkers/avp_median_sort_chk.sv
 dv/checkers/avp_monitor_chk.sv
 dv/checkers/avp_out_fifo_chk.sv
 dv/checkers/avp_pack_chk.sv
@@ -21,6 +23,7 @@ dv/checkers/avp_pair_array_chk.sv
 dv/checkers/avp_power_chk.sv
 dv/checkers/avp_pu_estimator_chk.sv
 dv/checkers/avp_pu_fold_chk.sv
+dv/checkers/avp_pu_sample_chk.sv
 dv/checkers/avp_rx_regnum_chk.sv
 dv/checkers/avp_seq_chk.sv
 dv/checkers/avp_sort_array_chk.sv
