@@ -437,7 +437,9 @@ entry says what is missing.
      - The inverse variance saturates at 65535 after the multiply and shift.
      - Top-level test ``MedianEqualSamples`` (1 to 12 equal samples in a
        zone, where 3, 5, 6, 10 and 12 saturate, with ``MED_IVAR`` read back
-       and held to the median rule)
+       and held to the median rule); bound checker ``avp_median_calc_chk``
+       (inverse variance of every zone against the rule, saturation
+       included)
    * - DR-M3
      - The median and inverse variance of four zones, formed one zone after
        the other, are ready after the first delayed slot pair has reached the
@@ -447,7 +449,8 @@ entry says what is missing.
        from H + 124 (``AVP_SCH_MED_USE``).
      - Top-level test ``FullRateLatencyMedian`` (back-to-back full regions in
        the median mode, first words at exactly T0 + 180); schedule assertions
-       in the bound checkers
+       in the bound checkers, with ``avp_median_calc_chk`` allowing results
+       only in the cycle after stage 12
    * - DR-M4
      - The alpha delay buffer holds the slots of a region for 48 cycles, and
        with regions 36 cycles apart the half that a region writes can still

@@ -70,6 +70,21 @@ latency checker is narrower than the interface note. It checks only a lane
 on which tvalid was never held low by tready since reset, so it sees fewer
 regions than the latency monitor.
 
+The checkers of the median mode hold the units to the rules of the design
+note, section Median pileup estimate, each derived apart from the RTL:
+
+- The sample tap (``avp_pu_sample_chk``) takes a sample exactly where a PU
+  charged slot has its in-cone bit set, with the slot's alpha and the zone
+  found from ``|eta|`` and the zone boundaries of the region's record.
+- The sample array (``avp_median_sort_chk``) keeps its valid entries in a
+  prefix from entry 0, in ascending order of key, and as many as the samples
+  inserted since the last clear. A clear never meets a batch in flight.
+- The calculator (``avp_median_calc_chk``) runs one region at a time on
+  inputs that hold still, changes its results only after stage 12 and its
+  fallback bits only after stage 1, and gives the fallback, the median and
+  the inverse variance, saturated at 65535, that the checker computes from
+  the same inputs.
+
 The pair engine, the pair array, the sorter, the link receiver and the
 pileup estimator have unit testbenches of their own, and the other units have
 small unit tests. The estimator bench compares ``pe_run``, ``pe_mean``,
