@@ -47,8 +47,6 @@ module avp_median (
   localparam integer SETS = 2;
   localparam integer SQ_W = 2 * ALPHA_W;
   localparam integer MAG_HALF = ALPHA_W / 2;
-  localparam integer T_LO = T_W / 2;
-  localparam integer T_HI = T_W - T_LO;
   localparam integer T_CARRY_W = $clog2(LANES + 1);
   localparam integer DN_W = $clog2(LANES + 1);
   localparam integer IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;  // array entry
@@ -313,14 +311,15 @@ module avp_median (
   // SUM SETS
   // Each region clears the set of its tag bit 0 at its alpha strobe. The
   // calculator reads the sums until H + 116, and region n + 2 clears the
-  // set no earlier than H + 146. The count and the alpha sum add
-  // in stage 2 and the square sum in stage 4, each behind a gate of its own.
-  // The square sum keeps the carry out of its lower half apart, as the
-  // running estimator does.
+  // set no earlier than H + 146. The count and the alpha sum add in stage 2
+  // and the square sum in stage 4, each behind a gate of its own.
   wire [      SETS*ZONES*N_W-1:0] md_cnt_flat;
   wire [      SETS*ZONES*S_W-1:0] md_ssum_flat;
   wire [      SETS*ZONES*T_W-1:0] md_tsum_flat;
   wire [SETS*ZONES*T_CARRY_W-1:0] md_tcarry_flat;
+  wire [                SETS-1:0] md_set_clear;
+  wire [                SETS-1:0] md_ns_gclk;
+  wire [                SETS-1:0] md_t_gclk;
 
   genvar s;
   generate
@@ -328,15 +327,13 @@ module avp_median (
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
       wire add_ns = (|md_take_s2) && (md_set_s2 == s);
       wire add_t = (|md_take_s4) && (md_set_s4 == s);
-      wire ns_gclk;
-      wire t_gclk;
 
       avp_clock_gate u_gate_ns (
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (clear || add_ns),
         .test_en(md_test_en),
-        .gclk   (ns_gclk)
+        .gclk   (md_ns_gclk[s])
       );
 
       avp_clock_gate u_gate_t (
@@ -344,77 +341,34 @@ module avp_median (
         .rst_n  (rst_n),
         .en     (clear || add_t),
         .test_en(md_test_en),
-        .gclk   (t_gclk)
+        .gclk   (md_t_gclk[s])
       );
 
-      for (z = 0; z < ZONES; z = z + 1) begin : g_zone
-        reg     [           N_W-1:0] cnt_q;
-        reg     [           S_W-1:0] ssum_q;
-        reg     [          T_LO-1:0] tsum_lo_q;
-        reg     [          T_HI-1:0] tsum_hi_q;
-        reg     [     T_CARRY_W-1:0] tcarry_q;
-        reg     [T_LO+T_CARRY_W-1:0] tsum_lo_next;
-        reg     [          T_HI-1:0] tsum_hi_next;
-        reg     [          SQ_W-1:0] lane_sq;
-        integer                      lane;
-        wire    [         ALPHA_W:0] ds = md_ds_s2[z*(ALPHA_W+1)+:ALPHA_W+1];
-
-        // The squares are zero outside their zone
-        always @(*) begin
-          tsum_lo_next = {{T_CARRY_W{1'b0}}, tsum_lo_q};
-          tsum_hi_next = tsum_hi_q + {{(T_HI - T_CARRY_W) {1'b0}}, tcarry_q};
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            lane_sq      = md_sq_s4[(lane*ZONES+z)*SQ_W+:SQ_W];
-            tsum_lo_next = tsum_lo_next + {{T_CARRY_W{1'b0}}, lane_sq[T_LO-1:0]};
-            tsum_hi_next = tsum_hi_next + {{(T_W - SQ_W) {1'b0}}, lane_sq[SQ_W-1:T_LO]};
-          end
-        end
-
-        always @(posedge ns_gclk or negedge rst_n) begin
-          if (!rst_n) begin
-            cnt_q <= {N_W{1'b0}};
-          end else if (clear) begin
-            cnt_q <= {N_W{1'b0}};
-          end else begin
-            cnt_q <= cnt_q + {{(N_W - DN_W) {1'b0}}, md_dn_s2[z*DN_W+:DN_W]};
-          end
-        end
-
-        always @(posedge ns_gclk) begin
-          if (clear) begin
-            ssum_q <= {S_W{1'b0}};
-          end else begin
-            ssum_q <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
-          end
-        end
-
-        always @(posedge t_gclk or negedge rst_n) begin
-          if (!rst_n) begin
-            tcarry_q <= {T_CARRY_W{1'b0}};
-          end else if (clear) begin
-            tcarry_q <= {T_CARRY_W{1'b0}};
-          end else begin
-            tcarry_q <= tsum_lo_next[T_LO+:T_CARRY_W];
-          end
-        end
-
-        always @(posedge t_gclk) begin
-          if (clear) begin
-            tsum_lo_q <= {T_LO{1'b0}};
-            tsum_hi_q <= {T_HI{1'b0}};
-          end else begin
-            tsum_lo_q <= tsum_lo_next[T_LO-1:0];
-            tsum_hi_q <= tsum_hi_next;
-          end
-        end
-
-        assign md_cnt_flat[(s*ZONES+z)*N_W+:N_W]                = cnt_q;
-        assign md_ssum_flat[(s*ZONES+z)*S_W+:S_W]               = ssum_q;
-        assign md_tsum_flat[(s*ZONES+z)*T_W+:T_W]               = {tsum_hi_q, tsum_lo_q};
-        assign md_tcarry_flat[(s*ZONES+z)*T_CARRY_W+:T_CARRY_W] = tcarry_q;
-      end
+      assign md_set_clear[s] = clear;
     end
   endgenerate
+
+  avp_pu_sumset #(
+    .SETS   (SETS),
+    .LANES  (LANES),
+    .ZONES  (ZONES),
+    .ALPHA_W(ALPHA_W),
+    .N_W    (N_W),
+    .S_W    (S_W),
+    .T_W    (T_W)
+  ) u_sums (
+    .rst_n         (rst_n),
+    .ss_clear      (md_set_clear),
+    .ss_ns_gclk    (md_ns_gclk),
+    .ss_t_gclk     (md_t_gclk),
+    .ss_dn         (md_dn_s2),
+    .ss_ds         (md_ds_s2),
+    .ss_sq         (md_sq_s4),
+    .ss_cnt_flat   (md_cnt_flat),
+    .ss_ssum_flat  (md_ssum_flat),
+    .ss_tsum_flat  (md_tsum_flat),
+    .ss_tcarry_flat(md_tcarry_flat)
+  );
 
   // BACK CONTROL
   // Bit k of the pipe is high in H + START_OFS + k. The back stages of a

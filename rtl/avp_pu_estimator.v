@@ -216,86 +216,54 @@ module avp_pu_estimator (
   // Each region clears the set of its tag bit 0 at its alpha strobe, before
   // its first sample. Region n - 2 left that set by then, fold slot included.
   // The increments of stage 4 are added straight into the set of their
-  // region, and the gate opens only to clear or add, so the adds need no enable.
-  // The square sum is kept in two halves, and the carry out of the lower half
-  // enters the upper half with the next add, because a 36-bit add behind the
-  // lane sum does not fit in one cycle. The carry of the last add is taken in when the
-  // fold slot reads the sum.
+  // region, and one gate per set clocks all three sums, opening only to clear
+  // or add. The fold slot takes in the carry of the last square add.
   wire [      SETS*ZONES*N_W-1:0] pe_cnt_flat;
   wire [      SETS*ZONES*S_W-1:0] pe_ssum_flat;
   wire [      SETS*ZONES*T_W-1:0] pe_tsum_flat;  // without the carry of the last add
   wire [SETS*ZONES*T_CARRY_W-1:0] pe_tcarry_flat;
+  wire [                SETS-1:0] pe_set_clear;
+  wire [                SETS-1:0] pe_set_gclk;
 
   genvar s;
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
       wire add = pe_smp_take_p4 && (pe_smp_set_pipe[SMP_STAGES] == s);
-      wire set_gclk;
 
       avp_clock_gate u_gate (
         .clk    (clk),
         .rst_n  (rst_n),
         .en     (clear || add),
         .test_en(pe_test_en),
-        .gclk   (set_gclk)
+        .gclk   (pe_set_gclk[s])
       );
 
-      for (z = 0; z < ZONES; z = z + 1) begin : g_zone
-        reg     [           N_W-1:0] cnt_q;
-        reg     [           S_W-1:0] ssum_q;
-        reg     [          T_LO-1:0] tsum_lo_q;
-        reg     [          T_HI-1:0] tsum_hi_q;
-        reg     [     T_CARRY_W-1:0] tcarry_q;  // lower half carry of the last add
-        reg     [T_LO+T_CARRY_W-1:0] tsum_lo_next;
-        reg     [          T_HI-1:0] tsum_hi_next;
-        reg     [          SQ_W-1:0] lane_sq;
-        integer                      lane;
-        wire    [         ALPHA_W:0] ds = pe_ds_p4[z*(ALPHA_W+1)+:ALPHA_W+1];
-
-        // The squares are zero outside their zone
-        always @(*) begin
-          tsum_lo_next = {{T_CARRY_W{1'b0}}, tsum_lo_q};
-          tsum_hi_next = tsum_hi_q + {{(T_HI - T_CARRY_W) {1'b0}}, tcarry_q};
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            lane_sq      = pe_smp_sq_p4[(lane*ZONES+z)*SQ_W+:SQ_W];
-            tsum_lo_next = tsum_lo_next + {{T_CARRY_W{1'b0}}, lane_sq[T_LO-1:0]};
-            tsum_hi_next = tsum_hi_next + {{(T_W - SQ_W) {1'b0}}, lane_sq[SQ_W-1:T_LO]};
-          end
-        end
-
-        always @(posedge set_gclk or negedge rst_n) begin
-          if (!rst_n) begin
-            cnt_q    <= {N_W{1'b0}};
-            tcarry_q <= {T_CARRY_W{1'b0}};
-          end else if (clear) begin
-            cnt_q    <= {N_W{1'b0}};
-            tcarry_q <= {T_CARRY_W{1'b0}};
-          end else begin
-            cnt_q    <= cnt_q + {{(N_W - DN_W) {1'b0}}, pe_dn_p4[z*DN_W+:DN_W]};
-            tcarry_q <= tsum_lo_next[T_LO+:T_CARRY_W];
-          end
-        end
-
-        always @(posedge set_gclk) begin
-          if (clear) begin
-            ssum_q    <= {S_W{1'b0}};
-            tsum_lo_q <= {T_LO{1'b0}};
-            tsum_hi_q <= {T_HI{1'b0}};
-          end else begin
-            ssum_q    <= ssum_q + {{(S_W - ALPHA_W - 1) {ds[ALPHA_W]}}, ds};
-            tsum_lo_q <= tsum_lo_next[T_LO-1:0];
-            tsum_hi_q <= tsum_hi_next;
-          end
-        end
-
-        assign pe_cnt_flat[(s*ZONES+z)*N_W+:N_W]                = cnt_q;
-        assign pe_ssum_flat[(s*ZONES+z)*S_W+:S_W]               = ssum_q;
-        assign pe_tsum_flat[(s*ZONES+z)*T_W+:T_W]               = {tsum_hi_q, tsum_lo_q};
-        assign pe_tcarry_flat[(s*ZONES+z)*T_CARRY_W+:T_CARRY_W] = tcarry_q;
-      end
+      assign pe_set_clear[s] = clear;
     end
   endgenerate
+
+  avp_pu_sumset #(
+    .SETS   (SETS),
+    .LANES  (LANES),
+    .ZONES  (ZONES),
+    .ALPHA_W(ALPHA_W),
+    .N_W    (N_W),
+    .S_W    (S_W),
+    .T_W    (T_W)
+  ) u_sums (
+    .rst_n         (rst_n),
+    .ss_clear      (pe_set_clear),
+    .ss_ns_gclk    (pe_set_gclk),
+    .ss_t_gclk     (pe_set_gclk),
+    .ss_dn         (pe_dn_p4),
+    .ss_ds         (pe_ds_p4),
+    .ss_sq         (pe_smp_sq_p4),
+    .ss_cnt_flat   (pe_cnt_flat),
+    .ss_ssum_flat  (pe_ssum_flat),
+    .ss_tsum_flat  (pe_tsum_flat),
+    .ss_tcarry_flat(pe_tcarry_flat)
+  );
 
   // FOLD SLOT CONTROL
   // A median or reserved-mode region is not running, so the running region

@@ -37,6 +37,7 @@ rtl/avp_alpha_dly.v
 rtl/avp_pu_sample.v
 rtl/avp_weight.v
 rtl/avp_weight_cdf.v
+rtl/avp_pu_sumset.v
 rtl/avp_pu_estimator.v
 rtl/avp_pu_fold.v
 rtl/avp_median_sort.v

@@ -12,8 +12,8 @@ cover: depth 95
 smtbmc yices
 
 [script]
-prove: read_slang -I include avp_clock_gate_fv.v avp_recip_rom.v avp_median_sort.v avp_median_calc.v avp_median.v avp_median_fv.sv --top avp_median_fv
-cover: read_slang -I include avp_clock_gate_fv.v avp_recip_rom.v avp_median_sort.v avp_median_calc.v avp_median.v avp_median_fv.sv --top avp_median_fv -G COVER=1
+prove: read_slang -I include avp_clock_gate_fv.v avp_recip_rom.v avp_median_sort.v avp_median_calc.v avp_pu_sumset.v avp_median.v avp_median_fv.sv --top avp_median_fv
+cover: read_slang -I include avp_clock_gate_fv.v avp_recip_rom.v avp_median_sort.v avp_median_calc.v avp_pu_sumset.v avp_median.v avp_median_fv.sv --top avp_median_fv -G COVER=1
 prep -top avp_median_fv
 
 [files]
@@ -26,5 +26,6 @@ avp_clock_gate_fv.v avp_clock_gate_fv.v
 avp_recip_rom.v ../../rtl/avp_recip_rom.v
 avp_median_sort.v ../../rtl/avp_median_sort.v
 avp_median_calc.v ../../rtl/avp_median_calc.v
+avp_pu_sumset.v ../../rtl/avp_pu_sumset.v
 avp_median.v ../../rtl/avp_median.v
 avp_median_fv.sv avp_median_fv.sv

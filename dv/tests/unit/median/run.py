@@ -12,6 +12,7 @@ SOURCES = [
     "rtl/avp_recip_rom.v",
     "rtl/avp_median_sort.v",
     "rtl/avp_median_calc.v",
+    "rtl/avp_pu_sumset.v",
     "rtl/avp_median.v",
 ]
 RUNS = [("avp_median", "test_median", SOURCES)]

@@ -12,6 +12,7 @@ SOURCES = [
     "rtl/avp_recip_rom.v",
     "rtl/avp_count_rom.v",
     "rtl/avp_pu_fold.v",
+    "rtl/avp_pu_sumset.v",
     "rtl/avp_pu_estimator.v",
 ]
 RUNS = [("avp_pu_estimator", "test_pu_estimator", SOURCES)]
