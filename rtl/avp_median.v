@@ -405,20 +405,19 @@ module avp_median (
   reg  [    ZONES*N_W-1:0] md_ctx_n;
   wire                     md_b0_gclk;
 
+  wire [  ZONES*IDX_W-1:0] md_base;  // entries of the zones below zone z
+
+  assign md_base[0+:IDX_W] = {IDX_W{1'b0}};
+
   generate
+    for (z = 1; z < ZONES; z = z + 1) begin : g_base
+      assign md_base[z*IDX_W+:IDX_W] = md_base[(z-1)*IDX_W+:IDX_W] + md_start_n[(z-1)*N_W+:IDX_W];
+    end
+
     for (z = 0; z < ZONES; z = z + 1) begin : g_index
-      reg     [IDX_W-1:0] base;
-      wire    [  N_W-1:0] half = (md_start_n[z*N_W+:N_W] - 1'b1) >> 1;
-      integer             below;
+      wire [N_W-1:0] half = (md_start_n[z*N_W+:N_W] - 1'b1) >> 1;
 
-      always @(*) begin
-        base = {IDX_W{1'b0}};
-        for (below = 0; below < z; below = below + 1) begin
-          base = base + md_start_n[below*N_W+:IDX_W];
-        end
-      end
-
-      assign md_idx[z*IDX_W+:IDX_W] = base + half[IDX_W-1:0];
+      assign md_idx[z*IDX_W+:IDX_W] = md_base[z*IDX_W+:IDX_W] + half[IDX_W-1:0];
     end
   endgenerate
 
