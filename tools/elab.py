@@ -9,8 +9,10 @@ from pathlib import Path
 REPO_ROOT = Path(__file__).resolve().parent.parent
 MESSAGE = re.compile(r"^(Note|Warning|ERROR|Error|FATAL): \[([A-Z]+-\d+)(?:/\w+)?\] (.*)$")
 BANNER = re.compile(r"^generated-by: gatesyn ")
-# Latches, loops, undriven and multiply driven nets, as gatesyn lint reports them
-DESIGN_FAULTS = {"SV-227", "SV-248", "LINT-001", "LINT-002"}
+# Latches, loops, undriven and multiply driven nets, as gatesyn lint reports them,
+# and a combinational block that reads no signal (SV-222). An event-driven
+# simulator never runs such a block, so its outputs stay unknown there.
+DESIGN_FAULTS = {"SV-222", "SV-227", "SV-248", "LINT-001", "LINT-002"}
 
 
 def main():
@@ -74,7 +76,8 @@ def main():
     if result.returncode != 0 or faults or unparsed:
         print(f"FAIL elab of {args.top}: status {result.returncode}, {len(faults)} fault lines, {len(unparsed)} unparsed lines, log {log}")
         return 1
-    print(f"PASS elab of {args.top}: no latch but {args.clock_gate}, no loop, no undriven or multiply driven net")
+    print(f"PASS elab of {args.top}: no latch but {args.clock_gate}, no loop, no undriven or multiply driven net, "
+          "no block that reads no signal")
     return 0
 
 
