@@ -20,6 +20,7 @@ dv/checkers/avp_pack_chk.sv
 dv/checkers/avp_pair_array_chk.sv
 dv/checkers/avp_power_chk.sv
 dv/checkers/avp_pu_estimator_chk.sv
+dv/checkers/avp_pu_sumset_chk.sv
 dv/checkers/avp_pu_fold_chk.sv
 dv/checkers/avp_rx_regnum_chk.sv
 dv/checkers/avp_seq_chk.sv
