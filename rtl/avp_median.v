@@ -405,7 +405,7 @@ module avp_median (
   reg  [    ZONES*N_W-1:0] md_ctx_n;
   wire                     md_b0_gclk;
 
-  wire [  ZONES*IDX_W-1:0] md_base;  // entries of the zones below zone z
+  wire [  ZONES*IDX_W-1:0] md_base  /* verilator split_var */;  // entries of the zones below zone z
 
   assign md_base[0+:IDX_W] = {IDX_W{1'b0}};
 
