@@ -69,11 +69,12 @@ Units
    * - ``avp_weight`` with ``avp_weight_cdf``
      - Chi-square, CDF table, weight, weighted pT, threshold
      - CDF tables, 2 banks x 2 copies x 1024 x 9
-   * - ``avp_pu_estimator`` with ``avp_pu_fold``
+   * - ``avp_pu_estimator`` with ``avp_pu_fold`` and ``avp_pu_sumset``
      - Running pileup mean and inverse variance per zone, fold, restart
      - 2 x 4 x 64 bits of sums, 4 x 114 bits of state and as much staging,
        previous and published copies of 4 x 32 bits
-   * - ``avp_median`` with ``avp_median_sort`` and ``avp_median_calc``
+   * - ``avp_median`` with ``avp_median_sort``, ``avp_median_calc`` and
+       ``avp_pu_sumset``
      - Median pileup mean and inverse variance per zone, sorted sample
        array, fallback, readback
      - 48 x 18 bits of sorted samples, 2 x 4 x 66 bits of sums, 4 x 16
@@ -1370,6 +1371,11 @@ added straight into ``T``, which is kept in two 18-bit halves. The carry out
 of the lower half enters the upper half with the next add, and the carry of
 the last add is added when the fold slot reads ``T``.
 
+The two sum sets are an instance of ``avp_pu_sumset``, the module that also
+holds the median unit's sums. It takes a clear per set and two gated clocks
+per set, one for the count and ``S`` and one for ``T``. The estimator adds
+all three sums in the same stage, so one gate per set drives both clocks.
+
 The fold datapath ``avp_pu_fold`` takes one zone per cycle and has 14
 stages, with every product split into partial products of at most 12 x 12
 bits and every sum kept to one adder per stage. ``T`` enters the products in
@@ -1499,7 +1505,10 @@ The square of each alpha is formed as in the running estimator, from three
 8 x 8 partial products of its magnitude, steered to its zone and added into
 ``T`` three cycles after the increments. ``T`` is kept in two 18-bit halves,
 and the carry of the lower half enters the upper half with the next add.
-The carry of the last add is taken in by the calculator.
+The carry of the last add is taken in by the calculator. The sums are an
+instance of ``avp_pu_sumset``, as in the running estimator, but the count
+and ``S`` are clocked by one gate per set and ``T`` by another, because they
+add in different stages.
 
 The samples are also inserted into a 48-entry array kept in ascending order
 of the key ``{zone, alpha ^ 0x8000}``, so that each zone occupies a run of
