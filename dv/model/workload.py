@@ -16,6 +16,7 @@ OCCUPANCY = {
     "power": (30, 15),
     "overflow": (112, 60),
     "pileup": (88, 16),
+    "dense": (96, 12),
 }
 
 # GEOMETRY AND PILEUP, hardware units
@@ -105,9 +106,9 @@ class RegionGenerator:
         rng.shuffle(words)
         return words
 
-    def region(self, occupancy="typical", center_phi=None, number=None):
+    def region(self, occupancy="typical", center_phi=None, number=None, center_eta=None):
         charged, neutral = OCCUPANCY[occupancy]
-        words = self.candidates(charged, neutral, center_phi=center_phi)
+        words = self.candidates(charged, neutral, center_eta=center_eta, center_phi=center_phi)
         if number is None:
             number = self.number
         self.number = (number + 1) % 256
