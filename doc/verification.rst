@@ -275,8 +275,12 @@ Test plan
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path in the default and median modes (``Accuracy``,
-       ``MedianAccuracy``); engine enable duty at 30 charged and 15 neutral
-       per region
+       ``MedianAccuracy``); accuracy in the median mode with at least 90% of
+       the zones on their own median over at least 1,000 neutrals sent, from
+       90 regions of 96 charged and 12 neutral at eta 240 to 560 with zone
+       boundaries 330, 400 and 470 and MEDMIN 3, where the zones that fell
+       back must also equal counter 31 (``MedianOwnAccuracy``); engine enable
+       duty at 30 charged and 15 neutral per region
    * - Random regression
      - At least 1,275 regions on five fixed seeds, see below
 

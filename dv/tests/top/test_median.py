@@ -730,3 +730,71 @@ class MedianAccuracy(MedianTest):
             board.error(f"median-mode accuracy not measured: {text}")
         elif shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
             board.error(f"median-mode accuracy below 99%: {text}")
+
+
+# ACCURACY ON THE ZONES' OWN MEDIANS
+# Every region lies at eta 240 to 560 and the zone boundaries split it in four. The outer zones are the
+# wider ones, because fewer of their PU charged have a PV charged in the cone.
+DENSE_ETA = 400
+DENSE_BOUNDS = (330, 400, 470)
+DENSE_REGIONS = 90
+DENSE_MEDMIN = 3
+OWN_SHARE = 0.9
+LEAST_SENT = 1000
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class MedianOwnAccuracy(MedianTest):
+    seed = 418
+
+    def own_zones(self, results):
+        """Zones on their own median, by the floating-point path's sample count and by the model."""
+        floating = modelled = 0
+        for result in results:
+            medmin = min(max(result.record.medmin, 1), F.SLOTS)
+            for zone in range(F.ZONES):
+                floating += floatpath.zone_alphas(result, zone).size >= medmin
+            modelled += result.median.fallback.count(False)
+        return floating, modelled
+
+    async def body(self):
+        board = self.scoreboard
+        for index, bound in enumerate(DENSE_BOUNDS):
+            self.bench.apb.write_nowait(C.ZONE_B0 + 4 * index, bound)
+        await self.load_median_mode(medmin=DENSE_MEDMIN)
+        done = len(board.results)
+        for _ in range(DENSE_REGIONS):
+            await self.send_region(self.generator.region("dense", center_eta=DENSE_ETA)["words"])
+        await self.drain()
+        results = board.results[done:]
+        self.note_regions(results)
+        await self.check_median("after the dense regions")
+
+        # zones and counter 31
+        good = [result for result in results if result.median is not None and not result.bad]
+        zones = F.ZONES * len(good)
+        floating, modelled = self.own_zones(good)
+        counted = await self.registers.read_checked(C.CNT0 + 4 * CNT_FALLBACK, "counter 31")
+        if len(good) != DENSE_REGIONS:
+            board.error(f"{len(good)} good median regions of {DENSE_REGIONS} sent")
+        if floating != modelled or counted != zones - modelled:
+            board.error(f"zones on their own median: {floating} by the floating-point path, {modelled} by the "
+                        f"model, and counter 31 reads {counted} of {zones} zones fallen back")
+
+        # accuracy
+        shares = board.output_accuracy()
+        text = (f"weight share {shares['weight_share']:.4f}, alpha share {shares['alpha_share']:.4f} "
+                f"over {shares['neutrals']} output neutrals ({shares['in_cone']} with neighbors), "
+                f"{shares['not_sent']} neutrals not sent, worst weight {shares['worst_weight'] * 256:.2f}/256, "
+                f"worst alpha {shares['worst_alpha']:.4f}, {modelled} of {zones} zones on their own median "
+                f"({floating} by the floating-point path), counter 31 {counted}")
+        self.logger.info(f"median mode, own medians: {text}")
+        print(f"MEDIAN OWN ACCURACY {text}")
+        modelled_shares = floatpath.accuracy(results, median_zones=True)
+        self.logger.info(f"model weights, zones on their own median: weight share "
+                         f"{modelled_shares['weight_share']:.4f}, alpha share {modelled_shares['alpha_share']:.4f} "
+                         f"over {modelled_shares['neutrals']} neutrals")
+        if shares["neutrals"] < LEAST_SENT or not shares["in_cone"] or modelled < OWN_SHARE * zones:
+            board.error(f"median accuracy on own medians not measured: {text}")
+        elif shares["weight_share"] < 0.99 or shares["alpha_share"] < 0.99:
+            board.error(f"median-mode accuracy on own medians below 99%: {text}")
