@@ -30,6 +30,8 @@ module avp_axis_buf (
   input wire out_ready;
 
   // STATE
+  // Kept, so that a field carried twice stays in two registers
+  (* keep *)
   reg  [WIDTH-1:0] head_q;  // data presented downstream
   reg  [  WIDTH:0] skid_q;  // {last, data} of a second word while the head is held
   reg              skid_v;

@@ -35,6 +35,7 @@ module avp_link_rx_front (
 
   `include "avp_params.vh"
   `include "avp_word.vh"
+  `include "avp_frame.vh"
   `include "avp_rec.vh"
   `include "avp_regs.vh"
 
@@ -42,14 +43,21 @@ module avp_link_rx_front (
   parameter integer WORD_W = AVP_WORD_W;
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer IDX_W = AVP_IDX_W;
+  parameter integer NCH = AVP_NCH;
+  parameter integer NNE = AVP_NNE;
   parameter integer TAG_W = AVP_TAG_W;
+  parameter integer REGNUM_W = AVP_REGNUM_W;
+  parameter integer INTERVAL = AVP_INTERVAL;
   parameter integer BINS = AVP_BINS;
   parameter integer BIN_W = AVP_BIN_W;
   parameter integer WD_W = AVP_LIMIT_W;  // WATCHDOG register field
+  parameter integer BEHIND_MAX = AVP_BEHIND_MAX;
+  parameter integer LOSS_MAX = AVP_LOSS_MAX;
   parameter integer STAT_W = AVP_RST_W;
 
   localparam integer BIN_IDX_W = $clog2(BINS);
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
+  localparam integer BUF_W = WORD_W + REGNUM_W;  // word and a copy of its header number
 
   input wire clk;
   input wire rst_n;
@@ -92,26 +100,34 @@ module avp_link_rx_front (
 
   // INPUT BUFFERS
   // Every lane word is registered here before the receiver decodes it, and
-  // tready comes from a register of the buffer.
-  wire [LANES*WORD_W-1:0] rx_tdata;
-  wire [       LANES-1:0] rx_tvalid;
-  wire [       LANES-1:0] rx_tlast;
-  wire [       LANES-1:0] rx_tready;
+  // tready comes from a register of the buffer. The header number field is
+  // buffered twice. Its copy feeds only the CRC compare, which votes at T0,
+  // and the word feeds the many header judgements, so that the vote does not
+  // wait on their loads.
+  wire [  LANES*WORD_W-1:0] rx_tdata;
+  wire [LANES*REGNUM_W-1:0] rx_tnum;
+  wire [         LANES-1:0] rx_tvalid;
+  wire [         LANES-1:0] rx_tlast;
+  wire [         LANES-1:0] rx_tready;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_in_buf
+      wire [WORD_W-1:0] word;
+
+      assign word = s_tdata[lane*WORD_W+:WORD_W];
+
       avp_axis_buf #(
-        .WIDTH(WORD_W)
+        .WIDTH(BUF_W)
       ) u_in_buf (
         .clk      (clk),
         .rst_n    (rst_n),
         .test_en  (rx_test_en),
-        .in_data  (s_tdata[lane*WORD_W+:WORD_W]),
+        .in_data  ({word[AVP_HDR_REGNUM_LSB+:REGNUM_W], word}),
         .in_last  (s_tlast[lane]),
         .in_valid (s_tvalid[lane]),
         .in_ready (s_tready[lane]),
-        .out_data (rx_tdata[lane*WORD_W+:WORD_W]),
+        .out_data ({rx_tnum[lane*REGNUM_W+:REGNUM_W], rx_tdata[lane*WORD_W+:WORD_W]}),
         .out_last (rx_tlast[lane]),
         .out_valid(rx_tvalid[lane]),
         .out_ready(rx_tready[lane])
@@ -121,20 +137,27 @@ module avp_link_rx_front (
 
   // RECEIVER
   avp_link_rx #(
-    .LANES (LANES),
-    .WORD_W(WORD_W),
-    .DATA_W(DATA_W),
-    .IDX_W (IDX_W),
-    .TAG_W (TAG_W),
-    .BINS  (BINS),
-    .BIN_W (BIN_W),
-    .WD_W  (WD_W),
-    .STAT_W(STAT_W)
+    .LANES     (LANES),
+    .WORD_W    (WORD_W),
+    .DATA_W    (DATA_W),
+    .NCH       (NCH),
+    .NNE       (NNE),
+    .IDX_W     (IDX_W),
+    .TAG_W     (TAG_W),
+    .REGNUM_W  (REGNUM_W),
+    .INTERVAL  (INTERVAL),
+    .BINS      (BINS),
+    .BIN_W     (BIN_W),
+    .WD_W      (WD_W),
+    .BEHIND_MAX(BEHIND_MAX),
+    .LOSS_MAX  (LOSS_MAX),
+    .STAT_W    (STAT_W)
   ) u_link_rx (
     .clk           (clk),
     .rst_n         (rst_n),
     .rx_test_en    (rx_test_en),
     .rx_tdata      (rx_tdata),
+    .rx_tnum       (rx_tnum),
     .rx_tvalid     (rx_tvalid),
     .rx_tready     (rx_tready),
     .rx_tlast      (rx_tlast),

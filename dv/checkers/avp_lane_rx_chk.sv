@@ -13,6 +13,7 @@ module avp_lane_rx_chk #(
   input logic                ln_hdr_seen,
   input logic [REGNUM_W-1:0] ln_hdr_num,
   input logic [  WORD_W-1:0] ln_tdata,
+  input logic [REGNUM_W-1:0] ln_tnum,
   input logic                ln_tvalid,
   input logic                ln_tready,
   input logic                ln_enable,
@@ -56,6 +57,12 @@ module avp_lane_rx_chk #(
 
   assign distance = $signed(ln_tdata[REGNUM_W-1:0] - ln_ref_num - 1'b1);
   assign recorded = int'(record_step_q) - 1;
+
+  // NUMBER COPY
+  // The CRC compare reads the header number field from its copy
+  a_number_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_tvalid |-> ln_tnum == ln_tdata[REGNUM_W-1:0])
+  else $error("header number copy %0d differs from the word (%0d)", ln_tnum, ln_tdata[REGNUM_W-1:0]);
 
   // HOLDS
   // The checker keeps its own account of the holds of the header at the head
