@@ -85,8 +85,10 @@ module avp_config_regs (
   localparam integer MEDMIN_W = AVP_REC_MEDMIN_W;
   localparam integer COUNT_W = AVP_PE_N_W;
   localparam integer LIMIT_W = AVP_LIMIT_W;
-  localparam integer WORD_A = ADDR_W - 2;
-  localparam integer GROUP_A = ADDR_W - 4;
+  localparam integer WORD_LSB = AVP_APB_BYTE_W;  // word address above the byte bits
+  localparam integer GROUP_LSB = WORD_LSB + AVP_ZONE_W;  // groups of one word per zone
+  localparam integer WORD_A = ADDR_W - WORD_LSB;
+  localparam integer GROUP_A = ADDR_W - GROUP_LSB;
   localparam [CONE2_W-1:0] CONE2_MAX = AVP_CONE2_MAX[CONE2_W-1:0];
   localparam [MEDMIN_W-1:0] MEDMIN_MAX = AVP_MEDMIN_MAX[MEDMIN_W-1:0];
   localparam [CNT_IDX_W:0] CNT_END = CNT_NUM[CNT_IDX_W:0];  // one bit wider, so a full power of two still fits
@@ -233,7 +235,7 @@ module avp_config_regs (
     if (!rst_n) begin
       cfg_word_q <= {WORD_A{1'b0}};
     end else if (apb_psel) begin
-      cfg_word_q <= apb_paddr[ADDR_W-1:2];
+      cfg_word_q <= apb_paddr[ADDR_W-1:WORD_LSB];
     end
   end
 
@@ -244,10 +246,10 @@ module avp_config_regs (
   end
 
   // ADDRESS DECODE
-  assign cfg_group = cfg_word_q[WORD_A-1:2];
+  assign cfg_group = cfg_word_q[WORD_A-1:AVP_ZONE_W];
   assign cfg_zone = cfg_word_q[AVP_ZONE_W-1:0];
   assign cfg_is_table = cfg_word_q[WORD_A-1];
-  assign cfg_is_counter = (cfg_word_q[WORD_A-1:CNT_IDX_W] == AVP_REG_CNT0[ADDR_W-1:CNT_IDX_W+2])
+  assign cfg_is_counter = (cfg_word_q[WORD_A-1:CNT_IDX_W] == AVP_REG_CNT0[ADDR_W-1:CNT_IDX_W+WORD_LSB])
                           && ({1'b0, cfg_word_q[CNT_IDX_W-1:0]} < CNT_END);
   assign cfg_cnt_idx = cfg_word_q[CNT_IDX_W-1:0];
   assign cfg_tbl_addr = cfg_word_q[CDF_ADDR_W-1:0];
@@ -285,41 +287,41 @@ module avp_config_regs (
     cfg_reg_shadow = 1'b0;
     cfg_reg_mapped = 1'b1;
     case (cfg_word_q)
-      AVP_REG_ID[ADDR_W-1:2]:        cfg_reg_ro = 1'b1;
-      AVP_REG_VERSION[ADDR_W-1:2]:   cfg_reg_ro = 1'b1;
-      AVP_REG_CTRL[ADDR_W-1:2]:      cfg_reg_shadow = 1'b1;
-      AVP_REG_COMMIT[ADDR_W-1:2]: begin
+      AVP_REG_ID[ADDR_W-1:WORD_LSB]:        cfg_reg_ro = 1'b1;
+      AVP_REG_VERSION[ADDR_W-1:WORD_LSB]:   cfg_reg_ro = 1'b1;
+      AVP_REG_CTRL[ADDR_W-1:WORD_LSB]:      cfg_reg_shadow = 1'b1;
+      AVP_REG_COMMIT[ADDR_W-1:WORD_LSB]: begin
       end
-      AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_reg_shadow = 1'b1;
-      AVP_REG_CONE2[ADDR_W-1:2]:     cfg_reg_shadow = 1'b1;
-      AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_reg_shadow = 1'b1;
-      AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_shadow = 1'b1;
-      AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_reg_shadow = 1'b1;
-      AVP_REG_MEDMIN[ADDR_W-1:2]:    cfg_reg_shadow = 1'b1;
-      AVP_REG_STATUS[ADDR_W-1:2]: begin
+      AVP_REG_LANE_MASK[ADDR_W-1:WORD_LSB]: cfg_reg_shadow = 1'b1;
+      AVP_REG_WATCHDOG[ADDR_W-1:WORD_LSB]:  cfg_reg_shadow = 1'b1;
+      AVP_REG_CONE2[ADDR_W-1:WORD_LSB]:     cfg_reg_shadow = 1'b1;
+      AVP_REG_FLOOR2[ADDR_W-1:WORD_LSB]:    cfg_reg_shadow = 1'b1;
+      AVP_REG_EST_SHIFT[ADDR_W-1:WORD_LSB]: cfg_reg_shadow = 1'b1;
+      AVP_REG_BP_LIMIT[ADDR_W-1:WORD_LSB]:  cfg_reg_shadow = 1'b1;
+      AVP_REG_MEDMIN[ADDR_W-1:WORD_LSB]:    cfg_reg_shadow = 1'b1;
+      AVP_REG_STATUS[ADDR_W-1:WORD_LSB]: begin
       end
-      AVP_REG_LAST_OCC[ADDR_W-1:2]:  cfg_reg_ro = 1'b1;
-      AVP_REG_MED_STAT[ADDR_W-1:2]:  cfg_reg_ro = 1'b1;
-      AVP_REG_MED_COUNT[ADDR_W-1:2]: cfg_reg_ro = 1'b1;
-      default:                       cfg_reg_mapped = 1'b0;
+      AVP_REG_LAST_OCC[ADDR_W-1:WORD_LSB]:  cfg_reg_ro = 1'b1;
+      AVP_REG_MED_STAT[ADDR_W-1:WORD_LSB]:  cfg_reg_ro = 1'b1;
+      AVP_REG_MED_COUNT[ADDR_W-1:WORD_LSB]: cfg_reg_ro = 1'b1;
+      default:                              cfg_reg_mapped = 1'b0;
     endcase
 
     // PER-ZONE GROUPS
     case (cfg_group)
-      AVP_REG_ZONE_B0[ADDR_W-1:4]: begin
+      AVP_REG_ZONE_B0[ADDR_W-1:GROUP_LSB]: begin
         if (cfg_zone < ZB_END) begin
           cfg_reg_shadow = 1'b1;
           cfg_reg_mapped = 1'b1;
         end
       end
-      AVP_REG_Z0_WIN0[ADDR_W-1:4], AVP_REG_PU_MEAN0[ADDR_W-1:4], AVP_REG_PU_IVAR0[ADDR_W-1:4],
-        AVP_REG_THRESH0[ADDR_W-1:4]: begin
+      AVP_REG_Z0_WIN0[ADDR_W-1:GROUP_LSB], AVP_REG_PU_MEAN0[ADDR_W-1:GROUP_LSB], AVP_REG_PU_IVAR0[ADDR_W-1:GROUP_LSB],
+        AVP_REG_THRESH0[ADDR_W-1:GROUP_LSB]: begin
         cfg_reg_shadow = 1'b1;
         cfg_reg_mapped = 1'b1;
       end
-      AVP_REG_PU_RMEAN0[ADDR_W-1:4], AVP_REG_PU_RIVAR0[ADDR_W-1:4], AVP_REG_MED_MEAN0[ADDR_W-1:4],
-        AVP_REG_MED_IVAR0[ADDR_W-1:4]: begin
+      AVP_REG_PU_RMEAN0[ADDR_W-1:GROUP_LSB], AVP_REG_PU_RIVAR0[ADDR_W-1:GROUP_LSB], AVP_REG_MED_MEAN0[ADDR_W-1:GROUP_LSB],
+        AVP_REG_MED_IVAR0[ADDR_W-1:GROUP_LSB]: begin
         cfg_reg_ro     = 1'b1;
         cfg_reg_mapped = 1'b1;
       end
@@ -336,45 +338,45 @@ module avp_config_regs (
   always @(*) begin
     cfg_reg_rdata = {DATA_W{1'b0}};
     case (cfg_word_q)
-      AVP_REG_ID[ADDR_W-1:2]:        cfg_reg_rdata = AVP_RST_ID;
-      AVP_REG_VERSION[ADDR_W-1:2]:   cfg_reg_rdata = AVP_RST_VERSION;
-      AVP_REG_CTRL[ADDR_W-1:2]: begin
+      AVP_REG_ID[ADDR_W-1:WORD_LSB]:        cfg_reg_rdata = AVP_RST_ID;
+      AVP_REG_VERSION[ADDR_W-1:WORD_LSB]:   cfg_reg_rdata = AVP_RST_VERSION;
+      AVP_REG_CTRL[ADDR_W-1:WORD_LSB]: begin
         cfg_reg_rdata[AVP_CTRL_BYPASS]           = cfg_sh_bypass;
         cfg_reg_rdata[AVP_CTRL_AMODE]            = cfg_sh_amode;
         cfg_reg_rdata[AVP_CTRL_PUMODE+:PUMODE_W] = cfg_sh_pumode;
         cfg_reg_rdata[AVP_CTRL_K_LSB+:K_W]       = cfg_sh_k;
       end
-      AVP_REG_COMMIT[ADDR_W-1:2]:    cfg_reg_rdata[0] = cfg_pending;
-      AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
-      AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
-      AVP_REG_CONE2[ADDR_W-1:2]:     cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
-      AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
-      AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
-      AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
-      AVP_REG_MEDMIN[ADDR_W-1:2]:    cfg_reg_rdata[MEDMIN_W-1:0] = cfg_sh_medmin;
-      AVP_REG_STATUS[ADDR_W-1:2]:    cfg_reg_rdata = cfg_status;
-      AVP_REG_LAST_OCC[ADDR_W-1:2]:  cfg_reg_rdata = mon_last_occ;
-      AVP_REG_MED_STAT[ADDR_W-1:2]:  cfg_reg_rdata[ZONES-1:0] = md_rd_fall;
-      AVP_REG_MED_COUNT[ADDR_W-1:2]: cfg_reg_rdata = cfg_med_count;
+      AVP_REG_COMMIT[ADDR_W-1:WORD_LSB]:    cfg_reg_rdata[0] = cfg_pending;
+      AVP_REG_LANE_MASK[ADDR_W-1:WORD_LSB]: cfg_reg_rdata[LANES-1:0] = cfg_sh_lane_mask;
+      AVP_REG_WATCHDOG[ADDR_W-1:WORD_LSB]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_watchdog;
+      AVP_REG_CONE2[ADDR_W-1:WORD_LSB]:     cfg_reg_rdata[CONE2_W-1:0] = cfg_sh_cone2;
+      AVP_REG_FLOOR2[ADDR_W-1:WORD_LSB]:    cfg_reg_rdata[FLOOR2_W-1:0] = cfg_sh_floor2;
+      AVP_REG_EST_SHIFT[ADDR_W-1:WORD_LSB]: cfg_reg_rdata[ESHIFT_W-1:0] = cfg_sh_eshift;
+      AVP_REG_BP_LIMIT[ADDR_W-1:WORD_LSB]:  cfg_reg_rdata[LIMIT_W-1:0] = cfg_sh_bp_limit;
+      AVP_REG_MEDMIN[ADDR_W-1:WORD_LSB]:    cfg_reg_rdata[MEDMIN_W-1:0] = cfg_sh_medmin;
+      AVP_REG_STATUS[ADDR_W-1:WORD_LSB]:    cfg_reg_rdata = cfg_status;
+      AVP_REG_LAST_OCC[ADDR_W-1:WORD_LSB]:  cfg_reg_rdata = mon_last_occ;
+      AVP_REG_MED_STAT[ADDR_W-1:WORD_LSB]:  cfg_reg_rdata[ZONES-1:0] = md_rd_fall;
+      AVP_REG_MED_COUNT[ADDR_W-1:WORD_LSB]: cfg_reg_rdata = cfg_med_count;
       default: begin
       end
     endcase
 
     // PER-ZONE GROUPS
     case (cfg_group)
-      AVP_REG_ZONE_B0[ADDR_W-1:4]: begin
+      AVP_REG_ZONE_B0[ADDR_W-1:GROUP_LSB]: begin
         if (cfg_zone < ZB_END) begin
           cfg_reg_rdata[ZB_W-1:0] = cfg_zb_padded[cfg_zone*ZB_W+:ZB_W];
         end
       end
-      AVP_REG_Z0_WIN0[ADDR_W-1:4]:   cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W];
-      AVP_REG_PU_MEAN0[ADDR_W-1:4]:  cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone*PU_W+:PU_W];
-      AVP_REG_PU_IVAR0[ADDR_W-1:4]:  cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone*PU_W+:PU_W];
-      AVP_REG_THRESH0[ADDR_W-1:4]:   cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone*PU_W+:PU_W];
-      AVP_REG_PU_RMEAN0[ADDR_W-1:4]: cfg_reg_rdata[PU_W-1:0] = pe_rd_mean[cfg_zone*PU_W+:PU_W];
-      AVP_REG_PU_RIVAR0[ADDR_W-1:4]: cfg_reg_rdata[PU_W-1:0] = pe_rd_ivar[cfg_zone*PU_W+:PU_W];
-      AVP_REG_MED_MEAN0[ADDR_W-1:4]: cfg_reg_rdata[PU_W-1:0] = md_rd_mean[cfg_zone*PU_W+:PU_W];
-      AVP_REG_MED_IVAR0[ADDR_W-1:4]: cfg_reg_rdata[PU_W-1:0] = md_rd_ivar[cfg_zone*PU_W+:PU_W];
+      AVP_REG_Z0_WIN0[ADDR_W-1:GROUP_LSB]:   cfg_reg_rdata[ZWIN_W-1:0] = cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W];
+      AVP_REG_PU_MEAN0[ADDR_W-1:GROUP_LSB]:  cfg_reg_rdata[PU_W-1:0] = cfg_sh_mean[cfg_zone*PU_W+:PU_W];
+      AVP_REG_PU_IVAR0[ADDR_W-1:GROUP_LSB]:  cfg_reg_rdata[PU_W-1:0] = cfg_sh_ivar[cfg_zone*PU_W+:PU_W];
+      AVP_REG_THRESH0[ADDR_W-1:GROUP_LSB]:   cfg_reg_rdata[PU_W-1:0] = cfg_sh_thr[cfg_zone*PU_W+:PU_W];
+      AVP_REG_PU_RMEAN0[ADDR_W-1:GROUP_LSB]: cfg_reg_rdata[PU_W-1:0] = pe_rd_mean[cfg_zone*PU_W+:PU_W];
+      AVP_REG_PU_RIVAR0[ADDR_W-1:GROUP_LSB]: cfg_reg_rdata[PU_W-1:0] = pe_rd_ivar[cfg_zone*PU_W+:PU_W];
+      AVP_REG_MED_MEAN0[ADDR_W-1:GROUP_LSB]: cfg_reg_rdata[PU_W-1:0] = md_rd_mean[cfg_zone*PU_W+:PU_W];
+      AVP_REG_MED_IVAR0[ADDR_W-1:GROUP_LSB]: cfg_reg_rdata[PU_W-1:0] = md_rd_ivar[cfg_zone*PU_W+:PU_W];
       default: begin
       end
     endcase
@@ -386,7 +388,7 @@ module avp_config_regs (
 
   // The region-open bit comes from the receiver late in the cycle, so it is
   // put into the response register with a select of its own.
-  assign cfg_status_read = cfg_apb_start && !cfg_pwrite_q && (cfg_word_q == AVP_REG_STATUS[ADDR_W-1:2]);
+  assign cfg_status_read = cfg_apb_start && !cfg_pwrite_q && (cfg_word_q == AVP_REG_STATUS[ADDR_W-1:WORD_LSB]);
 
   assign cfg_reg_error = !cfg_reg_mapped || (cfg_pwrite_q && (cfg_reg_ro || (cfg_reg_shadow && cfg_pending)));
 
@@ -402,7 +404,7 @@ module avp_config_regs (
   assign cfg_reg_write = cfg_effect && cfg_wr_ok_q;
   assign cfg_cnt_clr = cfg_effect && cfg_clr_q;
   assign cfg_cdf_we = cfg_effect && cfg_tbl_we_q;
-  assign cfg_commit_write = cfg_reg_write && (cfg_word_q == AVP_REG_COMMIT[ADDR_W-1:2]) && cfg_pwdata_q[0];
+  assign cfg_commit_write = cfg_reg_write && (cfg_word_q == AVP_REG_COMMIT[ADDR_W-1:WORD_LSB]) && cfg_pwdata_q[0];
   assign cfg_tbl_read = cfg_tbl_take && !cfg_pwrite_q;
 
   // RESPONSE
@@ -551,31 +553,31 @@ module avp_config_regs (
       cfg_sh_medmin    <= AVP_RST_MEDMIN[MEDMIN_W-1:0];
     end else if (cfg_reg_write && cfg_reg_shadow) begin
       case (cfg_word_q)
-        AVP_REG_CTRL[ADDR_W-1:2]: begin
+        AVP_REG_CTRL[ADDR_W-1:WORD_LSB]: begin
           cfg_sh_bypass <= cfg_pwdata_q[AVP_CTRL_BYPASS];
           cfg_sh_amode  <= cfg_pwdata_q[AVP_CTRL_AMODE];
           cfg_sh_pumode <= cfg_pwdata_q[AVP_CTRL_PUMODE+:PUMODE_W];
           cfg_sh_k      <= cfg_pwdata_q[AVP_CTRL_K_LSB+:K_W];
         end
-        AVP_REG_LANE_MASK[ADDR_W-1:2]: cfg_sh_lane_mask <= cfg_pwdata_q[LANES-1:0];
-        AVP_REG_WATCHDOG[ADDR_W-1:2]:  cfg_sh_watchdog <= cfg_pwdata_q[LIMIT_W-1:0];
-        AVP_REG_CONE2[ADDR_W-1:2]: begin
+        AVP_REG_LANE_MASK[ADDR_W-1:WORD_LSB]: cfg_sh_lane_mask <= cfg_pwdata_q[LANES-1:0];
+        AVP_REG_WATCHDOG[ADDR_W-1:WORD_LSB]:  cfg_sh_watchdog <= cfg_pwdata_q[LIMIT_W-1:0];
+        AVP_REG_CONE2[ADDR_W-1:WORD_LSB]: begin
           cfg_sh_cone2 <= (cfg_pwdata_q[CONE2_W-1:0] > CONE2_MAX) ? CONE2_MAX : cfg_pwdata_q[CONE2_W-1:0];
         end
-        AVP_REG_FLOOR2[ADDR_W-1:2]:    cfg_sh_floor2 <= cfg_pwdata_q[FLOOR2_W-1:0];
-        AVP_REG_EST_SHIFT[ADDR_W-1:2]: cfg_sh_eshift <= cfg_pwdata_q[ESHIFT_W-1:0];
-        AVP_REG_BP_LIMIT[ADDR_W-1:2]:  cfg_sh_bp_limit <= cfg_pwdata_q[LIMIT_W-1:0];
-        AVP_REG_MEDMIN[ADDR_W-1:2]:    cfg_sh_medmin <= cfg_medmin_value;
+        AVP_REG_FLOOR2[ADDR_W-1:WORD_LSB]:    cfg_sh_floor2 <= cfg_pwdata_q[FLOOR2_W-1:0];
+        AVP_REG_EST_SHIFT[ADDR_W-1:WORD_LSB]: cfg_sh_eshift <= cfg_pwdata_q[ESHIFT_W-1:0];
+        AVP_REG_BP_LIMIT[ADDR_W-1:WORD_LSB]:  cfg_sh_bp_limit <= cfg_pwdata_q[LIMIT_W-1:0];
+        AVP_REG_MEDMIN[ADDR_W-1:WORD_LSB]:    cfg_sh_medmin <= cfg_medmin_value;
         default: begin
         end
       endcase
 
       case (cfg_group)
-        AVP_REG_ZONE_B0[ADDR_W-1:4]:  cfg_sh_zb[cfg_zone*ZB_W+:ZB_W] <= cfg_pwdata_q[ZB_W-1:0];
-        AVP_REG_Z0_WIN0[ADDR_W-1:4]:  cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W] <= cfg_pwdata_q[ZWIN_W-1:0];
-        AVP_REG_PU_MEAN0[ADDR_W-1:4]: cfg_sh_mean[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
-        AVP_REG_PU_IVAR0[ADDR_W-1:4]: cfg_sh_ivar[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
-        AVP_REG_THRESH0[ADDR_W-1:4]:  cfg_sh_thr[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
+        AVP_REG_ZONE_B0[ADDR_W-1:GROUP_LSB]:  cfg_sh_zb[cfg_zone*ZB_W+:ZB_W] <= cfg_pwdata_q[ZB_W-1:0];
+        AVP_REG_Z0_WIN0[ADDR_W-1:GROUP_LSB]:  cfg_sh_zwin[cfg_zone*ZWIN_W+:ZWIN_W] <= cfg_pwdata_q[ZWIN_W-1:0];
+        AVP_REG_PU_MEAN0[ADDR_W-1:GROUP_LSB]: cfg_sh_mean[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
+        AVP_REG_PU_IVAR0[ADDR_W-1:GROUP_LSB]: cfg_sh_ivar[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
+        AVP_REG_THRESH0[ADDR_W-1:GROUP_LSB]:  cfg_sh_thr[cfg_zone*PU_W+:PU_W] <= cfg_pwdata_q[PU_W-1:0];
         default: begin
         end
       endcase
@@ -587,7 +589,7 @@ module avp_config_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_lost <= {OUT_LANES{1'b0}};
-    end else if (cfg_reg_write && cfg_word_q == AVP_REG_STATUS[ADDR_W-1:2]) begin
+    end else if (cfg_reg_write && cfg_word_q == AVP_REG_STATUS[ADDR_W-1:WORD_LSB]) begin
       cfg_lost <= (cfg_lost & ~cfg_pwdata_q[AVP_STAT_LOST0+:OUT_LANES]) | pk_ev_lost;
     end else begin
       cfg_lost <= cfg_lost | pk_ev_lost;
