@@ -10,9 +10,9 @@ module avp_link_rx_fv #(
 ) (
   input logic                    clk,
   input logic                    rst_n,
-  input logic [LANES*WORD_W-1:0] rx_tdata,
-  input logic [LANES-1:0]        rx_tvalid,
-  input logic [LANES-1:0]        rx_tlast,
+  input logic [LANES*WORD_W-1:0] s_tdata,
+  input logic [LANES-1:0]        s_tvalid,
+  input logic [LANES-1:0]        s_tlast,
   input logic [LANES-1:0]        cfg_lane_mask,
   input logic [WD_W-1:0]         cfg_wd_limit,
   input logic                    pick_region,
@@ -33,7 +33,7 @@ module avp_link_rx_fv #(
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam integer HOLD_END = AVP_D_RX + INTERVAL - 1;  // last cycle of the compute side's hold
 
-  logic [LANES-1:0]           rx_tready;
+  logic [LANES-1:0]           s_tready;
   logic                       rx_open;
   logic [TAG_W-1:0]           rx_open_tag;
   logic                       rx_region_open;
@@ -57,7 +57,7 @@ module avp_link_rx_fv #(
   logic [LANE_CNT_W-1:0]      rx_ev_ch_drop;
   logic [LANE_CNT_W-1:0]      rx_ev_ne_drop;
 
-  avp_link_rx #(
+  avp_link_rx_front #(
     .LANES   (LANES),
     .NCH     (NCH),
     .NNE     (NNE),
@@ -68,10 +68,10 @@ module avp_link_rx_fv #(
     .clk           (clk),
     .rst_n         (rst_n),
     .rx_test_en    (1'b0),
-    .rx_tdata      (rx_tdata),
-    .rx_tvalid     (rx_tvalid),
-    .rx_tlast      (rx_tlast),
-    .rx_tready     (rx_tready),
+    .s_tdata       (s_tdata),
+    .s_tvalid      (s_tvalid),
+    .s_tlast       (s_tlast),
+    .s_tready      (s_tready),
     .cfg_lane_mask (cfg_lane_mask),
     .cfg_wd_limit  (cfg_wd_limit),
     .rx_open       (rx_open),
@@ -98,10 +98,16 @@ module avp_link_rx_fv #(
     .rx_ev_ne_drop (rx_ev_ne_drop)
   );
 
+  // Words at the receiver, behind the input buffers
+  wire [LANES*WORD_W-1:0] rx_tdata = dut.rx_tdata;
+  wire [LANES-1:0]        rx_tvalid = dut.rx_tvalid;
+  wire [LANES-1:0]        rx_tready = dut.rx_tready;
+
   // ENVIRONMENT
   // Reset is held in the first cycle, then released for good.
   logic                    started;
-  logic [LANES-1:0]        stall_q;
+  logic [LANES-1:0]        stall_q;  // at the receiver
+  logic [LANES-1:0]        source_stall_q;
   logic [LANES*WORD_W-1:0] data_q;
   logic [LANES-1:0]        last_q;
   logic                    cfg_open_q;
@@ -110,13 +116,15 @@ module avp_link_rx_fv #(
 
   initial started = 1'b0;
   initial stall_q = '0;
+  initial source_stall_q = '0;
   initial cfg_open_q = 1'b1;
 
   always @(posedge clk) begin
     started    <= 1'b1;
-    stall_q    <= rst_n ? (rx_tvalid & ~rx_tready) : '0;
-    data_q     <= rx_tdata;
-    last_q     <= rx_tlast;
+    stall_q        <= rst_n ? (rx_tvalid & ~rx_tready) : '0;
+    source_stall_q <= rst_n ? (s_tvalid & ~s_tready) : '0;
+    data_q         <= s_tdata;
+    last_q         <= s_tlast;
     cfg_open_q <= !rx_region_open || rx_t0;
     mask_q     <= cfg_lane_mask;
     wd_limit_q <= cfg_wd_limit;
@@ -127,10 +135,10 @@ module avp_link_rx_fv #(
   always @(*) begin
     assume (rst_n == started);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (stall_q[lane]) begin
-        assume (rx_tvalid[lane]);
-        assume (rx_tdata[lane*WORD_W+:WORD_W] == data_q[lane*WORD_W+:WORD_W]);
-        assume (rx_tlast[lane] == last_q[lane]);
+      if (source_stall_q[lane]) begin
+        assume (s_tvalid[lane]);
+        assume (s_tdata[lane*WORD_W+:WORD_W] == data_q[lane*WORD_W+:WORD_W]);
+        assume (s_tlast[lane] == last_q[lane]);
       end
     end
     if (!cfg_open_q) begin
@@ -143,7 +151,7 @@ module avp_link_rx_fv #(
   logic [LANES-1:0] candidate;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cand
-    assign candidate[lane] = dut.g_lane[lane].u_lane.candidate;
+    assign candidate[lane] = dut.u_link_rx.g_lane[lane].u_lane.candidate;
   end
 
   // T0 SPACING
@@ -333,6 +341,11 @@ module avp_link_rx_fv #(
   logic [LANES-1:0] lane_recorded;
   logic [LANES*8-1:0] lane_step;
   logic [LANES*8-1:0] lane_confirm;
+  logic [LANES-1:0]   buf_valid;
+  logic [LANES-1:0]   buf_skid;
+  logic [LANES-1:0]   buf_ready;
+  logic [LANES-1:0]   buf_arm;
+  logic [LANES-1:0]   buf_last;
 
   initial settled = 1'b0;
 
@@ -341,45 +354,50 @@ module avp_link_rx_fv #(
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
-    assign lane_state[lane*3+:3] = dut.g_lane[lane].u_lane.state_q;
-    assign lane_running[lane]    = dut.g_lane[lane].u_lane.running_q;
-    assign lane_pass[lane]       = dut.g_lane[lane].u_lane.pass_q;
-    assign lane_idle[lane]       = dut.g_lane[lane].u_lane.idle_q;
-    assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
-    assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
-    assign lane_late[lane*7+:7]  = dut.g_lane[lane].u_lane.late_q;
-    assign lane_behind[lane*8+:8] = dut.g_lane[lane].u_lane.behind_q;
-    assign lane_clean[lane]      = dut.g_lane[lane].u_lane.clean_q;
-    assign lane_held_once[lane]  = dut.g_lane[lane].u_lane.held_once_q;
-    assign lane_held_confirmed[lane] = dut.g_lane[lane].u_lane.held_confirmed_q;
-    assign lane_recorded[lane]   = dut.g_lane[lane].u_lane.record_valid_q;
-    assign lane_step[lane*8+:8]  = dut.g_lane[lane].u_lane.record_step_q;
-    assign lane_confirm[lane*8+:8] = dut.g_lane[lane].u_lane.confirm_q;
+    assign lane_state[lane*3+:3] = dut.u_link_rx.g_lane[lane].u_lane.state_q;
+    assign lane_running[lane]    = dut.u_link_rx.g_lane[lane].u_lane.running_q;
+    assign lane_pass[lane]       = dut.u_link_rx.g_lane[lane].u_lane.pass_q;
+    assign lane_idle[lane]       = dut.u_link_rx.g_lane[lane].u_lane.idle_q;
+    assign lane_body[lane]       = dut.u_link_rx.g_lane[lane].u_lane.body_q;
+    assign lane_delivered[lane]  = dut.u_link_rx.g_lane[lane].u_lane.delivered_q;
+    assign lane_late[lane*7+:7]  = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    assign lane_behind[lane*8+:8] = dut.u_link_rx.g_lane[lane].u_lane.behind_q;
+    assign lane_clean[lane]      = dut.u_link_rx.g_lane[lane].u_lane.clean_q;
+    assign lane_held_once[lane]  = dut.u_link_rx.g_lane[lane].u_lane.held_once_q;
+    assign lane_held_confirmed[lane] = dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q;
+    assign lane_recorded[lane]   = dut.u_link_rx.g_lane[lane].u_lane.record_valid_q;
+    assign lane_step[lane*8+:8]  = dut.u_link_rx.g_lane[lane].u_lane.record_step_q;
+    assign lane_confirm[lane*8+:8] = dut.u_link_rx.g_lane[lane].u_lane.confirm_q;
+    assign buf_valid[lane]         = dut.g_in_buf[lane].u_in_buf.out_valid;
+    assign buf_skid[lane]          = dut.g_in_buf[lane].u_in_buf.skid_v;
+    assign buf_ready[lane]         = dut.g_in_buf[lane].u_in_buf.in_ready;
+    assign buf_arm[lane]           = dut.g_in_buf[lane].u_in_buf.skid_arm;
+    assign buf_last[lane]          = dut.g_in_buf[lane].u_in_buf.out_last;
   end
 
   always @(*) begin
     if (rst_n) begin
-      assert (dut.next_tag_q == (seen_open ? open_tag_q + 1'b1 : '0));
-      if (dut.region_open_q) assert (seen_open && dut.region_tag_q == open_tag_q);
+      assert (dut.u_link_rx.next_tag_q == (seen_open ? open_tag_q + 1'b1 : '0));
+      if (dut.u_link_rx.region_open_q) assert (seen_open && dut.u_link_rx.region_tag_q == open_tag_q);
       if (!seen_t0) begin
-        assert (dut.interval_ok_q);
+        assert (dut.u_link_rx.interval_ok_q);
       end else begin
-        assert (dut.interval_ok_q == (since_t0 >= INTERVAL));
-        if (since_t0 < INTERVAL) assert (dut.gap_q == since_t0);
+        assert (dut.u_link_rx.interval_ok_q == (since_t0 >= INTERVAL));
+        if (since_t0 < INTERVAL) assert (dut.u_link_rx.gap_q == since_t0);
       end
-      assert ({dut.end_s3, dut.end_s2, dut.end_s1} == t0_pipe[AVP_D_RX-2:0]);
+      assert ({dut.u_link_rx.end_s3, dut.u_link_rx.end_s2, dut.u_link_rx.end_s1} == t0_pipe[AVP_D_RX-2:0]);
       for (int stage = 0; stage < AVP_D_RX - 1; stage++) begin
-        if (t0_pipe[stage]) assert (dut.stat_tag_q == t0_tag_pipe[stage*TAG_W+:TAG_W]);
+        if (t0_pipe[stage]) assert (dut.u_link_rx.stat_tag_q == t0_tag_pipe[stage*TAG_W+:TAG_W]);
       end
-      assert (dut.cand_valid_s1 == cand_q1);
-      assert (dut.u_regnum.exp_q == dut.u_regnum.ref_q + 8'd1);
-      assert (dut.u_regnum.hold_q == dut.u_regnum.ref_q + 8'd2);
-      if (dut.end_s1) begin
-        assert ((dut.u_regnum.pick_q & ~dut.u_regnum.voted_q) == '0);
-        assert ((dut.u_regnum.pick_q != '0) == (dut.u_regnum.voted_q != '0));
+      assert (dut.u_link_rx.cand_valid_s1 == cand_q1);
+      assert (dut.u_link_rx.u_regnum.exp_q == dut.u_link_rx.u_regnum.ref_q + 8'd1);
+      assert (dut.u_link_rx.u_regnum.hold_q == dut.u_link_rx.u_regnum.ref_q + 8'd2);
+      if (dut.u_link_rx.end_s1) begin
+        assert ((dut.u_link_rx.u_regnum.pick_q & ~dut.u_link_rx.u_regnum.voted_q) == '0);
+        assert ((dut.u_link_rx.u_regnum.pick_q != '0) == (dut.u_link_rx.u_regnum.voted_q != '0));
       end
-      assert (dut.u_regnum.g_option[0].option_q == dut.u_regnum.option_pick);
-      assert (dut.u_regnum.g_option[1].option_q == dut.u_regnum.option_pick);
+      assert (dut.u_link_rx.u_regnum.g_option[0].option_q == dut.u_link_rx.u_regnum.option_pick);
+      assert (dut.u_link_rx.u_regnum.g_option[1].option_q == dut.u_link_rx.u_regnum.option_pick);
       for (int lane = 0; lane < LANES; lane++) begin
         assert (lane_state[lane*3+:3] <= 3'd5);
         assert (lane_running[lane] == settled);
@@ -391,19 +409,27 @@ module avp_link_rx_fv #(
         assert (lane_behind[lane*8+:8] == {1'b0, lane_late[lane*7+:7]} + 8'd7);
         if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
         if (lane_held_once[lane]) assert (stall_q[lane]);
+
+        // Input buffer
+        if (settled) begin
+          assert (buf_ready[lane] == !buf_skid[lane]);
+          assert (buf_arm[lane] == (buf_ready[lane] && buf_valid[lane]));
+        end
+        if (buf_skid[lane]) assert (buf_valid[lane]);
+        if (buf_last[lane]) assert (buf_valid[lane]);
         if (lane_recorded[lane]) assert (lane_step[lane*8+:8] >= 8'd2 && lane_step[lane*8+:8] <= 8'd9);
-        if (lane_recorded[lane] && lane_state[lane*3+:3] == 3'd2 && !dut.end_s1) begin
-          assert (lane_confirm[lane*8+:8] == dut.u_regnum.ref_q + lane_step[lane*8+:8]);
+        if (lane_recorded[lane] && lane_state[lane*3+:3] == 3'd2 && !dut.u_link_rx.end_s1) begin
+          assert (lane_confirm[lane*8+:8] == dut.u_link_rx.u_regnum.ref_q + lane_step[lane*8+:8]);
         end
-        if (!dut.end_s1) begin
-          if (lane_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
-          if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
+        if (!dut.u_link_rx.end_s1) begin
+          if (lane_clean[lane] || dut.u_link_rx.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (dut.u_link_rx.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
         end
-        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.u_link_rx.region_open_q);
       end
       if (word_pipe[0]) begin
-        assert (dut.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
-        assert (dut.bank_s1 == word_tag_q1[0]);
+        assert (dut.u_link_rx.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
+        assert (dut.u_link_rx.bank_s1 == word_tag_q1[0]);
       end
     end
   end

@@ -54,32 +54,8 @@ module avp_rx_progress_fv #(
     $error("avp_rx_progress_fv needs POS_W + REGNUM_W reserved bits below bit 63");
   end
 
-  // INPUT BUFFERS
-  logic [LANES-1:0]        s_tready;
-  logic [LANES*WORD_W-1:0] rx_tdata;
-  logic [LANES-1:0]        rx_tvalid;
-  logic [LANES-1:0]        rx_tlast;
-  logic [LANES-1:0]        rx_tready;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_buf
-    avp_axis_buf #(
-      .WIDTH(WORD_W)
-    ) u_in_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .test_en  (1'b0),
-      .in_data  (s_tdata[lane*WORD_W+:WORD_W]),
-      .in_last  (s_tlast[lane]),
-      .in_valid (s_tvalid[lane]),
-      .in_ready (s_tready[lane]),
-      .out_data (rx_tdata[lane*WORD_W+:WORD_W]),
-      .out_last (rx_tlast[lane]),
-      .out_valid(rx_tvalid[lane]),
-      .out_ready(rx_tready[lane])
-    );
-  end
-
-  // RECEIVER
+  // RECEIVER WITH ITS INPUT BUFFERS
+  logic [LANES-1:0]           s_tready;
   logic                       rx_open;
   logic [TAG_W-1:0]           rx_open_tag;
   logic                       rx_region_open;
@@ -103,7 +79,7 @@ module avp_rx_progress_fv #(
   logic [LANE_CNT_W-1:0]      rx_ev_ch_drop;
   logic [LANE_CNT_W-1:0]      rx_ev_ne_drop;
 
-  avp_link_rx #(
+  avp_link_rx_front #(
     .LANES     (LANES),
     .NCH       (NCH),
     .NNE       (NNE),
@@ -117,10 +93,10 @@ module avp_rx_progress_fv #(
     .clk           (clk),
     .rst_n         (rst_n),
     .rx_test_en    (1'b0),
-    .rx_tdata      (rx_tdata),
-    .rx_tvalid     (rx_tvalid),
-    .rx_tlast      (rx_tlast),
-    .rx_tready     (rx_tready),
+    .s_tdata       (s_tdata),
+    .s_tvalid      (s_tvalid),
+    .s_tlast       (s_tlast),
+    .s_tready      (s_tready),
     .cfg_lane_mask (cfg_lane_mask),
     .cfg_wd_limit  (cfg_wd_limit),
     .rx_open       (rx_open),
@@ -146,6 +122,10 @@ module avp_rx_progress_fv #(
     .rx_ev_ch_drop (rx_ev_ch_drop),
     .rx_ev_ne_drop (rx_ev_ne_drop)
   );
+
+  // Words at the receiver, behind the buffers
+  wire [LANES*WORD_W-1:0] rx_tdata = dut.rx_tdata;
+
 
   if (LANES != 2) begin : g_lanes_check
     $error("avp_rx_progress_fv reads the state of two lanes only");
@@ -269,11 +249,11 @@ module avp_rx_progress_fv #(
     wire good_word = rx_tdata[lane*WORD_W+MARK_BIT];
 
     always @(posedge clk) begin
-      if (dut.g_lane[lane].u_lane.header) frame_good[lane] <= good_word;
+      if (dut.u_link_rx.g_lane[lane].u_lane.header) frame_good[lane] <= good_word;
     end
 
     always @(*) begin
-      if (dut.g_lane[lane].u_lane.trailer && frame_good[lane] && good_word) assume (dut.g_lane[lane].u_lane.crc_match);
+      if (dut.u_link_rx.g_lane[lane].u_lane.trailer && frame_good[lane] && good_word) assume (dut.u_link_rx.g_lane[lane].u_lane.crc_match);
     end
   end
 
@@ -287,7 +267,7 @@ module avp_rx_progress_fv #(
 
   initial waiting = '0;
 
-  assign progress = rx_t0 && !dut.timeout;
+  assign progress = rx_t0 && !dut.u_link_rx.timeout;
 
   always @(posedge clk) begin
     if (!good || progress) waiting <= '0;
@@ -326,27 +306,29 @@ module avp_rx_progress_fv #(
   logic [LANES*(WORD_W+1)-1:0] buf_next;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
-    assign lane_state[lane*3+:3] = dut.g_lane[lane].u_lane.state_q;
-    assign lane_running[lane]    = dut.g_lane[lane].u_lane.running_q;
-    assign lane_pass[lane]       = dut.g_lane[lane].u_lane.pass_q;
-    assign lane_idle[lane]       = dut.g_lane[lane].u_lane.idle_q;
-    assign lane_body[lane]       = dut.g_lane[lane].u_lane.body_q;
-    assign lane_delivered[lane]  = dut.g_lane[lane].u_lane.delivered_q;
-    assign lane_held_once[lane]  = dut.g_lane[lane].u_lane.held_once_q;
-    assign lane_late[lane*7+:7]  = dut.g_lane[lane].u_lane.late_q;
-    assign lane_behind[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.behind_q;
-    assign lane_clean[lane]      = dut.g_lane[lane].u_lane.clean_q;
-    assign lane_held_confirmed[lane] = dut.g_lane[lane].u_lane.held_confirmed_q;
-    assign lane_recorded[lane]   = dut.g_lane[lane].u_lane.record_valid_q;
-    assign lane_step[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.record_step_q;
-    assign lane_confirm[lane*REGNUM_W+:REGNUM_W] = dut.g_lane[lane].u_lane.confirm_q;
-    assign buf_valid[lane]       = g_buf[lane].u_in_buf.out_valid;
-    assign buf_skid[lane]        = g_buf[lane].u_in_buf.skid_v;
-    assign buf_ready[lane]       = g_buf[lane].u_in_buf.in_ready;
-    assign buf_arm[lane]         = g_buf[lane].u_in_buf.skid_arm;
-    assign buf_last[lane]        = g_buf[lane].u_in_buf.out_last;
-    assign buf_head[lane*WORD_W+:WORD_W] = g_buf[lane].u_in_buf.head_q;
-    assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = g_buf[lane].u_in_buf.skid_q;
+    assign lane_state[lane*3+:3] = dut.u_link_rx.g_lane[lane].u_lane.state_q;
+    assign lane_running[lane]    = dut.u_link_rx.g_lane[lane].u_lane.running_q;
+    assign lane_pass[lane]       = dut.u_link_rx.g_lane[lane].u_lane.pass_q;
+    assign lane_idle[lane]       = dut.u_link_rx.g_lane[lane].u_lane.idle_q;
+    assign lane_body[lane]       = dut.u_link_rx.g_lane[lane].u_lane.body_q;
+    assign lane_delivered[lane]  = dut.u_link_rx.g_lane[lane].u_lane.delivered_q;
+    assign lane_held_once[lane]  = dut.u_link_rx.g_lane[lane].u_lane.held_once_q;
+    assign lane_late[lane*7+:7]  = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    assign lane_behind[lane*REGNUM_W+:REGNUM_W] = dut.u_link_rx.g_lane[lane].u_lane.behind_q;
+    assign lane_clean[lane]      = dut.u_link_rx.g_lane[lane].u_lane.clean_q;
+    assign lane_held_confirmed[lane] = dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q;
+    assign lane_recorded[lane]   = dut.u_link_rx.g_lane[lane].u_lane.record_valid_q;
+    assign lane_step[lane*REGNUM_W+:REGNUM_W] = dut.u_link_rx.g_lane[lane].u_lane.record_step_q;
+    assign lane_confirm[lane*REGNUM_W+:REGNUM_W] = dut.u_link_rx.g_lane[lane].u_lane.confirm_q;
+    assign buf_valid[lane]       = dut.g_in_buf[lane].u_in_buf.out_valid;
+    assign buf_skid[lane]        = dut.g_in_buf[lane].u_in_buf.skid_v;
+    assign buf_ready[lane]       = dut.g_in_buf[lane].u_in_buf.in_ready;
+    assign buf_arm[lane]         = dut.g_in_buf[lane].u_in_buf.skid_arm;
+    assign buf_last[lane]        = dut.g_in_buf[lane].u_in_buf.out_last;
+    // The buffers also carry a copy of the header number above each word
+    assign buf_head[lane*WORD_W+:WORD_W] = dut.g_in_buf[lane].u_in_buf.head_q[WORD_W-1:0];
+    assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = {dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W+REGNUM_W],
+                                                  dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W-1:0]};
   end
 
   // A marked word is one the source could send: its position is in range,
@@ -367,23 +349,23 @@ module avp_rx_progress_fv #(
 
   always @(*) begin
     if (STRENGTHEN && rst_n) begin
-      assert (dut.u_regnum.exp_q == dut.u_regnum.ref_q + 1'b1);
-      assert (dut.u_regnum.hold_q == dut.u_regnum.ref_q + 2'd2);
-      assert (dut.u_regnum.g_option[0].option_q == dut.u_regnum.option_pick);
-      assert (dut.u_regnum.g_option[1].option_q == dut.u_regnum.option_pick);
-      if (dut.end_s1) begin
-        assert (!dut.region_open_q && !dut.interval_ok_q && dut.gap_q == 1);
-        assert ((dut.u_regnum.pick_q & ~dut.u_regnum.voted_q) == '0);
-        assert ((dut.u_regnum.pick_q != '0) == (dut.u_regnum.voted_q != '0));
+      assert (dut.u_link_rx.u_regnum.exp_q == dut.u_link_rx.u_regnum.ref_q + 1'b1);
+      assert (dut.u_link_rx.u_regnum.hold_q == dut.u_link_rx.u_regnum.ref_q + 2'd2);
+      assert (dut.u_link_rx.u_regnum.g_option[0].option_q == dut.u_link_rx.u_regnum.option_pick);
+      assert (dut.u_link_rx.u_regnum.g_option[1].option_q == dut.u_link_rx.u_regnum.option_pick);
+      if (dut.u_link_rx.end_s1) begin
+        assert (!dut.u_link_rx.region_open_q && !dut.u_link_rx.interval_ok_q && dut.u_link_rx.gap_q == 1);
+        assert ((dut.u_link_rx.u_regnum.pick_q & ~dut.u_link_rx.u_regnum.voted_q) == '0);
+        assert ((dut.u_link_rx.u_regnum.pick_q != '0) == (dut.u_link_rx.u_regnum.voted_q != '0));
       end
-      if (dut.interval_ok_q) assert (dut.gap_q == 0 || dut.gap_q == INTERVAL);
-      else assert (dut.gap_q >= 1 && dut.gap_q < INTERVAL);
-      if (dut.region_open_q) begin
-        assert (dut.wd_limit_q != '0 && dut.wd_count_q != '0);
-        assert (dut.wd_hit_q == ({1'b0, dut.wd_count_q} + 1'b1 >= {1'b0, dut.wd_limit_q}));
-        assert (dut.wd_count_q <= dut.wd_limit_q + INTERVAL);
+      if (dut.u_link_rx.interval_ok_q) assert (dut.u_link_rx.gap_q == 0 || dut.u_link_rx.gap_q == INTERVAL);
+      else assert (dut.u_link_rx.gap_q >= 1 && dut.u_link_rx.gap_q < INTERVAL);
+      if (dut.u_link_rx.region_open_q) begin
+        assert (dut.u_link_rx.wd_limit_q != '0 && dut.u_link_rx.wd_count_q != '0);
+        assert (dut.u_link_rx.wd_hit_q == ({1'b0, dut.u_link_rx.wd_count_q} + 1'b1 >= {1'b0, dut.u_link_rx.wd_limit_q}));
+        assert (dut.u_link_rx.wd_count_q <= dut.u_link_rx.wd_limit_q + INTERVAL);
         assert (!cfg_open_q);
-        assert (dut.wd_limit_q == ((wd_limit_q == '0) ? 1 : wd_limit_q));
+        assert (dut.u_link_rx.wd_limit_q == ((wd_limit_q == '0) ? 1 : wd_limit_q));
       end
 
       for (int lane = 0; lane < LANES; lane++) begin
@@ -398,15 +380,15 @@ module avp_rx_progress_fv #(
         if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
         if (lane_recorded[lane]) begin
           assert (lane_step[lane*REGNUM_W+:REGNUM_W] >= 2 && lane_step[lane*REGNUM_W+:REGNUM_W] <= LOSS_MAX + 1);
-          if (lane_state[lane*3+:3] == 3'd2 && !dut.end_s1) begin
-            assert (lane_confirm[lane*REGNUM_W+:REGNUM_W] == dut.u_regnum.ref_q + lane_step[lane*REGNUM_W+:REGNUM_W]);
+          if (lane_state[lane*3+:3] == 3'd2 && !dut.u_link_rx.end_s1) begin
+            assert (lane_confirm[lane*REGNUM_W+:REGNUM_W] == dut.u_link_rx.u_regnum.ref_q + lane_step[lane*REGNUM_W+:REGNUM_W]);
           end
         end
-        if (!dut.end_s1) begin
-          if (lane_clean[lane] || dut.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
-          if (dut.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
+        if (!dut.u_link_rx.end_s1) begin
+          if (lane_clean[lane] || dut.u_link_rx.frame_crc_err[lane]) assert (lane_state[lane*3+:3] == 3'd4);
+          if (dut.u_link_rx.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
         end
-        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.region_open_q);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (dut.u_link_rx.region_open_q);
         if (lane_state[lane*3+:3] == 3'd5) assert (buf_valid[lane] && lane_held_once[lane]);
 
         // Input buffer
@@ -471,9 +453,9 @@ module avp_rx_progress_fv #(
     always @(*) begin
       if (!good && go) begin
         assume (rst_n && cfg_lane_mask == '1 && cfg_wd_limit == WATCHDOG);
-        assume (dut.u_regnum.ref_valid_q && dut.u_regnum.ref_q == 6 && rx_region_open && opened);
-        assume (dut.g_lane[0].u_lane.state_q == 3'd2 && dut.g_lane[0].u_lane.late_q == LATE_MAX);
-        assume (dut.g_lane[1].u_lane.state_q == 3'd3 && dut.g_lane[1].u_lane.ln_hdr_num == 2);
+        assume (dut.u_link_rx.u_regnum.ref_valid_q && dut.u_link_rx.u_regnum.ref_q == 6 && rx_region_open && opened);
+        assume (dut.u_link_rx.g_lane[0].u_lane.state_q == 3'd2 && dut.u_link_rx.g_lane[0].u_lane.late_q == LATE_MAX);
+        assume (dut.u_link_rx.g_lane[1].u_lane.state_q == 3'd3 && dut.u_link_rx.g_lane[1].u_lane.ln_hdr_num == 2);
         assume (!buf_valid[0] && buf_last[1] && !buf_skid[1]);
         assume (s_tvalid == '1 && s_tlast == '0);
         assume (s_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W] == 3);
