@@ -4,7 +4,7 @@ module avp_lane_rx (
   rst_n,
   ln_test_en,
   ln_tdata,
-  ln_tnum,
+  ln_tcrc,
   ln_tvalid,
   ln_tlast,
   ln_tready,
@@ -80,7 +80,7 @@ module avp_lane_rx (
   input wire ln_test_en;  // opens the clock gates for scan
 
   input wire [WORD_W-1:0] ln_tdata;
-  input wire [REGNUM_W-1:0] ln_tnum;  // header number field again, for the CRC compare alone
+  input wire [CRC_W-1:0] ln_tcrc;  // CRC field of the word again, for the CRC compare alone
   input wire ln_tvalid;
   input wire ln_tlast;
   output wire ln_tready;
@@ -390,18 +390,9 @@ module avp_lane_rx (
     .crc_value   (crc_value)
   );
 
-  // The low CRC bits share their place with the header number, so they are
-  // read from its copy, which has no other load and keeps the vote at T0 short
-  generate
-    if (AVP_TRL_CRC_LSB != AVP_HDR_REGNUM_LSB || REGNUM_W >= CRC_W) begin : g_crc_field_check
-      avp_lane_rx_needs_the_number_in_the_low_crc_bits u_stop ();
-    end
-  endgenerate
-
-  wire [CRC_W-1:0] crc_field;
-
-  assign crc_field = {ln_tdata[AVP_TRL_CRC_LSB+REGNUM_W+:CRC_W-REGNUM_W], ln_tnum};
-  assign crc_match = (crc_value == crc_field);
+  // The CRC field shares its bits with the header number and the candidate
+  // fields, so it is read from its own copy, which has no other load
+  assign crc_match = (crc_value == ln_tcrc);
 
   // FRAME RESULT
   wire deliver;

@@ -4,7 +4,7 @@ module avp_link_rx (
   rst_n,
   rx_test_en,
   rx_tdata,
-  rx_tnum,
+  rx_tcrc,
   rx_tvalid,
   rx_tlast,
   rx_tready,
@@ -56,6 +56,7 @@ module avp_link_rx (
   parameter integer LOSS_MAX = AVP_LOSS_MAX;
   parameter integer STAT_W = AVP_RST_W;
 
+  localparam integer CRC_W = AVP_CRC_W;
   localparam integer BIN_IDX_W = $clog2(BINS);
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam integer GAP_W = $clog2(INTERVAL + 1);
@@ -75,7 +76,7 @@ module avp_link_rx (
   input wire rx_test_en;  // opens the clock gates for scan
 
   input wire [LANES*WORD_W-1:0] rx_tdata;
-  input wire [LANES*REGNUM_W-1:0] rx_tnum;  // header number field of each word, from registers of its own
+  input wire [LANES*CRC_W-1:0] rx_tcrc;  // CRC field of each word, from registers of its own
   input wire [LANES-1:0] rx_tvalid;
   input wire [LANES-1:0] rx_tlast;
   output wire [LANES-1:0] rx_tready;
@@ -168,7 +169,7 @@ module avp_link_rx (
         .rst_n            (rst_n),
         .ln_test_en       (rx_test_en),
         .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tnum          (rx_tnum[lane*REGNUM_W+:REGNUM_W]),
+        .ln_tcrc          (rx_tcrc[lane*CRC_W+:CRC_W]),
         .ln_tvalid        (rx_tvalid[lane]),
         .ln_tlast         (rx_tlast[lane]),
         .ln_tready        (rx_tready[lane]),

@@ -57,7 +57,8 @@ module avp_link_rx_front (
 
   localparam integer BIN_IDX_W = $clog2(BINS);
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
-  localparam integer BUF_W = WORD_W + REGNUM_W;  // word and a copy of its header number
+  localparam integer CRC_W = AVP_CRC_W;
+  localparam integer BUF_W = WORD_W + CRC_W;  // word and a copy of its CRC field
 
   input wire clk;
   input wire rst_n;
@@ -100,15 +101,15 @@ module avp_link_rx_front (
 
   // INPUT BUFFERS
   // Every lane word is registered here before the receiver decodes it, and
-  // tready comes from a register of the buffer. The header number field is
-  // buffered twice. Its copy feeds only the CRC compare, which votes at T0,
-  // and the word feeds the many header judgements, so that the vote does not
-  // wait on their loads.
-  wire [  LANES*WORD_W-1:0] rx_tdata;
-  wire [LANES*REGNUM_W-1:0] rx_tnum;
-  wire [         LANES-1:0] rx_tvalid;
-  wire [         LANES-1:0] rx_tlast;
-  wire [         LANES-1:0] rx_tready;
+  // tready comes from a register of the buffer. The low 32 bits, a trailer's
+  // CRC field, are buffered twice. The copy feeds only the CRC compare, which
+  // votes at T0, and the word feeds the header judgements and the candidate
+  // fields on the same bits, so that the vote does not wait on their loads.
+  wire [LANES*WORD_W-1:0] rx_tdata;
+  wire [ LANES*CRC_W-1:0] rx_tcrc;
+  wire [       LANES-1:0] rx_tvalid;
+  wire [       LANES-1:0] rx_tlast;
+  wire [       LANES-1:0] rx_tready;
 
   genvar lane;
   generate
@@ -123,11 +124,11 @@ module avp_link_rx_front (
         .clk      (clk),
         .rst_n    (rst_n),
         .test_en  (rx_test_en),
-        .in_data  ({word[AVP_HDR_REGNUM_LSB+:REGNUM_W], word}),
+        .in_data  ({word[AVP_TRL_CRC_LSB+:CRC_W], word}),
         .in_last  (s_tlast[lane]),
         .in_valid (s_tvalid[lane]),
         .in_ready (s_tready[lane]),
-        .out_data ({rx_tnum[lane*REGNUM_W+:REGNUM_W], rx_tdata[lane*WORD_W+:WORD_W]}),
+        .out_data ({rx_tcrc[lane*CRC_W+:CRC_W], rx_tdata[lane*WORD_W+:WORD_W]}),
         .out_last (rx_tlast[lane]),
         .out_valid(rx_tvalid[lane]),
         .out_ready(rx_tready[lane])
@@ -157,7 +158,7 @@ module avp_link_rx_front (
     .rst_n         (rst_n),
     .rx_test_en    (rx_test_en),
     .rx_tdata      (rx_tdata),
-    .rx_tnum       (rx_tnum),
+    .rx_tcrc       (rx_tcrc),
     .rx_tvalid     (rx_tvalid),
     .rx_tready     (rx_tready),
     .rx_tlast      (rx_tlast),

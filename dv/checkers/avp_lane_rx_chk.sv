@@ -2,6 +2,7 @@
 module avp_lane_rx_chk #(
   parameter int REGNUM_W   = 14,
   parameter int WORD_W     = 64,
+  parameter int CRC_W      = 32,
   parameter int LATE_W     = 7,
   parameter int BEHIND_MAX = 8,
   parameter int LOSS_MAX   = 8
@@ -13,7 +14,7 @@ module avp_lane_rx_chk #(
   input logic                ln_hdr_seen,
   input logic [REGNUM_W-1:0] ln_hdr_num,
   input logic [  WORD_W-1:0] ln_tdata,
-  input logic [REGNUM_W-1:0] ln_tnum,
+  input logic [   CRC_W-1:0] ln_tcrc,
   input logic                ln_tvalid,
   input logic                ln_tready,
   input logic                ln_enable,
@@ -58,11 +59,11 @@ module avp_lane_rx_chk #(
   assign distance = $signed(ln_tdata[REGNUM_W-1:0] - ln_ref_num - 1'b1);
   assign recorded = int'(record_step_q) - 1;
 
-  // NUMBER COPY
-  // The CRC compare reads the header number field from its copy
-  a_number_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) ln_tvalid |-> ln_tnum == ln_tdata[REGNUM_W-1:0])
-  else $error("header number copy %0d differs from the word (%0d)", ln_tnum, ln_tdata[REGNUM_W-1:0]);
+  // CRC FIELD COPY
+  // The CRC compare reads the CRC field from its copy
+  a_crc_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_tvalid |-> ln_tcrc == ln_tdata[CRC_W-1:0])
+  else $error("CRC field copy %08h differs from the word (%08h)", ln_tcrc, ln_tdata[CRC_W-1:0]);
 
   // HOLDS
   // The checker keeps its own account of the holds of the header at the head
@@ -165,6 +166,7 @@ endmodule
 bind avp_lane_rx avp_lane_rx_chk #(
   .REGNUM_W  (REGNUM_W),
   .WORD_W    (WORD_W),
+  .CRC_W     (CRC_W),
   .LATE_W    (LATE_W),
   .BEHIND_MAX(BEHIND_MAX),
   .LOSS_MAX  (LOSS_MAX)

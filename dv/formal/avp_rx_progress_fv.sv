@@ -126,7 +126,6 @@ module avp_rx_progress_fv #(
   // Words at the receiver, behind the buffers
   wire [LANES*WORD_W-1:0] rx_tdata = dut.rx_tdata;
 
-
   if (LANES != 2) begin : g_lanes_check
     $error("avp_rx_progress_fv reads the state of two lanes only");
   end
@@ -325,9 +324,9 @@ module avp_rx_progress_fv #(
     assign buf_ready[lane]       = dut.g_in_buf[lane].u_in_buf.in_ready;
     assign buf_arm[lane]         = dut.g_in_buf[lane].u_in_buf.skid_arm;
     assign buf_last[lane]        = dut.g_in_buf[lane].u_in_buf.out_last;
-    // The buffers also carry a copy of the header number above each word
+    // The buffers also carry a copy of the CRC field above each word
     assign buf_head[lane*WORD_W+:WORD_W] = dut.g_in_buf[lane].u_in_buf.head_q[WORD_W-1:0];
-    assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = {dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W+REGNUM_W],
+    assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = {dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W+AVP_CRC_W],
                                                   dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W-1:0]};
   end
 

@@ -5,10 +5,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from link_rx_model import D_RX, DATA_MASK, INTERVAL, LANES, NCH, NNE, REGNUM_MOD, LinkRxModel, frame_crc
+from link_rx_model import D_RX, DATA_MASK, INTERVAL, LANES, NCH, NNE, LinkRxModel, frame_crc
 
 WORD_W = 64
-REGNUM_W = REGNUM_MOD.bit_length() - 1  # header number, bits 7:0 of a word
+CRC_W = 32  # CRC field, bits 31:0 of a word
 DATA_W = 58
 IDX_W = 8
 BIN_IDX_W = 8
@@ -136,7 +136,7 @@ class Bench:
         self.dut.rx_tvalid.value = 0
         self.dut.rx_tlast.value = 0
         self.dut.rx_tdata.value = 0
-        self.dut.rx_tnum.value = 0
+        self.dut.rx_tcrc.value = 0
         self.dut.cfg_lane_mask.value = self.mask
         self.dut.cfg_wd_limit.value = self.wd_limit
         await RisingEdge(self.dut.clk)
@@ -182,20 +182,20 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.clk)
         present = [source.present(self.cycle) for source in self.sources]
-        tvalid = tlast = tdata = tnum = 0
+        tvalid = tlast = tdata = tcrc = 0
         words = [0] * LANES
         for lane, item in enumerate(present):
             if item is not None:
                 tvalid |= 1 << lane
                 tlast |= item[1] << lane
                 tdata |= item[0] << (WORD_W * lane)
-                tnum |= (item[0] % REGNUM_MOD) << (REGNUM_W * lane)
+                tcrc |= (item[0] & ((1 << CRC_W) - 1)) << (CRC_W * lane)
                 words[lane] = item[0]
         dut.rx_tvalid.value = tvalid
         dut.rx_tlast.value = tlast
         dut.rx_tdata.value = tdata
-        # The input buffers carry the header number twice
-        dut.rx_tnum.value = tnum
+        # The input buffers carry the CRC field twice
+        dut.rx_tcrc.value = tcrc
         dut.cfg_lane_mask.value = self.mask
         dut.cfg_wd_limit.value = self.wd_limit
         await ReadOnly()
