@@ -739,13 +739,14 @@ reach these registers in the T0 cycle, beside the pick.
 
 The CRC of a lane folds each word into its state register in the cycle the
 word is taken, from the input buffer register, so the trailer compare starts
-from the state register. The low CRC bits of a trailer sit where a header
-carries its number, which feeds the many header judgements. The input buffer
-therefore holds a second copy of that field, and the trailer compare reads
-the copy, so that the vote at T0 does not wait on those loads. The clock gates of the lane input word, the CRC state
-and the store operands take enables that are low in reset, so they have no
-reset of their own. Their test enable is the receiver's ``rx_test_en``, which
-the top level drives from ``dft_test_en``.
+from the state register. The CRC field of a trailer shares its bits with
+the header number and with the pt, eta and phi fields of a candidate, which
+have many loads. The input buffer therefore holds a second copy of the CRC
+field, and the trailer compare reads the copy, so that the vote at T0 does
+not wait on those loads. The clock gates of the lane input word, the CRC state and the
+store operands take enables that are low in reset, so they have no reset of
+their own. Their test enable is the receiver's ``rx_test_en``, which the top
+level drives from ``dft_test_en``.
 
 Vertex finder
 -------------
