@@ -4,6 +4,7 @@ module avp_lane_rx (
   rst_n,
   ln_test_en,
   ln_tdata,
+  ln_tcrc,
   ln_tvalid,
   ln_tlast,
   ln_tready,
@@ -79,6 +80,7 @@ module avp_lane_rx (
   input wire ln_test_en;  // opens the clock gates for scan
 
   input wire [WORD_W-1:0] ln_tdata;
+  input wire [CRC_W-1:0] ln_tcrc;  // CRC field of the word again, for the CRC compare alone
   input wire ln_tvalid;
   input wire ln_tlast;
   output wire ln_tready;
@@ -388,7 +390,9 @@ module avp_lane_rx (
     .crc_value   (crc_value)
   );
 
-  assign crc_match = (crc_value == ln_tdata[AVP_TRL_CRC_LSB+:CRC_W]);
+  // The CRC field shares its bits with the header number and the candidate
+  // fields, so it is read from its own copy, which has no other load
+  assign crc_match = (crc_value == ln_tcrc);
 
   // FRAME RESULT
   wire deliver;
