@@ -262,12 +262,16 @@ module avp_accum_log (
     end
   end
 
-  // STAGE 2 AND OUTPUT CONTROL
+  // STAGES 2 AND 3 AND OUTPUT CONTROL
 
   reg               al_v_s2;
   reg [  TAG_W-1:0] al_tag_s2;
   reg [GROUP_W-1:0] al_group_s2;
   reg [ PAIR_W-1:0] al_pair_s2;
+  reg               al_v_s3;
+  reg [  TAG_W-1:0] al_tag_s3;
+  reg [GROUP_W-1:0] al_group_s3;
+  reg [ PAIR_W-1:0] al_pair_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,6 +279,10 @@ module avp_accum_log (
       al_tag_s2   <= {TAG_W{1'b0}};
       al_group_s2 <= {GROUP_W{1'b0}};
       al_pair_s2  <= {PAIR_W{1'b0}};
+      al_v_s3     <= 1'b0;
+      al_tag_s3   <= {TAG_W{1'b0}};
+      al_group_s3 <= {GROUP_W{1'b0}};
+      al_pair_s3  <= {PAIR_W{1'b0}};
       al_v        <= 1'b0;
       al_tag      <= {TAG_W{1'b0}};
       al_group    <= {GROUP_W{1'b0}};
@@ -284,16 +292,21 @@ module avp_accum_log (
       al_tag_s2   <= al_tag_s1;
       al_group_s2 <= al_group_s1;
       al_pair_s2  <= al_pair_s1;
-      al_v        <= al_v_s2;
-      al_tag      <= al_tag_s2;
-      al_group    <= al_group_s2;
-      al_pair     <= al_pair_s2;
+      al_v_s3     <= al_v_s2;
+      al_tag_s3   <= al_tag_s2;
+      al_group_s3 <= al_group_s2;
+      al_pair_s3  <= al_pair_s2;
+      al_v        <= al_v_s3;
+      al_tag      <= al_tag_s3;
+      al_group    <= al_group_s3;
+      al_pair     <= al_pair_s3;
     end
   end
 
   // LOG STAGE CLOCK GATES
   wire s1_gclk;
   wire s2_gclk;
+  wire s3_gclk;
   wire out_gclk;
 
   avp_clock_gate u_gate_s1 (
@@ -312,10 +325,18 @@ module avp_accum_log (
     .gclk   (s2_gclk)
   );
 
-  avp_clock_gate u_gate_out (
+  avp_clock_gate u_gate_s3 (
     .clk    (clk),
     .rst_n  (1'b1),
     .en     (al_v_s2),
+    .test_en(al_test_en),
+    .gclk   (s3_gclk)
+  );
+
+  avp_clock_gate u_gate_out (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .en     (al_v_s3),
     .test_en(al_test_en),
     .gclk   (out_gclk)
   );
@@ -354,6 +375,10 @@ module avp_accum_log (
 
       wire    [ALPHA_W-1:0] plog;
       wire    [ALPHA_W-1:0] mlog;
+      reg     [ALPHA_W-1:0] plog_s3;
+      reg     [ALPHA_W-1:0] mlog_s3;
+      reg                   zero_s3;
+      reg                   incone_s3;
 
       // Pair select
       // Groups are compared one by one so that no read passes the end of the slot arrays.
@@ -439,16 +464,23 @@ module avp_accum_log (
         .al_log (mlog)
       );
 
-      // Alpha, table sum in the same stage as the lookup
+      always @(posedge s3_gclk) begin
+        plog_s3   <= plog;
+        mlog_s3   <= mlog;
+        zero_s3   <= zero_s2;
+        incone_s3 <= incone_s2;
+      end
+
+      // Alpha
       always @(posedge out_gclk) begin
-        al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s2 ? AVP_ALPHA_MIN : plog + mlog;
+        al_alpha[l*ALPHA_W+:ALPHA_W] <= zero_s3 ? AVP_ALPHA_MIN : plog_s3 + mlog_s3;
       end
 
       always @(posedge out_gclk or negedge rst_n) begin
         if (!rst_n) begin
           al_incone[l] <= 1'b0;
         end else begin
-          al_incone[l] <= incone_s2;
+          al_incone[l] <= incone_s3;
         end
       end
     end

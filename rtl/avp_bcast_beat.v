@@ -389,7 +389,7 @@ module avp_bcast_beat (
   endgenerate
 
   // SLOT INFORMATION SEQUENCER
-  // Reads slot pair k of group g one cycle before H + 74 + 12g + k
+  // Reads slot pair k of group g one cycle before H + 75 + 12g + k
   reg                 slot_busy;
   reg  [ GROUP_W-1:0] slot_group;
   reg  [  BEAT_W-1:0] slot_pair;

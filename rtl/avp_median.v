@@ -57,8 +57,10 @@ module avp_median (
   localparam integer BACK_LAST = 15;  // back stages from the index to the readback
   localparam integer CALC_FIRST = 3;  // back stage of calculator stage 1
   localparam integer PUB_STAGE = BACK_LAST - 1;  // results registered in this back stage
-  localparam integer START_OFS = AVP_SCH_MED_USE - PUB_STAGE - 1;  // index stage, from H
-  localparam integer START_STEP = START_OFS - AVP_SCH_ALPHA;
+  localparam integer START_STEP = AVP_SCH_MED_INDEX - AVP_SCH_ALPHA;  // alpha strobe to the index stage
+  localparam integer SAMPLE_LAST = AVP_BEATS * (AVP_GROUPS - 1) + AVP_ROWS / 2 - 1;  // last sample from the first
+  localparam integer COUNT_LAT = 2;  // sample to its count readable
+  localparam integer ARRAY_LAT = 3;  // sample to its array entry readable
   localparam integer STEP_W = $clog2(START_STEP + 1);
 
   localparam [STEP_W-1:0] START = START_STEP[STEP_W-1:0];
@@ -85,8 +87,27 @@ module avp_median (
   output reg md_ev_v;
   output reg [FALL_W-1:0] md_ev_fall;
 
+  // SCHEDULE CHECKS
+  // The index stage reads the counts with no cycle to spare, and select 1
+  // reads the array in the cycle it becomes final. Elaboration stops if a
+  // stage added in front of the unit would make either read early, or if
+  // the back stages no longer end at the use cycle.
+  generate
+    if (AVP_SCH_MED_INDEX < AVP_SCH_SAMPLE + SAMPLE_LAST + COUNT_LAT) begin : g_count_check
+      avp_median_needs_the_counts_final_at_the_index_stage u_stop ();
+    end
+
+    if (AVP_SCH_MED_INDEX + 1 < AVP_SCH_SAMPLE + SAMPLE_LAST + ARRAY_LAT) begin : g_array_check
+      avp_median_needs_the_array_final_at_select_1 u_stop ();
+    end
+
+    if (AVP_SCH_MED_INDEX + PUB_STAGE + 1 != AVP_SCH_MED_USE) begin : g_use_check
+      avp_median_needs_the_results_at_the_use_cycle u_stop ();
+    end
+  endgenerate
+
   // FRONT CONTROL
-  // A region holds the front from its alpha strobe to its index stage, 35
+  // A region holds the front from its alpha strobe to its index stage, 34
   // cycles, so the next strobe finds it free.
   wire [REC_W-1:0] md_alpha_rec = cfg_rec_flat[sq_alpha_tag*REC_W+:REC_W];
   wire md_alpha_med = (md_alpha_rec[AVP_REC_PUMODE+:AVP_REC_PUMODE_W] == AVP_PUMODE_MEDIAN)
@@ -231,13 +252,14 @@ module avp_median (
   wire                         md_unused = &{1'b0, ps_tag[TAG_W-1:1], md_arr_v};
 
   // SAMPLE STAGES 2 TO 4, ZONE INCREMENTS AND SQUARES
-  // The count and alpha increments of each zone are registered ahead of the
-  // sums, and each alpha is squared from three 8 x 8 partial products of its
-  // magnitude, as in the running estimator. A square is steered to its zone
-  // in stage 4.
+  // The count of each zone adds its increment in stage 1, because the index
+  // stage reads the counts one cycle after the last stage 1. The alpha
+  // increments are registered ahead of the sums, and each alpha is squared
+  // from three 8 x 8 partial products of its magnitude, as in the running
+  // estimator. A square is steered to its zone in stage 4.
   wire [      LANES*ZONES-1:0] md_hit_s1;  // lane l in zone z at l * ZONES + z
   wire [ LANES*ZONES*SQ_W-1:0] md_sq_s4;
-  reg  [       ZONES*DN_W-1:0] md_dn_s2;
+  wire [       ZONES*DN_W-1:0] md_dn_s1;
   reg  [ZONES*(ALPHA_W+1)-1:0] md_ds_s2;
 
   generate
@@ -301,8 +323,9 @@ module avp_median (
         end
       end
 
+      assign md_dn_s1[z*DN_W+:DN_W] = dn;
+
       always @(posedge md_s2_gclk) begin
-        md_dn_s2[z*DN_W+:DN_W]             <= dn;
         md_ds_s2[z*(ALPHA_W+1)+:ALPHA_W+1] <= ds;
       end
     end
@@ -311,13 +334,14 @@ module avp_median (
   // SUM SETS
   // Each region clears the set of its tag bit 0 at its alpha strobe. The
   // calculator reads the sums until H + 116, and region n + 2 clears the
-  // set no earlier than H + 146. The count and the alpha sum add in stage 2
-  // and the square sum in stage 4, each behind a gate of its own.
+  // set no earlier than H + 147. The count adds in stage 1, the alpha sum in
+  // stage 2 and the square sum in stage 4, each behind a gate of its own.
   wire [      SETS*ZONES*N_W-1:0] md_cnt_flat;
   wire [      SETS*ZONES*S_W-1:0] md_ssum_flat;
   wire [      SETS*ZONES*T_W-1:0] md_tsum_flat;
   wire [SETS*ZONES*T_CARRY_W-1:0] md_tcarry_flat;
   wire [                SETS-1:0] md_set_clear;
+  wire [                SETS-1:0] md_n_gclk;
   wire [                SETS-1:0] md_ns_gclk;
   wire [                SETS-1:0] md_t_gclk;
 
@@ -325,8 +349,17 @@ module avp_median (
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
       wire clear = sq_alpha_v && (sq_alpha_tag[0] == s);
+      wire add_n = (|md_take_s1) && (md_set_s1 == s);
       wire add_ns = (|md_take_s2) && (md_set_s2 == s);
       wire add_t = (|md_take_s4) && (md_set_s4 == s);
+
+      avp_clock_gate u_gate_n (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (clear || add_n),
+        .test_en(md_test_en),
+        .gclk   (md_n_gclk[s])
+      );
 
       avp_clock_gate u_gate_ns (
         .clk    (clk),
@@ -359,9 +392,10 @@ module avp_median (
   ) u_sums (
     .rst_n         (rst_n),
     .ss_clear      (md_set_clear),
+    .ss_n_gclk     (md_n_gclk),
     .ss_ns_gclk    (md_ns_gclk),
     .ss_t_gclk     (md_t_gclk),
-    .ss_dn         (md_dn_s2),
+    .ss_dn         (md_dn_s1),
     .ss_ds         (md_ds_s2),
     .ss_sq         (md_sq_s4),
     .ss_cnt_flat   (md_cnt_flat),
@@ -371,7 +405,7 @@ module avp_median (
   );
 
   // BACK CONTROL
-  // Bit k of the pipe is high in H + START_OFS + k. The back stages of a
+  // Bit k of the pipe is high in H + AVP_SCH_MED_INDEX + k. The back stages of a
   // region end at H + 124, long before the index stage of the next one.
   reg [BACK_LAST:1] bk_pipe;
   reg [  TAG_W-1:0] bk_tag;
@@ -439,8 +473,8 @@ module avp_median (
 
   // MEDIAN SELECT
   // Sixteen entries per group in back stage 1, then the group in stage 2.
-  // The array of the region is final from H + 109, and the next alpha
-  // strobe clears it at the end of H + 110 at the earliest.
+  // The array of the region is final from H + 110, and the next alpha
+  // strobe clears it at the end of H + 111 at the earliest.
   reg     [ZONES*GRPS*ALPHA_W-1:0] md_grp_b1;
   reg     [     ZONES*ALPHA_W-1:0] md_m_b2;
   wire                             md_b1_gclk;
@@ -502,7 +536,7 @@ module avp_median (
   end
 
   // CALCULATOR
-  // Reads the alpha and square sums of the region, held until H + 146 at the
+  // Reads the alpha and square sums of the region, held until H + 147 at the
   // earliest
   wire [ZONES-1:0] md_fall;
 

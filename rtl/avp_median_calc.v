@@ -72,7 +72,7 @@ module avp_median_calc (
   // The inputs hold still from stage 1 to stage 12, and each stage registers
   // its result once per region, so stage k reads earlier stages and inputs
   // directly rather than copying them down the pipe.
-  reg  [LAST-1:1] mc_v_pipe;  // bit k: stage k computes in this cycle
+  reg  [LAST-1:1] mc_v_pipe;  // bit k: stage k + 1 computes in this cycle
   wire [  LAST:1] mc_gclk;
 
   always @(posedge clk or negedge rst_n) begin

@@ -254,6 +254,7 @@ module avp_pu_estimator (
   ) u_sums (
     .rst_n         (rst_n),
     .ss_clear      (pe_set_clear),
+    .ss_n_gclk     (pe_set_gclk),
     .ss_ns_gclk    (pe_set_gclk),
     .ss_t_gclk     (pe_set_gclk),
     .ss_dn         (pe_dn_p4),

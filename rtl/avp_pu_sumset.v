@@ -2,6 +2,7 @@
 module avp_pu_sumset (
   rst_n,
   ss_clear,
+  ss_n_gclk,
   ss_ns_gclk,
   ss_t_gclk,
   ss_dn,
@@ -32,7 +33,8 @@ module avp_pu_sumset (
 
   input wire rst_n;
   input wire [SETS-1:0] ss_clear;  // set cleared at its next clock edges
-  input wire [SETS-1:0] ss_ns_gclk;  // count and alpha sum
+  input wire [SETS-1:0] ss_n_gclk;  // count
+  input wire [SETS-1:0] ss_ns_gclk;  // alpha sum
   input wire [SETS-1:0] ss_t_gclk;  // square sum
   input wire [ZONES*DN_W-1:0] ss_dn;
   input wire [ZONES*(ALPHA_W+1)-1:0] ss_ds;
@@ -74,8 +76,8 @@ module avp_pu_sumset (
           end
         end
 
-        // COUNT AND ALPHA SUM
-        always @(posedge ss_ns_gclk[s] or negedge rst_n) begin
+        // COUNT
+        always @(posedge ss_n_gclk[s] or negedge rst_n) begin
           if (!rst_n) begin
             cnt_q <= {N_W{1'b0}};
           end else if (ss_clear[s]) begin
@@ -85,6 +87,7 @@ module avp_pu_sumset (
           end
         end
 
+        // ALPHA SUM
         always @(posedge ss_ns_gclk[s]) begin
           if (ss_clear[s]) begin
             ssum_q <= {S_W{1'b0}};

@@ -33,7 +33,7 @@ module avp_accum_log_chk #(
 
   localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(ROWS / 2 - 1);
   localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(GROUPS);
-  localparam int LOG_LAT = 5;  // last beat to pair 0
+  localparam int LOG_LAT = 6;  // last beat to pair 0
 
   wire beat_last = ar_v && ar_last;
 

@@ -19,7 +19,7 @@ module avp_median_fv #(
   `include "avp_sched.vh"
 
   localparam integer SAMPLE_LAST = AVP_SCH_SAMPLE + AVP_BEATS * (AVP_GROUPS - 1) + AVP_ROWS / 2 - 1 - AVP_SCH_ALPHA;
-  localparam integer START = 35;  // index stage, cycles after the alpha strobe
+  localparam integer START = AVP_SCH_MED_INDEX - AVP_SCH_ALPHA;  // index stage, cycles after the alpha strobe
   localparam integer PUB = AVP_SCH_MED_USE - 1 - AVP_SCH_ALPHA;  // results registered
   localparam integer READ = AVP_SCH_MED_PUB - AVP_SCH_ALPHA;  // readback written
   localparam integer USE_LAST = PUB + 32;  // last cycle of the weight window
@@ -144,14 +144,17 @@ module avp_median_fv #(
 
   for (genvar s = 0; s < 2; s++) begin : g_set
     wire clear = dut.g_set[s].clear;
+    wire add_n = dut.g_set[s].add_n;
     wire add_ns = dut.g_set[s].add_ns;
     wire add_t = dut.g_set[s].add_t;
 
     always @(*) begin
       if (rst_n) begin
         if (clear) assert (sq_alpha_v && tag[0] == s && !(prev_back && prev_tag[0] == s));
+        if (add_n) assert (med_cur && set_owner[s] == tag_s1 && since_cur >= 8'd2 && since_cur <= SAMPLE_LAST + 1);
         if (add_ns) assert (med_cur && set_owner[s] == tag_s2 && since_cur >= 8'd3 && since_cur <= SAMPLE_LAST + 2);
         if (add_t) assert (med_cur && set_owner[s] == tag_s4 && since_cur >= 8'd5 && since_cur <= SAMPLE_LAST + 4);
+        if (add_n && (cur_back || prev_back)) assert (back_tag[0] != s);
         if (add_ns && (cur_back || prev_back)) assert (back_tag[0] != s);
         if (add_t && (cur_back || prev_back)) assert (back_tag[0] != s || back_step < T_READ);
         if (dut.bk_pipe != '0 && dut.bk_med && dut.bk_tag[0] == s) assert (set_owner[s] == dut.bk_tag);

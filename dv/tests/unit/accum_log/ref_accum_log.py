@@ -7,7 +7,7 @@ GROUPS = 3
 BEATS = 12
 SUM_MAX = (1 << 40) - 1
 ALPHA_ZERO = -32768
-LOG_LATENCY = 5  # last beat of a group to its pair 0
+LOG_LATENCY = 6  # last beat of a group to its pair 0
 
 SCALE = 0.0625 * (720.0 / math.pi) ** 2
 

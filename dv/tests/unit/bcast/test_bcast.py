@@ -27,7 +27,7 @@ NE_RD = 18
 CLS_OUT = 21
 BC_INFO = 42
 BC_START = 44
-ALPHA = 74
+ALPHA = 75
 
 # Record and status fields
 REC_BYPASS = 0

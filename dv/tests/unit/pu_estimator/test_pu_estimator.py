@@ -21,8 +21,8 @@ GROUPS = 3
 PAIRS = 8
 
 # Schedule offsets from H
-ALPHA_AT = 74
-SAMPLE_AT = 75
+ALPHA_AT = 75
+SAMPLE_AT = 76
 FOLD_AT = 120
 WALPHA_AT = 122
 USE_AT = 123

@@ -5,10 +5,13 @@ module pu_sumset_tb (
   test_en,
   clear_v,
   clear_set,
+  add_n_v,
+  add_n_set,
   add_ns_v,
   add_ns_set,
   add_t_v,
   add_t_set,
+  n_dn,
   dn,
   ds,
   sq,
@@ -41,10 +44,13 @@ module pu_sumset_tb (
   input wire test_en;
   input wire clear_v;
   input wire clear_set;
+  input wire add_n_v;
+  input wire add_n_set;
   input wire add_ns_v;
   input wire add_ns_set;
   input wire add_t_v;
   input wire add_t_set;
+  input wire [ZONES*DN_W-1:0] n_dn;  // count increments of the split instance
   input wire [ZONES*DN_W-1:0] dn;
   input wire [ZONES*(ALPHA_W+1)-1:0] ds;
   input wire [LANES*ZONES*SQ_W-1:0] sq;
@@ -58,20 +64,31 @@ module pu_sumset_tb (
   output wire [SETS*ZONES*T_CARRY_W-1:0] shared_tcarry;
 
   wire [SETS-1:0] clear;
+  wire [SETS-1:0] split_n_gclk;
   wire [SETS-1:0] split_ns_gclk;
   wire [SETS-1:0] split_t_gclk;
   wire [SETS-1:0] shared_gclk;
 
   // GATES PER SET
-  // The split instance takes the count and alpha sum and the square sum on
-  // gates of their own, the shared one clocks all three from the count gate.
+  // The split instance takes the count, the alpha sum and the square sum on
+  // gates of their own, the shared one clocks all three from the alpha sum
+  // gate.
   genvar s;
   generate
     for (s = 0; s < SETS; s = s + 1) begin : g_set
+      wire add_n = add_n_v && (add_n_set == s);
       wire add_ns = add_ns_v && (add_ns_set == s);
       wire add_t = add_t_v && (add_t_set == s);
 
       assign clear[s] = clear_v && (clear_set == s);
+
+      avp_clock_gate u_gate_n (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .en     (clear[s] || add_n),
+        .test_en(test_en),
+        .gclk   (split_n_gclk[s])
+      );
 
       avp_clock_gate u_gate_ns (
         .clk    (clk),
@@ -110,9 +127,10 @@ module pu_sumset_tb (
   ) u_split (
     .rst_n         (rst_n),
     .ss_clear      (clear),
+    .ss_n_gclk     (split_n_gclk),
     .ss_ns_gclk    (split_ns_gclk),
     .ss_t_gclk     (split_t_gclk),
-    .ss_dn         (dn),
+    .ss_dn         (n_dn),
     .ss_ds         (ds),
     .ss_sq         (sq),
     .ss_cnt_flat   (split_cnt),
@@ -132,6 +150,7 @@ module pu_sumset_tb (
   ) u_shared (
     .rst_n         (rst_n),
     .ss_clear      (clear),
+    .ss_n_gclk     (shared_gclk),
     .ss_ns_gclk    (shared_gclk),
     .ss_t_gclk     (shared_gclk),
     .ss_dn         (dn),

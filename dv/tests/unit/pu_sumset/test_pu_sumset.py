@@ -40,6 +40,8 @@ def square_low(alpha):
     return (alpha * alpha) & ((1 << T_LO) - 1)
 
 
+SAME = object()  # split count on the alpha sum controls
+
 # Alphas whose squares have the largest lower halves, to drive the carry
 CARRY_ALPHAS = sorted(range(ALPHA_MIN, ALPHA_MAX + 1), key=square_low)[-8:]
 
@@ -93,8 +95,10 @@ class Zone:
         self.carry = 0
         self.exact = 0
 
-    def add_count_sum(self, alphas):
+    def add_count(self, alphas):
         self.count = (self.count + len(alphas)) % (1 << N_W)
+
+    def add_sum(self, alphas):
         if self.alpha_sum is not None:
             self.alpha_sum = (self.alpha_sum + sum(alphas)) % (1 << S_W)
 
@@ -112,7 +116,7 @@ class Zone:
 
 
 class SumSetModel:
-    """Both sets of one instance. The shared instance takes its squares on the count clock."""
+    """Both sets of one instance. The shared instance takes its count and squares on the alpha sum clock."""
 
     def __init__(self, shared):
         self.shared = shared
@@ -125,16 +129,20 @@ class SumSetModel:
                 zone.carry = 0
                 zone.exact = None
 
-    def edge(self, clear, add_ns, add_t, test_en, ns_samples, t_samples):
+    def edge(self, clear, add_n, add_ns, add_t, test_en, n_samples, ns_samples, t_samples):
         for index, zones in enumerate(self.sets):
             ns_clock = clear == index or add_ns == index or test_en
+            n_clock = ns_clock if self.shared else (clear == index or add_n == index or test_en)
             t_clock = ns_clock if self.shared else (clear == index or add_t == index or test_en)
+            count_samples = ns_samples if self.shared else n_samples
             for number, zone in enumerate(zones):
                 if clear == index:
                     zone.clear()
                     continue
+                if n_clock:
+                    zone.add_count(count_samples.in_zone(number))
                 if ns_clock:
-                    zone.add_count_sum(ns_samples.in_zone(number))
+                    zone.add_sum(ns_samples.in_zone(number))
                 if t_clock:
                     zone.add_squares([alpha * alpha for alpha in t_samples.in_zone(number)])
 
@@ -164,32 +172,42 @@ class Bench:
         await self.cycle(reset=True)
         await self.cycle(reset=True)
 
-    def drive(self, clear, add_ns, add_t, test_en, ns_samples, t_samples, reset):
+    def drive(self, clear, add_n, add_ns, add_t, test_en, n_samples, ns_samples, t_samples, reset):
         dut = self.dut
         dut.rst_n.value = int(not reset)
         dut.test_en.value = int(test_en)
         dut.clear_v.value = int(clear is not None)
         dut.clear_set.value = clear or 0
+        dut.add_n_v.value = int(add_n is not None)
+        dut.add_n_set.value = add_n or 0
         dut.add_ns_v.value = int(add_ns is not None)
         dut.add_ns_set.value = add_ns or 0
         dut.add_t_v.value = int(add_t is not None)
         dut.add_t_set.value = add_t or 0
+        dut.n_dn.value = n_samples.dn()
         dut.dn.value = ns_samples.dn()
         dut.ds.value = ns_samples.ds()
         dut.sq.value = t_samples.sq()
 
     async def cycle(self, clear=None, add_ns=None, add_t=None, test_en=False, ns_samples=None, t_samples=None,
-                    reset=False):
-        """One clock with the given controls, then a check of both instances."""
+                    reset=False, add_n=SAME, n_samples=None):
+        """One clock with the given controls, then a check of both instances.
+
+        The split count takes the alpha sum controls and samples unless given its own.
+        """
         ns_samples = ns_samples or Samples()
         t_samples = t_samples or Samples()
-        self.drive(clear, add_ns, add_t, test_en, ns_samples, t_samples, reset)
+        if add_n is SAME:
+            add_n = add_ns
+            n_samples = n_samples or ns_samples
+        n_samples = n_samples or Samples()
+        self.drive(clear, add_n, add_ns, add_t, test_en, n_samples, ns_samples, t_samples, reset)
         await FallingEdge(self.dut.clk)
         for model in self.models.values():
             if reset:
                 model.reset()
             else:
-                model.edge(clear, add_ns, add_t, test_en, ns_samples, t_samples)
+                model.edge(clear, add_n, add_ns, add_t, test_en, n_samples, ns_samples, t_samples)
         self.check()
 
     def read(self, name):
@@ -311,7 +329,8 @@ async def test_clear_and_add(dut):
         await bench.cycle(clear=cleared, add_ns=other, add_t=other, ns_samples=Samples.random(rng, 1.0),
                           t_samples=Samples.random(rng, 1.0))
         await bench.cycle(clear=other, add_ns=rng.choice((other, cleared)), add_t=other,
-                          ns_samples=Samples.random(rng, 1.0), t_samples=Samples.random(rng, 1.0))
+                          ns_samples=Samples.random(rng, 1.0), t_samples=Samples.random(rng, 1.0),
+                          add_n=rng.choice((other, cleared)), n_samples=Samples.random(rng, 1.0))
         await bench.cycle(clear=cleared, add_ns=cleared, add_t=cleared, ns_samples=Samples.random(rng, 1.0),
                           t_samples=Samples.random(rng, 1.0))
     bench.finish()
@@ -331,7 +350,8 @@ async def test_random(dut):
             return rng.randrange(SETS) if rng.random() < chance else None
 
         await bench.cycle(clear=pick(0.05), add_ns=pick(0.6), add_t=pick(0.6), test_en=rng.random() < 0.02,
-                          ns_samples=Samples.random(rng), t_samples=Samples.random(rng), reset=reset)
+                          ns_samples=Samples.random(rng), t_samples=Samples.random(rng), reset=reset,
+                          add_n=pick(0.6), n_samples=Samples.random(rng))
         if cycle % 1000 == 601:
             await clear_both(bench)
     bench.finish()
