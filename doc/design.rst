@@ -156,11 +156,11 @@ All offsets are exact and the same in every mode. Strobes come from
      - Broadcast, beat b of group g at H + 44 + 12g + b (strobe ``bc``)
    * - H + 58 .. H + 93
      - Row sums out of the array, 14 cycles after their beat (strobe ``acc``)
-   * - H + 74 .. H + 105
-     - Alpha of slot pair k of group g at H + 74 + 12g + k, k = 0..7, written
-       into the alpha delay buffer (strobe ``alpha``)
    * - H + 75 .. H + 106
-     - Pileup sample of slot pair k of group g at H + 75 + 12g + k
+     - Alpha of slot pair k of group g at H + 75 + 12g + k, k = 0..7, written
+       into the alpha delay buffer (strobe ``alpha``)
+   * - H + 76 .. H + 107
+     - Pileup sample of slot pair k of group g at H + 76 + 12g + k
    * - H + 120 .. H + 143
      - Fold slot of the running estimate, state change at H + 143 (strobe
        ``fold``)
@@ -186,10 +186,10 @@ least 36 cycles after region n's. Units that span more than 36 cycles (the
 broadcast scheduler, the alpha delay buffer, the sorter, the packer) hold
 per-region state indexed by tag.
 
-The weight stage, the sort window and the drain come 48 cycles
+The weight stage, the sort window and the drain come 47 cycles
 (``AVP_SCH_ADLY``) after the alphas, in every mode. This leaves room for a
 median estimate of the region's own pileup samples, which needs the last of
-them (H + 106) before the first neutral is weighted. The alpha delay buffer
+them (H + 107) before the first neutral is weighted. The alpha delay buffer
 holds the alphas and slot information meanwhile. The packer still starts at
 H + 170, so the latency does not change, and it reads each rank pair three
 cycles after the drain has written it.
@@ -222,7 +222,7 @@ register).
      - H + 58
      - First row sum at the accumulators
    * - ``alpha``
-     - H + 74
+     - H + 75
      - First alpha and slot information, clear of the estimator's sum set
    * - ``fold``
      - H + 120
@@ -352,7 +352,7 @@ Broadcast scheduler, array, accumulators and weight unit
      - Saturated sum of the row's eight terms, any pair in the cone
    * - ``al_v``, ``al_tag``, ``al_pair``, ``al_group``
      - 1, 3, 3, 2
-     - Alpha of a slot pair at H + 74 + 12g + k
+     - Alpha of a slot pair at H + 75 + 12g + k
    * - ``al_alpha``, ``al_incone``
      - 2 x 16, 2
      - Alpha and in-cone bit of slots 16g + 2k and 16g + 2k + 1
@@ -366,10 +366,10 @@ Broadcast scheduler, array, accumulators and weight unit
    * - ``ad_alpha``, ``ad_incone``, ``ad_kind``, ``ad_word``, ``ad_idx``
      - 2 x 16, 2, 2 x 2, 2 x 58, 2 x 8
      - Alpha, in-cone bit and slot information of the pair, as written
-       48 cycles before
+       47 cycles before
    * - ``ps_v``, ``ps_tag``
      - 1, 3
-     - Pileup sample of a slot pair at H + 75 + 12g + k
+     - Pileup sample of a slot pair at H + 76 + 12g + k
    * - ``ps_take``, ``ps_alpha``, ``ps_zone``
      - 2, 2 x 16, 2 x 2
      - Sample of each lane (PU charged with the in-cone bit), its alpha and
@@ -889,8 +889,10 @@ the cycle back inside the unit, with every schedule offset unchanged.
   their own and still leave one cycle after the classified beat (H + 22 to
   H + 33).
 - The accumulators register the row sums on entry and add them one cycle
-  later. The log unit forms alpha from the two tables in the lookup stage, so
-  the first alpha of a group still leaves five cycles after its last beat.
+  later. The log unit registers the two table outputs and adds them in the
+  next stage, because the lookup and the add do not fit in one cycle at the
+  slow corner. The first alpha of a group therefore leaves six cycles after
+  the row sums of its last beat, and the ``alpha`` strobe is at H + 75.
 - ``avp_power`` counts the valid rows in groups of four, adds the group
   counts and applies the beat condition last.
 
@@ -999,17 +1001,17 @@ Buffers
      - Next writer of the same buffer (region n + 2) from H + 93; 13 cycles
    * - Neutral buffer (3)
      - Scheduler, H + 19 .. H + 24
-     - Array rows to H + 79, slot information to H + 105
-     - To H + 105
-     - Next writer of the same buffer (region n + 3) from H + 127; 21 cycles.
-       The alpha delay buffer takes the slot information at H + 74 .. H + 105,
+     - Array rows to H + 79, slot information to H + 106
+     - To H + 106
+     - Next writer of the same buffer (region n + 3) from H + 127; 20 cycles.
+       The alpha delay buffer takes the slot information at H + 75 .. H + 106,
        so the weights need no fourth buffer.
    * - Alpha delay buffer (2 x 24)
-     - Alphas and slot information, entry tag[0], g, k at H + 74 + 12g + k
+     - Alphas and slot information, entry tag[0], g, k at H + 75 + 12g + k
      - Read register, H + 121 + 12g + k, at the weight unit one cycle later
-     - 47 cycles per entry
-     - Region n + 2 writes the same entry 25 cycles after its read. Its first
-       group (H + 146 .. H + 153) meets the reads of the last group of region
+     - 46 cycles per entry
+     - Region n + 2 writes the same entry 26 cycles after its read. Its first
+       group (H + 147 .. H + 154) meets the reads of the last group of region
        n (H + 145 .. H + 152) in the same half, so ownership is per entry.
    * - Charged holding FIFO
      - Scheduler, H + 22 .. H + 33, written one cycle later
@@ -1322,8 +1324,8 @@ H + 123 until the next ``walpha`` strobe, which covers stage 2 of every slot
 pair of the region (H + 123 to H + 154).
 
 The fold slot stays at H + 120 .. H + 143 and does not move with the weights.
-Region n + 2 clears the same sum set at H + 146 at the earliest and adds its
-first samples a few cycles later, so a fold slot 48 cycles later would fold
+Region n + 2 clears the same sum set at H + 147 at the earliest and adds its
+first samples a few cycles later, so a fold slot 47 cycles later would fold
 the partial sums of region n + 2 as those of region n. For every region
 spacing of
 36 cycles or more the copies stand as follows at the ``walpha`` strobe of
@@ -1336,7 +1338,7 @@ region n:
   those after fold slot n - 2.
 
 The estimator therefore always hands region n the previous copy. Before this
-change the weights came 48 cycles earlier, and the fold slot of region n - 1
+change the weights came 47 cycles earlier, and the fold slot of region n - 1
 could end before or after the strobe.
 
 .. list-table::
@@ -1347,7 +1349,7 @@ could end before or after the strobe.
      - Meaning
    * - ``ps_v``, ``ps_tag``
      - 1, 3
-     - A slot pair at the sample tap, H + 75 + 12g + k
+     - A slot pair at the sample tap, H + 76 + 12g + k
    * - ``ps_take``, ``ps_alpha``, ``ps_zone``
      - 2, 2 x 16, 2 x 2
      - Sample of each lane (PU charged with the in-cone bit), its alpha and
@@ -1364,8 +1366,8 @@ Storage
 ~~~~~~~
 
 The per-zone sums are kept in two sets selected by tag bit 0, because region
-n + 1 can take its first sample (H + 111) before region n's fold slot reads
-the sums. A region clears its set at its own ``alpha`` strobe (H + 74), before
+n + 1 can take its first sample (H + 112) before region n's fold slot reads
+the sums. A region clears its set at its own ``alpha`` strobe (H + 75), before
 its first sample. Region n - 2 has left that set by then, because its fold
 slot ended at H + 71 at the latest. The sums, the state and the two published
 copies sit behind clock gates that open only in sample and fold cycles.
@@ -1373,21 +1375,22 @@ copies sit behind clock gates that open only in sample and fold cycles.
 Implementation
 ~~~~~~~~~~~~~~
 
-The samples leave the sample tap ``avp_pu_sample`` at H + 75 + 12g + k. The
+The samples leave the sample tap ``avp_pu_sample`` at H + 76 + 12g + k. The
 tap reads the undelayed alphas and slot information, with the zone bounds of
 the record, so the sums are final before the alpha delay buffer hands the
 first pair to the weight unit. The estimator squares
 the alpha of each lane in three 8 x 8 partial products, registers the count
 and alpha increments of each zone and adds them to the sums four cycles after
-the tap, so the last sum is final at H + 111. The two squares of a cycle are
+the tap, so the last sum is final at H + 112. The two squares of a cycle are
 added straight into ``T``, which is kept in two 18-bit halves. The carry out
 of the lower half enters the upper half with the next add, and the carry of
 the last add is added when the fold slot reads ``T``.
 
 The two sum sets are an instance of ``avp_pu_sumset``, the module that also
-holds the median unit's sums. It takes a clear per set and two gated clocks
-per set, one for the count and ``S`` and one for ``T``. The estimator adds
-all three sums in the same stage, so one gate per set drives both clocks.
+holds the median unit's sums. It takes a clear per set and three gated
+clocks per set, one each for the count, ``S`` and ``T``. The estimator adds
+all three sums in the same stage, so one gate per set drives all three
+clocks.
 
 The fold datapath ``avp_pu_fold`` takes one zone per cycle and has 14
 stages, with every product split into partial products of at most 12 x 12
@@ -1491,13 +1494,13 @@ no fallback bit and counts of zero.
 Schedule
 ~~~~~~~~
 
-The last sample of a region leaves the log unit at H + 105, and the first
+The last alpha of a region leaves the log unit at H + 106, and the first
 neutral of the region needs the median in the chi-square stage. The weight
-stage, the sort window and the drain therefore run ``AVP_SCH_ADLY`` = 48
+stage, the sort window and the drain therefore run ``AVP_SCH_ADLY`` = 47
 cycles later than the alphas in every mode, so that the offsets do not depend
 on the mode. The slot alphas, in-cone bits and slot words wait in the alpha
 delay buffer, and the latency from T0 to the first output word is unchanged.
-The pileup samples are still taken from the undelayed alphas (H + 75 + 12g +
+The pileup samples are still taken from the undelayed alphas (H + 76 + 12g +
 k), so the running estimate's sums and fold slot keep their cycles. The
 median unit has its results ready for the weight unit from H + 124
 (``AVP_SCH_MED_USE``), when the first delayed slot pair reaches the stage
@@ -1510,18 +1513,19 @@ Implementation
 samples beside the running estimator and presents the constants of a median
 region to the weight unit from H + 124.
 
-A sample of slot pair k of group g arrives at H + 75 + 12g + k and is
+A sample of slot pair k of group g arrives at H + 76 + 12g + k and is
 registered only when a lane takes a sample and the region at the front of
-the unit is a median region. The count and alpha increments of each zone
-are registered in the next cycle and added to the sums in the cycle after.
-The square of each alpha is formed as in the running estimator, from three
-8 x 8 partial products of its magnitude, steered to its zone and added into
-``T`` three cycles after the increments. ``T`` is kept in two 18-bit halves,
+the unit is a median region. In the next cycle the count of each zone adds
+its increment directly, because the index stage reads the counts one cycle
+later. The alpha increment is registered and added to ``S`` in the cycle
+after. The square of each alpha is formed as in the running estimator, from
+three 8 x 8 partial products of its magnitude, steered to its zone and added
+into ``T`` three cycles after the alpha increment is formed. ``T`` is kept in two 18-bit halves,
 and the carry of the lower half enters the upper half with the next add.
 The carry of the last add is taken in by the calculator. The sums are an
-instance of ``avp_pu_sumset``, as in the running estimator, but the count
-and ``S`` are clocked by one gate per set and ``T`` by another, because they
-add in different stages.
+instance of ``avp_pu_sumset``, as in the running estimator, but the count,
+``S`` and ``T`` each have a gate per set of their own, because they add in
+different stages.
 
 The samples are also inserted into a 48-entry array kept in ascending order
 of the key ``{zone, alpha ^ 0x8000}``, so that each zone occupies a run of
@@ -1531,7 +1535,7 @@ and with the pair being inserted, and the order of the two lanes is compared
 beside them and applied to the compare bits afterwards, so a lone sample on
 lane 1 becomes the first item. In the next cycle the bits are steered by the
 last move and the array takes the pair. The last pair lands at the end of
-H + 108. The median of zone z is then entry ``base + (n - 1) / 2``, where the
+H + 109. The median of zone z is then entry ``base + (n - 1) / 2``, where the
 base counts the samples of the zones below it.
 
 .. list-table::
@@ -1540,23 +1544,23 @@ base counts the samples of the zones below it.
    * - Cycle
      - Stage
      - Work
-   * - H + 74
+   * - H + 75
      - ``alpha`` strobe
      - Clear the array and the sum set of tag bit 0, take the mode from the
        record
-   * - H + 75 .. H + 106
+   * - H + 76 .. H + 107
      - Sample 1
      - Lanes with a sample registered
-   * - H + 76 .. H + 107
-     - Sample 2
-     - Zone increments, magnitudes, array compare
    * - H + 77 .. H + 108
-     - Sample 3
-     - Count and alpha sum, partial squares, array update
+     - Sample 2
+     - Zone increments, count, magnitudes, array compare
    * - H + 78 .. H + 109
+     - Sample 3
+     - Alpha sum, partial squares, array update
+   * - H + 79 .. H + 110
      - Sample 4
      - Squares in their zone
-   * - H + 79 .. H + 110
+   * - H + 80 .. H + 111
      - Sample 5
      - Square sum
    * - H + 109
@@ -1610,6 +1614,14 @@ base counts the samples of the zones below it.
      - Readback
      - ``md_ev_v`` high, readback written at the end of the cycle
 
+The index stage is placed at H + 109 (``AVP_SCH_MED_INDEX``, 15 cycles
+before ``AVP_SCH_MED_USE``), and the step counter of the front is derived
+from it. The counts are final from H + 109 and the array from H + 110, so
+the index stage and select stage 1 read them with no cycle to spare.
+Elaboration of ``avp_median`` stops if the schedule offsets would make
+either read come before its data, or if the back stages would no longer end
+at ``AVP_SCH_MED_USE``.
+
 The four zones have a calculator each, with a reciprocal table each, so the
 calculator stages run once per region. ``m`` is split into an unsigned low
 byte and a signed high byte, so no product of ``m`` and ``D`` is wider than
@@ -1629,9 +1641,9 @@ and the formal job check each span.
 - The sum sets are selected by tag bit 0. A region clears its set at its
   ``alpha`` strobe, and the calculator reads ``T`` until H + 116. Region
   n + 1 adds from H + 113 at the earliest, so a single set would not do,
-  while region n + 2 clears the set at H + 146 at the earliest.
+  while region n + 2 clears the set at H + 147 at the earliest.
 - The array is cleared at the ``alpha`` strobe and read once, in select
-  stage 1 at H + 110. The next ``alpha`` strobe comes at H + 110 at the
+  stage 1 at H + 110. The next ``alpha`` strobe comes at H + 111 at the
   earliest and clears the array at the end of that cycle, so one array is
   enough.
 - The index, select and calculator stages run from H + 109 to H + 124 and
@@ -1642,7 +1654,7 @@ and the formal job check each span.
 
 The front of the unit (``alpha`` strobe to index stage) and the back stages
 are timed by a step counter and a shift register on the free-running clock.
-Each sample stage, the count and the square sums of each set and the array
+Each sample stage, the count, the alpha sum and the square sum of each set and the array
 batch and entries have a gate of their own, as do the index, both select stages and each calculator stage,
 which open once in a median region. The results, the event count and the
 readback are behind gates that open at H + 123 and on the event. The
@@ -1657,13 +1669,13 @@ the other gated registers have none.
      - Meaning
    * - ``sq_alpha_v``, ``sq_alpha_tag``
      - 1, 3
-     - ``alpha`` strobe, H + 74 of every region
+     - ``alpha`` strobe, H + 75 of every region
    * - ``cfg_rec_flat``, ``sq_stat_flat``
      - 8 x 320, 8 x 26
      - Region records and receiver status by tag
    * - ``ps_v``, ``ps_tag``
      - 1, 3
-     - Slot pair at the sample stage, H + 75 + 12g + k
+     - Slot pair at the sample stage, H + 76 + 12g + k
    * - ``ps_take``, ``ps_alpha``, ``ps_zone``
      - 2, 2 x 16, 2 x 2
      - Sample of each lane, its alpha and zone

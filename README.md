@@ -32,7 +32,7 @@ adds the event-by-event median pileup mode to release 1.0.
                                                        |                 |
                                                        |          +------v------+
                                                        |          | alpha_dly   |
-                                                       |          | 48 cycles   |
+                                                       |          | 47 cycles   |
                                                        |          +------+------+
                    +--------------+   +-----------+    |          +------v------+
  m0, m1 <----------| pack         |<--| sort      |<---+----------| weight      |
@@ -74,7 +74,7 @@ adds the event-by-event median pileup mode to release 1.0.
   spread about it as the inverse variance, with a fallback to the fixed
   constants below `MEDMIN` samples, a fallback counter and the results of
   the last median region readable over APB. The weight stage, the sort
-  window and the drain run 48 cycles after the alphas in every mode, behind
+  window and the drain run 47 cycles after the alphas in every mode, behind
   an alpha delay buffer, so the latency stays exactly 180 cycles
 - Run-time modes: cone radius, Delta-R floor and zone map; alpha over PV
   charged or over charged plus neutrals; fixed per-zone pileup constants,
