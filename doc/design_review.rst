@@ -6,8 +6,10 @@ interface and microarchitecture notes failed: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
 rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, DR-36
-the commit rule as read before the release, and DR-M1 to DR-M4 the median
-pileup estimate and its schedule. A row
+the commit rule as read before the release, DR-M1 to DR-M4 the median
+pileup estimate and its schedule, and DR-M5 to DR-M9 the timing mends
+of its closure (the split log stage, the registered read of the alpha
+delay buffer and the copy of the CRC field in the input buffers). A row
 gives the failing case, its severity, the fix in the specification, and the
 tests or runs that check it. Where they check the row only in part, the
 entry says what is missing.
@@ -457,10 +459,74 @@ entry says what is missing.
        be read for the region two before it.
      - High
      - The halves are selected by tag bit 0, so the next region writes the
-       other half. Each entry has its own valid bit and belongs to one region
-       from its write to its read, and region n + 2 writes an entry 24
-       cycles after region n has read it.
+       other half. Each entry belongs to one region from its write to its
+       read, and region n + 2 writes an entry 26 cycles after region n has
+       read it (47-cycle buffer, alphas at H + 75). The bound checker keeps
+       a valid bit per entry and holds the writes and reads to it.
      - Top-level tests ``FullSlotsMedian`` (twelve back-to-back regions with
        all 48 row slots taken) and ``FullRegionsBypass`` (twelve back-to-back
        regions with 96 passing charged); formal job ``avp_alpha_dly`` (buffer
        ownership)
+   * - DR-M5
+     - With the log stage split, the alphas come at H + 75 and the last
+       pileup sample at H + 107. A median front that keeps its 35 steps from
+       the ``alpha`` strobe runs the index at H + 110 and writes the results
+       at the end of H + 124, so slot pair 0 of group 0 takes the previous
+       constants in H + 124 and a read with A at T0 + 130 returns the values
+       from before the region. With the index kept at H + 109, the count of
+       the last sample, added in sample stage 2, lands one cycle after the
+       index reads it.
+     - Medium
+     - The index cycle is named in the schedule include
+       (``AVP_SCH_MED_INDEX``, H + 109) and the front's step count is derived
+       from it. The count adds in sample stage 1, so it is final at the end
+       of H + 108, and the array lands at the end of H + 109. Elaboration
+       stops if the counts or the array land after the index reads them.
+     - Unit test ``unit/median`` (counts and readback against the model),
+       top-level tests ``MedianRegisters`` (reads with A at T0 + 129 and
+       T0 + 130), ``MedianSampleCounts`` and ``FullRateLatencyMedian``;
+       the elaboration checks in the median unit
+   * - DR-M6
+     - With its read registered, the alpha delay buffer clocks a data
+       register on every read, and that register has no reset. From reset to
+       the first read it holds unknown slot flags, and after each region it
+       holds the last slot pair until the next read.
+     - Low
+     - The read register opens only on read cycles. ``ad_v`` is a reset
+       register on the free-running clock, and the weight unit takes slot
+       data only with ``ad_v``. The Power section counts the read register.
+     - Checker assertion that ``ad_v`` follows a read one cycle later;
+       ``make gate`` from an unknown start (control outputs known); formal
+       job ``avp_alpha_dly``
+   * - DR-M7
+     - The copy of the CRC field in each input buffer has the same source
+       and enable as the word, so synthesis may merge the two and the load
+       split is lost. A copy that differs from the word would make the CRC
+       result disagree with the header judgements.
+     - Low
+     - The buffer's head register is kept apart in synthesis, and the lane
+       checker asserts that the copy equals the word's CRC field whenever
+       the word is valid.
+     - ``make synth-units`` on the receiver front (vote path from the
+       buffer heads at +646.0 ps, against +384.6 ps before); assertion
+       ``a_crc_copy`` in the top-level tests on both simulators. The
+       progress proof cuts the CRC compare, so the copy is not in its state
+   * - DR-M8
+     - The input buffer module also stands behind each output FIFO. A copy
+       built into the module would add unused bits there.
+     - Low
+     - The copy is made in the receiver front, which gives its buffers a
+       word of the candidate word and the CRC field. The output buffers keep
+       their width, and only the kept head register reaches them (about 115
+       more cells in the packer, no register).
+     - ``make lint`` (no unused bits); unit synthesis of the packer
+       (1,872 registers, as before)
+   * - DR-M9
+     - A reset between a region's writes into the alpha delay buffer and its
+       reads leaves the checker's per-entry valid bits set, so the first
+       region after reset with the same tag bit 0 would fail a correct
+       design.
+     - Low
+     - The checker's valid bits reset with ``rst_n``.
+     - Checked by reading only. No test resets the block between the writes
+       and the reads of a median region with the checker bound.
