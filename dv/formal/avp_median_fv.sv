@@ -24,6 +24,7 @@ module avp_median_fv #(
   localparam integer READ = AVP_SCH_MED_PUB - AVP_SCH_ALPHA;  // readback written
   localparam integer USE_LAST = PUB + 32;  // last cycle of the weight window
   localparam integer BACK_LAST = 15;
+  localparam integer S_READ = START + 4;  // calculator stage 2 reads S
   localparam integer T_READ = START + 6;  // calculator stage 4 reads T
 
   logic [8*AVP_REC_W-1:0] cfg_rec_flat;
@@ -155,7 +156,7 @@ module avp_median_fv #(
         if (add_ns) assert (med_cur && set_owner[s] == tag_s2 && since_cur >= 8'd3 && since_cur <= SAMPLE_LAST + 2);
         if (add_t) assert (med_cur && set_owner[s] == tag_s4 && since_cur >= 8'd5 && since_cur <= SAMPLE_LAST + 4);
         if (add_n && (cur_back || prev_back)) assert (back_tag[0] != s);
-        if (add_ns && (cur_back || prev_back)) assert (back_tag[0] != s);
+        if (add_ns && (cur_back || prev_back)) assert (back_tag[0] != s || back_step < S_READ);
         if (add_t && (cur_back || prev_back)) assert (back_tag[0] != s || back_step < T_READ);
         if (dut.bk_pipe != '0 && dut.bk_med && dut.bk_tag[0] == s) assert (set_owner[s] == dut.bk_tag);
       end
