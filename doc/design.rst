@@ -1520,9 +1520,9 @@ its increment directly, because the index stage reads the counts one cycle
 later. The alpha increment is registered and added to ``S`` in the cycle
 after. The square of each alpha is formed as in the running estimator, from
 three 8 x 8 partial products of its magnitude, steered to its zone and added
-into ``T`` three cycles after the alpha increment is formed. ``T`` is kept in two 18-bit halves,
-and the carry of the lower half enters the upper half with the next add.
-The carry of the last add is taken in by the calculator. The sums are an
+into ``T`` three cycles after the alpha increment is formed. ``T`` is kept
+in two 18-bit halves, and the carry of the lower half enters the upper half
+with the next add. The carry of the last add is taken in by the calculator. The sums are an
 instance of ``avp_pu_sumset``, as in the running estimator, but the count,
 ``S`` and ``T`` each have a gate per set of their own, because they add in
 different stages.
