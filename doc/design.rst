@@ -88,7 +88,8 @@ Units
      - 2 x 128 x 64 RAM, 2 x 8 FIFO, 2 x 2 output words
    * - ``avp_axis_buf``
      - Two-word buffer with registered ready, valid and data, in front of the
-       receiver on each input lane and behind each output FIFO
+       receiver on each input lane and behind each output FIFO. In front of
+       the receiver each entry also holds a copy of the word's CRC field
      - 2 words
    * - ``avp_config`` with ``avp_config_regs`` and ``avp_config_rec``
      - Commit, configuration in force and CDF table path. The APB slave,
@@ -1519,17 +1520,17 @@ region to the weight unit from H + 124.
 
 A sample of slot pair k of group g arrives at H + 76 + 12g + k and is
 registered only when a lane takes a sample and the region at the front of
-the unit is a median region. In the next cycle the count of each zone adds
-its increment directly, because the index stage reads the counts one cycle
-later. The alpha increment is registered and added to ``S`` in the cycle
-after. The square of each alpha is formed as in the running estimator, from
-three 8 x 8 partial products of its magnitude, steered to its zone and added
-into ``T`` three cycles after the alpha increment is formed. ``T`` is kept
-in two 18-bit halves, and the carry of the lower half enters the upper half
-with the next add. The carry of the last add is taken in by the calculator. The sums are an
-instance of ``avp_pu_sumset``, as in the running estimator, but the count,
-``S`` and ``T`` each have a gate per set of their own, because they add in
-different stages.
+the unit is a median region. In the next cycle, sample stage 1, the count of
+each zone adds its increment directly, because the index stage reads the
+counts one cycle after the last stage 1. The alpha increment is registered
+and added to ``S`` in stage 2. The square of each alpha is formed as in the
+running estimator, from three 8 x 8 partial products of its magnitude,
+steered to its zone and added into ``T`` in stage 4. ``T`` is kept in two
+18-bit halves, and the carry of the lower half enters the upper half with
+the next add. The carry of the last add is taken in by the calculator. The
+sums are an instance of ``avp_pu_sumset``, as in the running estimator, but
+the count, ``S`` and ``T`` each have a gate per set of their own, because
+they add in different stages.
 
 The samples are also inserted into a 48-entry array kept in ascending order
 of the key ``{zone, alpha ^ 0x8000}``, so that each zone occupies a run of
@@ -1553,19 +1554,19 @@ base counts the samples of the zones below it.
      - Clear the array and the sum set of tag bit 0, take the mode from the
        record
    * - H + 76 .. H + 107
-     - Sample 1
+     - Sample tap
      - Lanes with a sample registered
    * - H + 77 .. H + 108
-     - Sample 2
+     - Sample 1
      - Zone increments, count, magnitudes, array compare
    * - H + 78 .. H + 109
-     - Sample 3
+     - Sample 2
      - Alpha sum, partial squares, array update
    * - H + 79 .. H + 110
-     - Sample 4
+     - Sample 3
      - Squares in their zone
    * - H + 80 .. H + 111
-     - Sample 5
+     - Sample 4
      - Square sum
    * - H + 109
      - Index
@@ -1621,7 +1622,9 @@ base counts the samples of the zones below it.
 The index stage is placed at H + 109 (``AVP_SCH_MED_INDEX``, 15 cycles
 before ``AVP_SCH_MED_USE``), and the step counter of the front is derived
 from it. The counts are final from H + 109 and the array from H + 110, so
-the index stage and select stage 1 read them with no cycle to spare.
+the index stage and select stage 1 read them with no cycle to spare. The
+last add to ``S`` falls in the index stage itself, which is early enough
+because calculator stage 2 is the first to read ``S``.
 Elaboration of ``avp_median`` stops if the schedule offsets would make
 either read come before its data, or if the back stages would no longer end
 at ``AVP_SCH_MED_USE``.
