@@ -454,9 +454,9 @@ entry says what is missing.
        in the bound checkers, with ``avp_median_calc_chk`` allowing results
        only in the cycle after stage 12
    * - DR-M4
-     - The alpha delay buffer holds the slots of a region for 48 cycles, and
-       with regions 36 cycles apart the half that a region writes can still
-       be read for the region two before it.
+     - The alpha delay buffer holds the slots of a region for more than one
+       region interval (47 cycles), and with regions 36 cycles apart the half
+       that a region writes can still be read for the region two before it.
      - High
      - The halves are selected by tag bit 0, so the next region writes the
        other half. Each entry belongs to one region from its write to its
