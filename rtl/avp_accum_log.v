@@ -69,7 +69,7 @@ module avp_accum_log (
 
   // INPUT REGISTER
   // The row sums come straight from the array output stage. They are registered here so that
-  // the split add starts at a register, and the log pipeline below is one stage shorter.
+  // the split add starts at a register.
   reg                      in_v_q;
   reg     [     TAG_W-1:0] in_tag_q;
   reg     [   GROUP_W-1:0] in_group_q;

@@ -18,8 +18,6 @@ module avp_alpha_dly (
   sq_walpha_tag,
   ad_v,
   ad_tag,
-  ad_group,
-  ad_pair,
   ad_alpha,
   ad_incone,
   ad_kind,
@@ -43,7 +41,8 @@ module avp_alpha_dly (
   parameter integer KIND_W = AVP_KIND_W;
   parameter integer DATA_W = AVP_DATA_W;
   parameter integer IDX_W = AVP_IDX_W;
-  parameter integer DELAY = AVP_SCH_ADLY;  // al_v to ad_v, at least 3
+  parameter integer DELAY = AVP_SCH_ADLY;  // al_v to ad_v
+  parameter integer INTERVAL = AVP_INTERVAL;  // least cycles from one region to the next
 
   localparam integer HALVES = 2;  // entries of tag bit 0 and 1
   localparam integer ENTRIES = HALVES * GROUPS * PAIRS;
@@ -80,8 +79,6 @@ module avp_alpha_dly (
   input wire [TAG_W-1:0] sq_walpha_tag;
   output wire ad_v;
   output wire [TAG_W-1:0] ad_tag;
-  output wire [GROUP_W-1:0] ad_group;
-  output wire [PAIR_W-1:0] ad_pair;
   output wire [LANES*ALPHA_W-1:0] ad_alpha;
   output wire [LANES-1:0] ad_incone;
   output wire [LANES*KIND_W-1:0] ad_kind;
@@ -90,7 +87,21 @@ module avp_alpha_dly (
 
   // The bound checker compares the slot valid and tag with al_v and al_tag,
   // and the delayed alpha strobe with the first read of each region.
-  wire                    ad_unused = &{1'b0, bc_slot_v, bc_slot_tag, sq_walpha_v, sq_walpha_tag};
+  wire ad_unused = &{1'b0, bc_slot_v, bc_slot_tag, sq_walpha_v, sq_walpha_tag};
+
+  // DELAY RANGE
+  // The wait counter needs a delay of at least 3. An entry is read DELAY - 1
+  // cycles after its write, and region n + 2 may write it again two intervals
+  // after region n did, so a later read would take the newer slot pair.
+  generate
+    if (DELAY < 3) begin : g_delay_low_check
+      avp_alpha_dly_needs_a_delay_of_at_least_3 u_stop ();
+    end
+
+    if (DELAY - 1 > 2 * INTERVAL) begin : g_delay_high_check
+      avp_alpha_dly_needs_each_read_before_region_n_plus_2_writes u_stop ();
+    end
+  endgenerate
 
   // READ START
   // Each half counts from the write of pair 0 of group 0 of its region, and
@@ -230,12 +241,10 @@ module avp_alpha_dly (
   end
 
   // READ REGISTER
-  wire               ad_rd_gclk;
-  reg                ad_v_q;
-  reg  [  TAG_W-1:0] ad_tag_q;
-  reg  [GROUP_W-1:0] ad_group_q;
-  reg  [ PAIR_W-1:0] ad_pair_q;
-  reg  [  ENT_W-1:0] ad_data_q;
+  wire             ad_rd_gclk;
+  reg              ad_v_q;
+  reg  [TAG_W-1:0] ad_tag_q;
+  reg  [ENT_W-1:0] ad_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,13 +264,9 @@ module avp_alpha_dly (
 
   always @(posedge ad_rd_gclk or negedge rst_n) begin
     if (!rst_n) begin
-      ad_tag_q   <= {TAG_W{1'b0}};
-      ad_group_q <= {GROUP_W{1'b0}};
-      ad_pair_q  <= {PAIR_W{1'b0}};
-    end else if (ad_rd) begin
-      ad_tag_q   <= ad_rd_tag;
-      ad_group_q <= ad_rd_group;
-      ad_pair_q  <= ad_rd_pair;
+      ad_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      ad_tag_q <= ad_rd_tag;
     end
   end
 
@@ -271,8 +276,6 @@ module avp_alpha_dly (
 
   assign ad_v                                            = ad_v_q;
   assign ad_tag                                          = ad_tag_q;
-  assign ad_group                                        = ad_group_q;
-  assign ad_pair                                         = ad_pair_q;
   assign {ad_idx, ad_word, ad_kind, ad_incone, ad_alpha} = ad_data_q;
 
 endmodule

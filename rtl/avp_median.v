@@ -54,7 +54,7 @@ module avp_median (
   localparam integer GRP = 1 << GRP_LO_W;  // entries of a first-level select
   localparam integer GRPS = (SLOTS + GRP - 1) / GRP;
   localparam integer FALL_W = AVP_CNT_FALL_W;
-  localparam integer BACK_LAST = 15;  // back stages from the index to the readback
+  localparam integer BACK_LAST = AVP_MD_BACK_STAGES;  // back stages from the index to the readback
   localparam integer CALC_FIRST = 3;  // back stage of calculator stage 1
   localparam integer PUB_STAGE = BACK_LAST - 1;  // results registered in this back stage
   localparam integer START_STEP = AVP_SCH_MED_INDEX - AVP_SCH_ALPHA;  // alpha strobe to the index stage
@@ -208,7 +208,7 @@ module avp_median (
     .gclk   (md_s4_gclk)
   );
 
-  // SAMPLE STAGE 1
+  // SAMPLE TAP
   reg [LANES*ALPHA_W-1:0] md_alpha_s1;
   reg [ LANES*ZONE_W-1:0] md_zone_s1;
 
@@ -251,12 +251,12 @@ module avp_median (
   // valid bits are read by the checker.
   wire                         md_unused = &{1'b0, ps_tag[TAG_W-1:1], md_arr_v};
 
-  // SAMPLE STAGES 2 TO 4, ZONE INCREMENTS AND SQUARES
+  // SAMPLE STAGES 1 TO 3, ZONE INCREMENTS AND SQUARES
   // The count of each zone adds its increment in stage 1, because the index
   // stage reads the counts one cycle after the last stage 1. The alpha
   // increments are registered ahead of the sums, and each alpha is squared
   // from three 8 x 8 partial products of its magnitude, as in the running
-  // estimator. A square is steered to its zone in stage 4.
+  // estimator. A square is steered to its zone in stage 3.
   wire [      LANES*ZONES-1:0] md_hit_s1;  // lane l in zone z at l * ZONES + z
   wire [ LANES*ZONES*SQ_W-1:0] md_sq_s4;
   wire [       ZONES*DN_W-1:0] md_dn_s1;

@@ -312,8 +312,6 @@ module avp_top (
   wire [             OLANES-1:0] al_incone;
   wire                           ad_v;
   wire [                TAG-1:0] ad_tag;
-  wire [         AVP_PAIR_W-1:0] ad_pair;
-  wire [        AVP_GROUP_W-1:0] ad_group;
   wire [       OLANES*ALPHA-1:0] ad_alpha;
   wire [             OLANES-1:0] ad_incone;
   wire [  OLANES*AVP_KIND_W-1:0] ad_kind;
@@ -680,8 +678,6 @@ module avp_top (
     .sq_walpha_tag(sq_walpha_tag),
     .ad_v         (ad_v),
     .ad_tag       (ad_tag),
-    .ad_group     (ad_group),
-    .ad_pair      (ad_pair),
     .ad_alpha     (ad_alpha),
     .ad_incone    (ad_incone),
     .ad_kind      (ad_kind),
@@ -738,8 +734,6 @@ module avp_top (
     .cfg_rec_flat (cfg_rec_flat),
     .ad_v         (ad_v),
     .ad_tag       (ad_tag),
-    .ad_group     (ad_group),
-    .ad_pair      (ad_pair),
     .ad_alpha     (ad_alpha),
     .ad_incone    (ad_incone),
     .ad_kind      (ad_kind),

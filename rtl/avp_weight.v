@@ -5,8 +5,6 @@ module avp_weight (
   wt_test_en,
   ad_v,
   ad_tag,
-  ad_group,
-  ad_pair,
   ad_alpha,
   ad_incone,
   ad_kind,
@@ -54,8 +52,6 @@ module avp_weight (
   parameter integer WGT_W = AVP_WGT_W;
   parameter integer ZONES = AVP_ZONES;
   parameter integer ZONE_W = AVP_ZONE_W;
-  parameter integer GROUP_W = AVP_GROUP_W;
-  parameter integer PAIR_W = AVP_PAIR_W;
   parameter integer KIND_W = AVP_KIND_W;
 
   localparam integer BANKS = 2;
@@ -99,8 +95,6 @@ module avp_weight (
   input wire wt_test_en;
   input wire ad_v;
   input wire [TAG_W-1:0] ad_tag;
-  input wire [GROUP_W-1:0] ad_group;
-  input wire [PAIR_W-1:0] ad_pair;
   input wire [LANES*ALPHA_W-1:0] ad_alpha;
   input wire [LANES-1:0] ad_incone;
   input wire [LANES*KIND_W-1:0] ad_kind;
@@ -126,8 +120,6 @@ module avp_weight (
   input wire md_run;
   input wire [ZONES*ALPHA_W-1:0] md_mean;
   input wire [ZONES*IVAR_W-1:0] md_ivar;
-
-  wire                              wt_unused = &{1'b0, ad_group, ad_pair};
 
   // REGION RECORD
 

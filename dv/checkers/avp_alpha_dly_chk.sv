@@ -1,10 +1,7 @@
 // Entry ownership and fixed delay of the alpha delay buffer
 module avp_alpha_dly_chk #(
   parameter int TAG_W   = 3,
-  parameter int GROUP_W = 2,
-  parameter int PAIR_W  = 3,
-  parameter int ENTRIES = 48,
-  parameter int DELAY   = 48
+  parameter int ENTRIES = 48
 ) (
   input logic               clk,
   input logic               rst_n,
@@ -17,10 +14,13 @@ module avp_alpha_dly_chk #(
   input logic [ENTRIES-1:0] ad_we,
   input logic [ENTRIES-1:0] ad_re,
   input logic               ad_v,
-  input logic [  TAG_W-1:0] ad_tag,
-  input logic [GROUP_W-1:0] ad_group,
-  input logic [ PAIR_W-1:0] ad_pair
+  input logic [  TAG_W-1:0] ad_tag
 );
+
+  `include "avp_sched.vh"
+
+  localparam int DELAY = AVP_SCH_ADLY;
+  localparam int REGION_PAIRS = ENTRIES / 2;
 
   // SLOT INPUT
   a_slot_valid :
@@ -93,9 +93,22 @@ module avp_alpha_dly_chk #(
   end
 
   // The buffer starts its reads on its own, in step with the sequencer
+  localparam int COUNT_W = $clog2(REGION_PAIRS);
+  localparam logic [COUNT_W-1:0] COUNT_LAST = COUNT_W'(REGION_PAIRS - 1);
+
+  logic [COUNT_W-1:0] pair_count;  // delayed slot pairs of the region so far
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_count <= '0;
+    end else if (ad_v) begin
+      pair_count <= (pair_count == COUNT_LAST) ? '0 : pair_count + 1'b1;
+    end
+  end
+
   a_walpha :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sq_walpha_v == (ad_v && ad_group == '0 && ad_pair == '0) && (sq_walpha_v -> ad_tag == sq_walpha_tag))
+    sq_walpha_v == (ad_v && pair_count == '0) && (sq_walpha_v -> ad_tag == sq_walpha_tag))
   else $error("first delayed slot pair and delayed alpha strobe apart");
 
   // Region n + 2 writes a half while region n still reads it
@@ -106,10 +119,7 @@ endmodule
 
 bind avp_alpha_dly avp_alpha_dly_chk #(
   .TAG_W  (TAG_W),
-  .GROUP_W(GROUP_W),
-  .PAIR_W (PAIR_W),
-  .ENTRIES(ENTRIES),
-  .DELAY  (DELAY)
+  .ENTRIES(ENTRIES)
 ) u_chk (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -122,7 +132,5 @@ bind avp_alpha_dly avp_alpha_dly_chk #(
   .ad_we        (ad_we),
   .ad_re        (ad_re),
   .ad_v         (ad_v),
-  .ad_tag       (ad_tag),
-  .ad_group     (ad_group),
-  .ad_pair      (ad_pair)
+  .ad_tag       (ad_tag)
 );

@@ -40,8 +40,6 @@ module avp_alpha_dly_fv #(
   logic [TAG_W-1:0]   sq_walpha_tag;
   logic               ad_v;
   logic [TAG_W-1:0]   ad_tag;
-  logic [GROUP_W-1:0] ad_group;
-  logic [PAIR_W-1:0]  ad_pair;
 
   avp_alpha_dly #(
     .LANES  (LANES),
@@ -55,7 +53,8 @@ module avp_alpha_dly_fv #(
     .KIND_W (2),
     .DATA_W (DATA_W),
     .IDX_W  (IDX_W),
-    .DELAY  (DELAY)
+    .DELAY  (DELAY),
+    .INTERVAL(INTERVAL)
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -75,8 +74,6 @@ module avp_alpha_dly_fv #(
     .sq_walpha_tag(sq_walpha_tag),
     .ad_v         (ad_v),
     .ad_tag       (ad_tag),
-    .ad_group     (ad_group),
-    .ad_pair      (ad_pair),
     .ad_alpha     (),
     .ad_incone    (),
     .ad_kind      (),
@@ -151,12 +148,15 @@ module avp_alpha_dly_fv #(
   // free, a read finds it held, and the reads reach the outputs at the write
   // places DELAY cycles later with the region's tag.
   logic [ENTRIES-1:0] valid;
+  logic [ENTRIES-1:0] read_q;  // entries read in the previous cycle
 
   initial valid = '0;
+  initial read_q = '0;
 
   always @(posedge clk) begin
     if (!rst_n) valid <= '0;
     else valid <= (valid & ~dut.ad_re) | dut.ad_we;
+    read_q <= rst_n ? dut.ad_re : '0;
   end
 
   logic             read_want;
@@ -185,7 +185,7 @@ module avp_alpha_dly_fv #(
       assert (ad_v == read_want);
       if (read_want) begin
         assert (ad_tag == read_tag);
-        assert (ad_group == GROUP_W'(read_offset / PITCH) && ad_pair == PAIR_W'(read_offset % PITCH));
+        assert (read_q == ENTRIES'(1) << ((int'(read_tag[0]) * GROUPS + read_offset / PITCH) * PAIRS + read_offset % PITCH));
       end
     end
   end

@@ -31,7 +31,8 @@ localparam integer AVP_SCH_SORT_OPEN = AVP_SCH_WGT;  // sort window 132..167
 localparam integer AVP_SCH_SORT_LEN = 36;
 localparam integer AVP_SCH_DRAIN = AVP_SCH_SORT_OPEN + AVP_SCH_SORT_LEN;  // drain pair i at 168 + i
 localparam integer AVP_SCH_MED_USE = AVP_SCH_WALPHA + 2;  // median constants of a region in use from here
-localparam integer AVP_SCH_MED_INDEX = AVP_SCH_MED_USE - 15;  // median index stage, counts read at 109
+localparam integer AVP_MD_BACK_STAGES = 15;  // median back stages from the index stage to the readback
+localparam integer AVP_SCH_MED_INDEX = AVP_SCH_MED_USE - AVP_MD_BACK_STAGES;  // median index stage, counts read at 109
 localparam integer AVP_SCH_MED_PUB = 124;  // median readback written and fallback zones counted
 
 // Build steps of the broadcast scheduler, counted from its cls strobe

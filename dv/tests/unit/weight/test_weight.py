@@ -83,8 +83,7 @@ class Bench:
         self.dut_keeps = {}
 
     def idle_slots(self):
-        zero_inputs(self.dut, ("ad_v", "ad_tag", "ad_group", "ad_pair", "ad_alpha", "ad_incone", "ad_kind",
-                               "ad_word", "ad_idx"))
+        zero_inputs(self.dut, ("ad_v", "ad_tag", "ad_alpha", "ad_incone", "ad_kind", "ad_word", "ad_idx"))
 
     def idle_table(self):
         zero_inputs(self.dut, ("cfg_cdf_we", "cfg_cdf_re", "cfg_cdf_bank", "cfg_cdf_addr", "cfg_cdf_wdata"))
@@ -143,8 +142,6 @@ class Bench:
             idx |= slot.idx << (lane * IDX_W)
         dut.ad_v.value = 1
         dut.ad_tag.value = tag
-        dut.ad_group.value = 0
-        dut.ad_pair.value = 0
         dut.ad_alpha.value = alpha
         dut.ad_incone.value = incone
         dut.ad_kind.value = kind
