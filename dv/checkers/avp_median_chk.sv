@@ -120,10 +120,15 @@ module avp_median_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sq_alpha_v |-> !set_busy[sq_alpha_tag[0]])
   else $error("sum set cleared while its region still reads it");
 
+  a_set_count_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_s1 != '0 |-> set_busy[set_s1] && set_owner[set_s1] == tag_s1)
+  else $error("count added to a set its region does not own");
+
   a_set_add_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_s2 != '0 |-> set_busy[set_s2] && set_owner[set_s2] == tag_s2)
-  else $error("count or alpha sum added to a set its region does not own");
+  else $error("alpha sum added to a set its region does not own");
 
   a_set_square_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
