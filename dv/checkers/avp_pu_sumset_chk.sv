@@ -22,17 +22,19 @@ module avp_pu_sumset_chk #(
   // clear. A part holds its value between ticks, so the value sampled at the
   // next tick is the one read in the cycle after the clear.
   for (genvar s = 0; s < SETS; s++) begin : g_set
-    logic                 ticked;  // count clock seen since reset
+    logic                 armed;  // a clear since reset
     logic                 cleared;  // last count clock cleared the set
     logic [ZONES*N_W-1:0] count_q;  // counts before the last count clock
 
-    always @(posedge n_gclk[s] or negedge rst_n) begin
-      if (!rst_n) begin
-        ticked  <= 1'b0;
+    // The state is cleared when reset is released, the one reset edge that
+    // every simulator sees, and the gates are shut at that edge.
+    always @(posedge n_gclk[s] or posedge rst_n) begin
+      if (!n_gclk[s]) begin
+        armed   <= 1'b0;
         cleared <= 1'b0;
         count_q <= '0;
       end else begin
-        ticked  <= 1'b1;
+        armed   <= armed || clear[s];
         cleared <= clear[s];
         count_q <= cnt[s*ZONES*N_W+:ZONES*N_W];
       end
@@ -48,11 +50,11 @@ module avp_pu_sumset_chk #(
       wire [T_CARRY_W-1:0] carry = tcarry[E*T_CARRY_W+:T_CARRY_W];
 
       a_clear_count :
-      assert property (@(posedge n_gclk[s]) disable iff (!rst_n) ticked && cleared |-> count == '0)
+      assert property (@(posedge n_gclk[s]) disable iff (!rst_n) cleared |-> count == '0)
       else $error("count of set %0d zone %0d is %0d after its clear", s, z, count);
 
       a_count_rises :
-      assert property (@(posedge n_gclk[s]) disable iff (!rst_n) ticked && !cleared |-> count >= count_last)
+      assert property (@(posedge n_gclk[s]) disable iff (!rst_n) armed && !cleared |-> count >= count_last)
       else $error("count of set %0d zone %0d fell from %0d to %0d without a clear", s, z, count_last, count);
 
       a_clear_alpha_sum :
