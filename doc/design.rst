@@ -361,8 +361,8 @@ Broadcast scheduler, array, accumulators and weight unit
      - 1, 3, 2 x 2, 2 x 58, 2 x 8
      - Slot information in the same cycle as ``al_*``. Kind 0 is empty, 1
        neutral and 2 PU charged
-   * - ``ad_v``, ``ad_tag``, ``ad_pair``, ``ad_group``
-     - 1, 3, 3, 2
+   * - ``ad_v``, ``ad_tag``
+     - 1, 3
      - Delayed slot pair at H + 122 + 12g + k
    * - ``ad_alpha``, ``ad_incone``, ``ad_kind``, ``ad_word``, ``ad_idx``
      - 2 x 16, 2, 2 x 2, 2 x 58, 2 x 8
@@ -1048,9 +1048,11 @@ stage 1 of the weight unit starts at a register. Each half of the buffer
 counts from the write of pair 0 of group 0 of its region and starts the read
 sequence ``AVP_SCH_ADLY`` - 1 cycles after that write. The slot pair then
 reaches the outputs exactly ``AVP_SCH_ADLY`` cycles after its write, for any
-value from 3 to 72 (two region intervals), and the read sequence does not
-use the ``walpha`` strobe. The bound checker asserts that the first delayed
-slot pair of a region comes with that strobe and its tag.
+value from 3 to 73, and the read sequence does not use the ``walpha``
+strobe. Elaboration stops outside that range, because above it region n + 2
+would write an entry before region n reads it. The bound checker asserts
+that the first delayed slot pair of a region comes with that strobe and its
+tag.
 
 Every entry is written and read at fixed cycles, so the buffer keeps no valid
 bits. The checker keeps one per entry, set by the write and cleared by the
