@@ -1050,7 +1050,11 @@ sequence ``AVP_SCH_ADLY`` - 1 cycles after that write. The slot pair then
 reaches the outputs exactly ``AVP_SCH_ADLY`` cycles after its write, for any
 value from 3 to 73, and the read sequence does not use the ``walpha``
 strobe. Elaboration stops outside that range, because above it region n + 2
-would write an entry before region n reads it. The bound checker asserts
+would write an entry before region n reads it. At 73 the write of region
+n + 2 and the last read of region n meet on one entry in the same cycle.
+The data is still right, but the bound checker and the ownership proof hold
+an entry from its write to its read and flag that cycle, so they accept
+delays up to 72. The bound checker also asserts
 that the first delayed slot pair of a region comes with that strobe and its
 tag.
 
