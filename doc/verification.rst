@@ -653,6 +653,14 @@ and power runs loaded the other cores.
      - 794
      - 30
      - 45 (row 37 failed to map and was run alone after its fix)
+   * - Fresh clone of commit 6c5de5e, ``taskset -c 0-3``, beside synthesis,
+       layout and power runs on the other four cores
+     - the median closure, RTL of commit d2d2aee
+     - 4
+     - 21 min (1,281 s)
+     - 807
+     - 32
+     - 49
 
 Later RTL added tests and formal tasks and changed the mutant table, so an
 earlier time is no bound for the present run. In the run of commit bae01f6
@@ -662,4 +670,6 @@ every row the same result without a model build per row (Tools note).
 In the run of commit 7599c19 the tests took 28 minutes, the proofs 11 and
 the mutant rows 8. In the run of commit 6673a9a the tests took 21 minutes, the proofs 12
 (the holding FIFO proof alone about 11) and the mutant rows about 7. It was
-not repeated on 4 cores.
+not repeated on 4 cores. The run of commit 6c5de5e on 4 cores passed every
+target, and the run before it, on the same RTL but for the alpha delay
+buffer, failed only on a coverage exclusion whose line had moved.
