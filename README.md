@@ -128,20 +128,26 @@ in the Tools note in `tools/`.
 ## Releases and this revision
 
 Release 1.0 was measured on the RTL of commit 0606b99 (register map 1.0).
-This revision adds the median mode and register map 1.1, splits the
-receiver, the configuration unit, the scheduler and the weight unit, makes
-the receiver front an RTL module, cuts the receiver's option selects off the
-configuration commit path, and names the literal widths that the release listed. The median
-feature is not closed yet. Its gate-level run and power run have not been
-made on this RTL, and full-design synthesis still has failing endpoints
-(Known issues below).
+Register map 1.1 adds the median mode. Its first RTL (commit 6673a9a) was
+tested at the top level but missed the clock in one synthesis seed and was
+not run at gate level. This revision closes it: the log table lookup and the
+add after it are in separate stages, so the alphas come one cycle later
+(H + 75) and the alpha delay buffer holds them 47 cycles, the buffer's read
+is registered, the median unit counts its samples in their first stage, one
+sum-set module serves the median unit and the running estimator, each input
+buffer keeps a copy of the CRC field for the trailer compare, and the median
+sorted array, calculator and sample tap have bound checkers. The alpha
+delay buffer holds no register that no logic reads, and elaboration stops
+outside the delays for which it is correct. The latency is still exactly
+180 cycles in every mode, and no value at the ports changed.
 
 Each figure of the results table names its make target and the commit whose
-RTL it ran on. Commit 6673a9a holds the RTL of this revision. The commits
-after it change documents, layout settings and the mutant table, not the
-RTL. The unit layouts on commits bd084da and e400312 read units that did not
-change after those commits. A figure marked "release" comes from the
-release RTL of commit 0606b99 and was not measured again.
+RTL it ran on. Commit d2d2aee holds the RTL of this revision, and the RTL
+did not change after it. Commit ddff3cd has the same RTL. Commit f54b88e
+differs from it only in the alpha delay buffer (two unread registers that
+synthesis removed, a second test of the read enable, no range guard) and in
+comments. A figure marked "release" comes from commit 0606b99, one marked
+6673a9a or 132a1ff from the first median RTL (the two have the same RTL).
 
 ## Measured results
 
@@ -149,39 +155,41 @@ The targets are the block's specified targets, given in the Target column.
 
 | Figure | Target | Measured | Make target, RTL |
 |---|---|---|---|
-| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, 6673a9a |
-| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), 6673a9a |
-| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), 6673a9a |
-| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), 6673a9a |
-| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), 6673a9a |
-| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), 6673a9a |
-| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), 6673a9a |
-| Weights within 2/256, median estimate | at least 99% of neutrals | 100% of the 692 neutrals sent, worst 1.22/256 (118 more were not sent), against the floating-point lower median and spread about it, with 41 of 144 zones on their own median | `make test` (`MedianAccuracy`), 6673a9a |
-| Alpha within 0.04, median estimate | at least 99% of neutrals | 100% of the 590 neutrals sent with neighbors, worst 0.0016 | `make test` (`MedianAccuracy`), 6673a9a |
-| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), 6673a9a |
-| Gate-level dynamic power, quarter against full occupancy | at most 40% | release: 28.7% (12.33 mW against 42.95 mW) on the seed 0 netlist. Not measured on the median RTL | `make power`, 0606b99 |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | release: 23 regions, 1,086 words, 46 latency checks and 7 register reads equal to the model, every control output known. Not run on the median RTL | `make gate`, 0606b99 |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | Seed 0 has no failing endpoint, and its worst register endpoint has +17.1 ps (median calculator). Seed 1 fails at the accumulators' log table stage by 100.4 ps (`u_accum_log.al_alpha[14]`), and its other units have at least +98.6 ps. Read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 6673a9a |
-| Configuration commit path, synthesis and read back | at least +100 ps in both | More than +427.9 ps (seed 0) and +290.7 ps (seed 1) in synthesis, +339.1 ps and +290.7 ps read back, on commit 3db10fb. On 6673a9a, whose receiver is the same, it is not among the worst endpoints of either seed, so above +103.8 ps | `make synth`, `make synth-paths`, 6673a9a and 3db10fb |
-| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 6673a9a |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for fourteen units: the receiver front, the configuration unit, the classifier, the sample tap, the weight unit, the estimator, the median unit, the sorter, the vertex finder, the pair array, the sequencer, the monitor, the reset synchronizer and the scheduler (five at reduced sizes). The alpha delay buffer misses the slow corner by 1.1 ps, so its layout fails and its equivalence was not run. The accumulators, the packer, the event store and the input buffer did not change, and their release layouts stand | `make pnr` (`PNR_UNITS`), bd084da, e400312, 6673a9a |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,328 of 3,370) and 98.4% of branches (1,417 of 1,440) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, 6673a9a |
-| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit, the median zone and median inverse variance points and the median mode in the crosses included | `make test`, `make coverage-report`, 6673a9a |
-| Formal proofs at small sizes | proven | 30 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the ownership of the alpha delay buffer (`avp_alpha_dly`) and of the median unit's sum sets, sample array and results (`avp_median`) at small sizes, the latency on the delayed back end and the 12-cycle watchdog cover of the receiver (Formal proofs, section Results) | `make formal`, 6673a9a |
-| Mutants | every row caught or closed | 45 rows, 23 in control logic: 40 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Row 37 was run alone after its line was placed again, the other 44 in the rehearsal of `.ci/run` (Mutants) | `make mutants`, 6673a9a |
-| CI time | within 60 minutes on 4 cores | 41 minutes for a rehearsal of `.ci/run` on a clean clone using all 8 cores of the machine while two full-design syntheses and three layouts ran beside it: 794 tests passed, 30 formal tasks, 45 mutant rows. It failed on two points mended after it (a coverage exclusion and the line of mutant row 37), each checked again alone. Not measured on 4 cores | `.ci/run`, 6673a9a |
+| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, d2d2aee |
+| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end with the alphas at H + 75, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), d2d2aee |
+| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), d2d2aee |
+| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), d2d2aee |
+| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), d2d2aee |
+| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), d2d2aee |
+| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), d2d2aee |
+| Weights within 2/256, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 1.19/256, against the floating-point lower median and spread about it, with 345 of 360 zones (95.8%) on their own median and counter 31 at 15 | `make test` (`MedianOwnAccuracy`), d2d2aee |
+| Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d2d2aee |
+| Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d2d2aee |
+| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d2d2aee |
+| Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.2% (12.92 mW against 44.24 mW) on the seed 0 netlist, 105,784 and 97,305 nets unknown for part of the window. Release: 28.7% | `make power`, f54b88e |
+| Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on both netlists | `make gate`, ddff3cd and f54b88e |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +165.3 ps in seed 0 (median calculator stage 3) and +132.5 ps in seed 1 (register file read data), read back equal. On f54b88e, +18.5 ps and +184.7 ps (read back +18.5 ps and +172.4 ps). Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, ddff3cd and f54b88e |
+| Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +390.9 ps (seed 0) and +451.7 ps (seed 1), receiver option registers +273.4 ps and +231.0 ps. Alone, the vote path from the input buffer heads has +646.0 ps | `make synth`, `make synth-units`, ddff3cd |
+| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, ddff3cd and f54b88e |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the eleven units whose RTL or elaboration changed: the configuration unit, the receiver front, the accumulators, the alpha delay buffer, the weight unit, the estimator, the median unit, the packer, the input buffer, the sequencer and the scheduler (at reduced size). The other units did not change, and their earlier layouts stand | `make pnr` (`PNR_UNITS`), ddff3cd, f54b88e and the branches of section Median closure measurements in Synthesis and layout |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,327 of 3,369) and 98.3% of branches (1,470 of 1,495) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d2d2aee |
+| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d2d2aee |
+| Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`), the latency on the delayed back end and the receiver jobs on the receiver front with its input buffers (Formal proofs, section Results) | `make formal`, d2d2aee |
+| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, d2d2aee |
+| CI time | within 60 minutes on 4 cores | 21 minutes (1,281 s) for `.ci/run` on a clean clone pinned to 4 cores (`taskset -c 0-3`), while synthesis, layout and power runs used the other four: 807 tests passed, 32 formal tasks, 49 mutant rows | `.ci/run`, 6c5de5e |
 
 The synthesis and layout runs of this revision are listed in Synthesis and
-layout (section Register map 1.1 measurements), the release runs in its
-section Release measurements, the proofs in Formal proofs (section Results)
-and the mutants in Mutants. The full design has about 1.12 million cells,
-far past the 40,000 up to which a block is laid out whole, so it is
-synthesized and timed whole (`make synth`) and laid out unit by unit from one
-configuration in `syn/layout/`. The pair array, the vertex finder, the
-sorter, the event store and the broadcaster are laid out at reduced sizes set
-through their parameters. The receiver front (`avp_link_rx_front`, the six
-input buffers and the receiver) is laid out as one unit, as it sits in the
-top.
+layout (section Median closure measurements), the earlier ones in its
+sections Register map 1.1 measurements and Release measurements, the proofs
+in Formal proofs (section Results) and the mutants in Mutants. The full
+design has about 1.12 million cells, far past the 40,000 up to which a block
+is laid out whole, so it is synthesized and timed whole (`make synth`) and
+laid out unit by unit from one configuration in `syn/layout/`. The pair
+array, the vertex finder, the sorter, the event store and the broadcaster
+are laid out at reduced sizes set through their parameters. The receiver
+front (`avp_link_rx_front`, the six input buffers and the receiver) is laid
+out as one unit, as it sits in the top.
 
 ## Known issues
 
@@ -191,46 +199,91 @@ fault case of the interface note a region that cannot be made good is
 flagged bad, except a CRC-clean frame with a wrong number, which follows the
 source's numbering.
 
-- The median feature is not closed. Full-design synthesis fails in seed 1 at the accumulators' log table stage by 100.4 ps (`make synth SYNTH_SEED=1`), in a unit this revision did not change, whose margin has moved from run to run between +193.7 ps and this figure as the rest of the design grew. Seed 0 has no failing endpoint. The stage was not split, because its lookup and add must stay in one cycle to keep the alpha offsets, and a fix needs a new stage layout of the log unit. The gate-level run and the
-  quarter-occupancy power ratio have not been measured on this RTL, which
-  adds about 21,000 registers (the alpha delay buffer, the median unit and
-  the larger holding FIFO), all behind clock gates that open only on their
-  writes. These runs are left for the closure of the feature.
-- The configuration commit path now has more than +290 ps in both seeds and
-  both readings (commit 3db10fb), but the receiver's T0 vote path that the
-  second cut left missed by 5.3 ps in seed 1 of that commit, because the
-  header number bits of an input buffer head drive 71 loads. After two
-  attempts the receiver was left with the second cut, whose worst figure is
-  that -5.3 ps.
-- The alpha delay buffer alone misses the slow corner by 1.1 ps in its
-  layout (`make pnr`), because its read select drives its outputs without a
-  register and the unit run charges an output budget to them. In the full
-  design the same path ends in weight stage 1. The read was not registered,
-  because that moves the read one cycle earlier and the time ran out.
-- A fresh reading of the new RTL found clock gate enables with logic in
-  front of the latch (in the median unit, the alpha delay buffer, the sample
-  tap, the weight unit, the scheduler map, the register file and the
-  estimator), enables tested again behind a gate (median array, estimator,
-  scheduler map, register file, monitor), address part selects such as
-  `[ADDR_W-1:2]` in the register file, and no bound checker for the median
-  sorted array, the median calculator or the sample tap. None changes a
-  result in the tests, and they were not mended in this revision.
+- The median mode misses the power target: its quarter-occupancy dynamic
+  power is 41.0% of full (`make power POWER_MODE=median`, commit f54b88e,
+  and 40.9% on 132a1ff), against at most 40%. Quarter regions fill their
+  free row slots with pileup charged, whose alphas the median needs, so the
+  pair array and the back end work on those slots as well as the neutral
+  ones, while full regions leave no slot to the pileup charged. The two
+  figures are measurements of the RTL as built, and no mend was tried in
+  this revision. Gating the weight unit's lanes on neutral slots would save
+  part of the difference, and the rest is the median's own work. The fixed
+  configuration meets the target (29.2%).
+- The power runs were made on the netlist of commit f54b88e and not repeated
+  on the final RTL (d2d2aee), because a pair of timer runs takes about 40
+  minutes and 13 GB. The final RTL removes two unread register groups that
+  synthesis had already removed (both netlists have 214,562 registers) and a
+  second test of an enable behind its gate.
+- In the median-mode power run every zone of the full-occupancy regions
+  falls back, because full regions fill every row slot with neutrals and
+  leave no pileup charged to sample. The median unit therefore works only in
+  the quarter-occupancy run of that pair.
+- The median unit's index stage reads the zone counts at H + 109 and the
+  sorted array at H + 110 with no cycle to spare, now that the alphas come
+  at H + 75. Elaboration stops if the schedule include moves the samples
+  later, so a change there needs a new stage layout of the median front.
+- The median calculator's stage 3 (the byte products of the median) is the
+  worst endpoint of the full design in three of the four runs of this
+  revision, with a margin that moved from +18.5 ps to +165.3 ps between
+  draws of nearly the same RTL (+17.1 ps on commit 6673a9a). It is met in
+  every run, but like the log stage before its split it has no margin that
+  holds from draw to draw. It was not split further.
+- Alone, the weight unit's stage 3 reads `md_run` at the 889 ps input
+  budget and misses by 210.7 ps (`make synth-units`), and the receiver's
+  option registers miss by 119.0 ps from the lane mask (receiver front) and
+  190.7 ps from the CRC copy (receiver alone). In the full design all of
+  them start at registers and have at least +220.7 ps. The receiver alone
+  also has input-to-output paths down to -118.8 ps, which it never has in
+  the top, where it is laid out with its buffers.
+- A fresh reading of the median RTL found clock gate enables with logic in
+  front of the latch (in the median unit, the alpha delay buffer, whose new
+  read gate adds one more, the sample tap, the weight unit, the scheduler
+  map, the register file and the estimator) and enables tested again behind
+  a gate (median array, estimator, scheduler map, register file, monitor).
+  None changes a result in the tests, and they were not mended.
+- The copy of the CRC field in the input buffers is checked against the word
+  by a checker assertion in simulation only. The receiver progress proof
+  cuts the CRC compare, so the copy is not in its state. The receiver's unit
+  testbench drives the copy itself, so only the top-level tests send it
+  through the buffers.
+- No test resets the block between a median region's writes into the alpha
+  delay buffer and its reads with the buffer's checker bound, so the reset of
+  the checker's per-entry valid bits is checked by reading only.
+- The full-size proof of the alpha delay buffer runs with one lane and narrow
+  data words, and the read start was proved at delays of 8, 47 and 48 only.
+  Elaboration accepts delays from 3 to 73, but at 73 a write and the last
+  read of an entry fall in one cycle, which the checker and the proof flag,
+  so they hold the buffer to 72.
+- A reading of this revision's RTL left these, none of which changes a
+  result in the tests: the median index adds three zone counts and a
+  decrement in one stage and the sum-set square update three adds in series
+  (both meet the clock in synthesis), `T_W / 2` is named in four places, the
+  commit bit of the register file is still a bare bit 0, the copy in the
+  input buffers' skid register is not kept apart in synthesis, and
+  `sq_walpha_v` and `sq_walpha_tag` enter the alpha delay buffer only for
+  its checker. Several checker assertions restate the RTL's own expression
+  instead of an independent rule (`a_valid_pipe` of the median calculator,
+  `a_take` and `a_pair` of the sample tap, `a_read_out` of the alpha delay
+  buffer), and `a_crc_copy` cannot fail in simulation, because the copy and
+  the word travel in one buffer vector.
+- The top-level suites are split into shards by test name. On Verilator the
+  name filter of a shard matches by pattern, so the shard that holds
+  `Accuracy` also runs `MedianAccuracy`, and Verilator runs that test twice
+  (111 directed tests against 110 on the other simulator). No test is lost.
 - `avp_top.v` has about 830 lines, nearly all instances and wires, past the
   guide of about 600 lines per module.
-- The median unit keeps per-zone count, sum and sum of squares of its own,
-  in the same form as the running estimator's, because reading the
-  estimator's sum sets would tie the two units' timing and ownership
-  together. The sample stages of the two units are therefore near copies.
-- `make synth-units` and the RAM macro runs (`syn/macro_sim.py`) were not
-  run on this RTL.
 - There is no layout of the whole design, because at about 1.12 million
   cells (`make synth`) it is far past the layout size limit. Paths between
   units, the reset tree and hold at the unit borders under one clock tree are
   therefore not checked.
-- `make power` (release) counts 78,650 nets at quarter occupancy and 70,332
-  at full as quiet while they are unknown for part of the window. By reading
-  the RTL they are registers behind clock gates that no region has opened
-  since reset, and the logic they drive. They were not traced net by net.
+- `make power` on commit f54b88e counts 105,784 nets at quarter occupancy
+  and 97,305 at full as quiet while they are unknown for part of the window
+  (78,650 and 70,332 at the release), most of them in the vertex finder, the
+  median unit (22,191) and the estimator (12,332). By reading the RTL they
+  are registers behind clock gates that no region has opened since reset,
+  and the logic they drive. The median unit's share is the sum sets and
+  results that a default-mode run never opens. They were not traced net by
+  net.
 - The RAM bank gates of the weight unit meet the clock only by borrowing
   time, against the rule that a gate enable settles in half a cycle, because
   the CDF index reaches them through an add, a leading-one search and a
@@ -290,7 +343,8 @@ source's numbering.
   register of the same edge, and the random regression runs on one
   simulator, so a simulator race there would not show. The directed tests
   run on both simulators.
-- The time of `.ci/run` on 4 cores was not measured. A rehearsal on 8 loaded cores took 41 minutes, and the holding FIFO proof alone takes 11 to 19 minutes of it.
+- The time of `.ci/run` on 2 cores was not measured for this revision. On 4
+  cores it took 21 minutes, and on 2 cores the release took 48 minutes.
 - The release readings of the RTL, the testbench and the documents left
   taste items that change no function: comment blocks of up to 12 lines in
   the receiver, two parallel families of recovery tests with their own
