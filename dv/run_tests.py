@@ -266,14 +266,15 @@ def main():
     # PLAN
     # A glob of --only that names no suite fails the run, so a mistyped filter never passes as an empty run
     suites = find_suites()
-    unmatched = [glob for glob in args.only.split() if not any(fnmatch.fnmatch(suite.name, glob) for suite in suites)]
+    globs = args.only.split()
+    unmatched = [glob for glob in globs if not any(fnmatch.fnmatch(suite.name, glob) for suite in suites)]
     if unmatched:
         names = " ".join(suite.name for suite in suites)
         print(f"run_tests: --only {' '.join(unmatched)} matches no suite (suites: {names})", file=sys.stderr)
         return 1
     plan = []
     for suite in suites:
-        if args.only and not any(fnmatch.fnmatch(suite.name, glob) for glob in args.only.split()):
+        if globs and not any(fnmatch.fnmatch(suite.name, glob) for glob in globs):
             continue
         for sim in (["python"] if suite.once else random_sims if suite.random else sims):
             folder = build / suite.name / sim
