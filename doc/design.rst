@@ -496,6 +496,14 @@ two rounded log tables add at most 2^-10 in alpha. The sum of these is about
 the step in weight is at most 0.242 / 32 of full scale, and a table filled with
 the CDF at the middle of each step is within 1/256 of the CDF.
 
+The accuracy targets hold for a table whose positive codes hold 256 times the
+CDF at the middle of their step, rounded, and whose negative codes hold 0.
+They are measured against the floating-point weight erf(sqrt(X / 2)) of the
+floating-point alpha when it is above the mean, and 0 when it is at or below
+the mean or the neutral has no neighbor. The floating-point alpha is taken
+over the pairs, PV flags and floor of the integer path, and the running and
+median estimates are worked out in floating point by the same rules.
+
 Receiver
 --------
 

@@ -122,6 +122,12 @@ asserts tvalid and no APB transfer completes (``apb_pready`` low). A request
 presented in the first cycle after reset is held by its master and completes
 normally.
 
+``rst_n`` clears the port registers as soon as it falls, not at an edge of
+``clk``. The tready of every input lane, the tvalid and tlast of every output
+lane, ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` fall at once, at any
+point of the cycle, so a handshake in the cycle in which ``rst_n`` falls is undefined for a
+partner that keeps running.
+
 After reset each input lane discards its words up to and including its first
 tlast, because the block cannot tell whether the source was in mid-frame. An
 output frame that was being sent when reset was asserted is cut off without its
