@@ -7,7 +7,9 @@ predicts every output word, bit for bit, from the input frames, their
 acceptance cycles and the register writes. A floating-point path in NumPy and
 SciPy computes alpha and the weights in double precision from the same integer
 inputs, using ``scipy.stats.chi2`` and the closed form ``erf(sqrt(x / 2))`` of
-the one-degree-of-freedom CDF, and holds the accuracy targets. Where the model
+the one-degree-of-freedom CDF, and holds the accuracy targets with the table
+and the reference weight that the microarchitecture notes give (section Error
+budget). Where the model
 and the RTL disagree, the specification decides which one is fixed.
 
 Environment
