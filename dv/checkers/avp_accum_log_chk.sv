@@ -34,8 +34,21 @@ module avp_accum_log_chk #(
   localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(ROWS / 2 - 1);
   localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(GROUPS);
   localparam int LOG_LAT = 6;  // last beat to pair 0
+  localparam int GROUP_READ = 8;  // cycles of a group read
 
   wire beat_last = ar_v && ar_last;
+
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = GROUP_READ > LOG_LAT ? GROUP_READ : LOG_LAT;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
 
   // INPUT BEATS
 
@@ -61,7 +74,7 @@ module avp_accum_log_chk #(
 
   // The read of a group takes eight cycles and must not be restarted
   a_last_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_last |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= GROUP_READ && beat_last |-> !$past(
     beat_last, 1
   ) && !$past(
     beat_last, 2
@@ -76,20 +89,23 @@ module avp_accum_log_chk #(
   ) && !$past(
     beat_last, 7
   ) && !$past(
-    beat_last, 8
+    beat_last, GROUP_READ
   ));
 
   // ALPHA SCHEDULE
 
   a_alpha_start :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_last |-> ##LOG_LAT al_v && al_pair == 0 && al_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_last |-> ##LOG_LAT (out_of_reset < LOG_LAT || al_v && al_pair == 0 && al_tag == $past(
     ar_tag, LOG_LAT
   ) && al_group == $past(
     ar_group, LOG_LAT
-  ));
+  )));
 
   a_alpha_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) al_v && al_pair == 0 |-> $past(beat_last, LOG_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= LOG_LAT && al_v && al_pair == 0 |-> $past(
+    beat_last, LOG_LAT
+  ));
 
   a_alpha_next :
   assert property (@(posedge clk) disable iff (!rst_n) al_v && al_pair != LAST_PAIR |=> al_v && al_pair == $past(

@@ -38,6 +38,18 @@ module avp_classify_chk #(
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |-> !cl_v_s2 && cl_beat_s2 == '0 && cl_tag_s2 == '0)
   else $error("stage 2 beat control not reset (beat %0d, tag %0d)", cl_beat_s2, cl_tag_s2);
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = CLS_LAT;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // STROBES
   a_vertex_before_reads :
   assert property (@(posedge clk) disable iff (!rst_n) sq_cls_v |-> $past(vx_valid) && $past(vx_tag) == sq_cls_tag);
@@ -48,7 +60,7 @@ module avp_classify_chk #(
   // OUTPUT BEATS
   a_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sq_cls_v |-> ##CLS_LAT (cl_valid && cl_beat == 0 && cl_tag == $past(
+    sq_cls_v |-> ##CLS_LAT (out_of_reset < CLS_LAT || cl_valid && cl_beat == 0 && cl_tag == $past(
     sq_cls_tag, CLS_LAT
   )));
 

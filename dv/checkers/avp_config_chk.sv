@@ -39,13 +39,27 @@ module avp_config_chk #(
   wire [TAGS-1:0] same_bank = ~(cfg_region_bank ^{TAGS{cfg_cdf_bank}});
   wire            completed = apb_psel && apb_penable && apb_pready;
 
+  localparam int PENDING_LAG = 2;  // completing write to the pending flag
+
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = PENDING_LAG;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // COMMIT RULE
 
   a_pending_after_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= PENDING_LAG && $rose(
     cfg_pending
   ) |-> $past(
-    completed && apb_pwrite && !apb_pslverr, 2
+    completed && apb_pwrite && !apb_pslverr, PENDING_LAG
   ));
 
   a_commit_window :

@@ -90,6 +90,21 @@ module avp_config_regs_chk #(
     med_count_before <= med_count_word;
   end
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int SELECT_LAG = 2;  // PSEL to PREADY
+  localparam int SETUP_LAG = 2;  // setup cycle to the second access cycle
+  localparam int SHADOW_LAG = 2;  // completion to the cycle after the write acts
+  localparam int LOOKBACK_MAX = 2;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // APB SLAVE
 
   a_ready_in_reset :
@@ -98,7 +113,9 @@ module avp_config_regs_chk #(
   // PREADY is a register, so it can fall in the cycle after PSEL was dropped,
   // but never without PSEL two cycles before and never twice in a row.
   a_ready_after_select :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(apb_psel, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= SELECT_LAG && apb_pready |-> $past(
+    apb_psel, SELECT_LAG
+  ));
 
   a_ready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
@@ -112,12 +129,12 @@ module avp_config_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) register_read |=> !apb_pready);
 
   a_read_second_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) access && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= SETUP_LAG && access && $past(
     access
   ) && $past(
-    register_read, 2
+    register_read, SETUP_LAG
   ) && $past(
-    rst_n, 2
+    rst_n, SETUP_LAG
   ) |-> apb_pready);
 
   a_write_first_wait :
@@ -125,16 +142,16 @@ module avp_config_regs_chk #(
 
   // A table write is refused when the commit is pending in its first access cycle, not its setup cycle
   a_write_second_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) access && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= SETUP_LAG && access && $past(
     access
   ) && $past(
-    setup && apb_pwrite, 2
+    setup && apb_pwrite, SETUP_LAG
   ) && ($past(
-    !table_address, 2
+    !table_address, SETUP_LAG
   ) || $past(
     cfg_pending
   )) && $past(
-    rst_n, 2
+    rst_n, SETUP_LAG
   ) |-> apb_pready);
 
   a_table_first_wait :
@@ -197,7 +214,8 @@ module avp_config_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cfg_sh_medmin inside {[1 : MEDMIN_MAX]});
 
   a_refused_write_keeps_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) completed && apb_pwrite && apb_pslverr |=> ##1 $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completed && apb_pwrite && apb_pslverr |-> ##SHADOW_LAG (out_of_reset < SHADOW_LAG || $stable(
     cfg_shadow
   ) && $stable(
     cfg_sh_lane_mask
@@ -207,7 +225,7 @@ module avp_config_regs_chk #(
     cfg_sh_bp_limit
   ) && $stable(
     cfg_sh_medmin
-  ));
+  )));
 
   // APB MASTER
   // PSEL low before PREADY is the one protocol error the block defines (the transfer is

@@ -155,6 +155,18 @@ module avp_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (stall_q & word_changed) == '0)
   else $error("word changed before the transfer on lanes %b", stall_q & word_changed);
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = D_RX;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // REGION EVENTS
   a_open_in_region :
   assert property (@(posedge clk) disable iff (!rst_n) rx_open |-> rx_region_open)
@@ -181,11 +193,11 @@ module avp_link_rx_chk (
   else $error("T0 tag differs from the open tag in a one-cycle region");
 
   a_stat_at_h :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 |-> ##D_RX rx_stat_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rx_t0 |-> ##D_RX(out_of_reset < D_RX || rx_stat_valid))
   else $error("no status at T0 + %0d", D_RX);
 
   a_stat_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= D_RX && rx_stat_valid |-> $past(
     rx_t0, D_RX
   ) && rx_stat_tag == $past(
     rx_t0_tag, D_RX

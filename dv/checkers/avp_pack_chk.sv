@@ -37,6 +37,8 @@ module avp_pack_chk #(
 
   `include "avp_frame.vh"
 
+  localparam int FIRST_WORD_LAG = 5;  // outrd to the first word at the port
+
   // FRAMES
   a_frames_apart :
   assert property (@(posedge clk) disable iff (!rst_n) sq_outrd_v |-> !pk_rd_run && !pk_wr_run)
@@ -135,11 +137,27 @@ module avp_pack_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !(pk_ev_drop[lane] && pk_ev_lost[lane]));
   end
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = FIRST_WORD_LAG;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // FIRST WORD
   // A lane without a word at the port four cycles after outrd shows the
   // frame's first word in the next cycle.
   a_first_word :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(sq_outrd_v, 5) |-> (m_tvalid | $past(m_tvalid)) == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= FIRST_WORD_LAG && $past(
+    sq_outrd_v, FIRST_WORD_LAG
+  ) |-> (m_tvalid | $past(
+    m_tvalid
+  )) == '1)
   else $error("no word on lanes %b five cycles after outrd", ~(m_tvalid | $past(m_tvalid)));
 
   // A lane that was never held since reset shows the first word of every
@@ -152,8 +170,8 @@ module avp_pack_chk #(
   end
 
   a_first_word_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-    sq_outrd_v, 5
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= FIRST_WORD_LAG && $past(
+    sq_outrd_v, FIRST_WORD_LAG
   ) |-> (m_tvalid | ~(never_held & m_tready)) == '1)
   else $error("lanes %b never held but without a word five cycles after outrd", ~m_tvalid & never_held);
 

@@ -67,6 +67,18 @@ module avp_pu_estimator_chk #(
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |-> !pe_run && pe_mean == '0 && pe_ivar == '1 && !fold_busy)
   else $error("estimator outputs not at their reset values when reset ends");
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = FOLD_LAST;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // FOLD SLOT TIMING
   // Cycles are counted here, because long $past delays are slow in Verilator
   logic [    31:0] cycle;
@@ -98,7 +110,7 @@ module avp_pu_estimator_chk #(
   end
 
   a_commit_time :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_fold_v |-> ##FOLD_LAST commit)
+  assert property (@(posedge clk) disable iff (!rst_n) sq_fold_v |-> ##FOLD_LAST(out_of_reset < FOLD_LAST || commit))
   else $error("no state commit in the last cycle of a fold slot");
 
   a_commit_origin :

@@ -62,61 +62,79 @@ module avp_seq_chk #(
      sq_outrd_tag} == '0)
   else $error("sequencer tag not reset when reset ends");
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = OFS_OUTRD;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // STROBE OFFSETS
   /* verilator lint_off TICKCOUNT */
   a_vtx_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_VTX sq_vtx_v && sq_vtx_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_VTX (out_of_reset < OFS_VTX || sq_vtx_v && sq_vtx_tag == $past(
     rx_stat_tag, OFS_VTX
-  ));
+  )));
 
   a_cls_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_CLS sq_cls_v && sq_cls_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_CLS (out_of_reset < OFS_CLS || sq_cls_v && sq_cls_tag == $past(
     rx_stat_tag, OFS_CLS
-  ));
+  )));
 
   a_bc_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_BC sq_bc_v && sq_bc_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_BC (out_of_reset < OFS_BC || sq_bc_v && sq_bc_tag == $past(
     rx_stat_tag, OFS_BC
-  ));
+  )));
 
   a_acc_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_ACC sq_acc_v && sq_acc_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_ACC (out_of_reset < OFS_ACC || sq_acc_v && sq_acc_tag == $past(
     rx_stat_tag, OFS_ACC
-  ));
+  )));
 
   a_alpha_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_ALPHA sq_alpha_v && sq_alpha_tag == $past(
+    rx_stat_valid |-> ##OFS_ALPHA (out_of_reset < OFS_ALPHA || sq_alpha_v && sq_alpha_tag == $past(
     rx_stat_tag, OFS_ALPHA
-  ));
+  )));
 
   a_fold_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_FOLD sq_fold_v && sq_fold_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_FOLD (out_of_reset < OFS_FOLD || sq_fold_v && sq_fold_tag == $past(
     rx_stat_tag, OFS_FOLD
-  ));
+  )));
 
   a_walpha_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_WALPHA sq_walpha_v && sq_walpha_tag == $past(
+    rx_stat_valid |-> ##OFS_WALPHA (out_of_reset < OFS_WALPHA || sq_walpha_v && sq_walpha_tag == $past(
     rx_stat_tag, OFS_WALPHA
-  ));
+  )));
 
   a_sort_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_stat_valid |-> ##OFS_SORT sq_sort_v && sq_sort_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_stat_valid |-> ##OFS_SORT (out_of_reset < OFS_SORT || sq_sort_v && sq_sort_tag == $past(
     rx_stat_tag, OFS_SORT
-  ));
+  )));
 
   a_drain_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_DRAIN sq_drain_v && sq_drain_tag == $past(
+    rx_stat_valid |-> ##OFS_DRAIN (out_of_reset < OFS_DRAIN || sq_drain_v && sq_drain_tag == $past(
     rx_stat_tag, OFS_DRAIN
-  ));
+  )));
 
   a_outrd_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_stat_valid |-> ##OFS_OUTRD sq_outrd_v && sq_outrd_tag == $past(
+    rx_stat_valid |-> ##OFS_OUTRD (out_of_reset < OFS_OUTRD || sq_outrd_v && sq_outrd_tag == $past(
     rx_stat_tag, OFS_OUTRD
-  ));
+  )));
   /* verilator lint_on TICKCOUNT */
 
   // STROBE CAUSES

@@ -37,10 +37,23 @@ module avp_sort_chk #(
 );
 
   localparam int PAIRS = KMAX / 2;
+  localparam int DRAIN_LAST = PAIRS - 1;  // drain strobe to the last pair
+
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = WIN_LEN > DRAIN_LAST ? WIN_LEN : DRAIN_LAST;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
 
   // WINDOW
   a_drain_after_window :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_sort_v |-> ##WIN_LEN sq_drain_v)
+  assert property (@(posedge clk) disable iff (!rst_n) sq_sort_v |-> ##WIN_LEN(out_of_reset < WIN_LEN || sq_drain_v))
   else $error("drain strobe not %0d cycles after the window opened", WIN_LEN);
 
   a_drain_tag :
@@ -51,7 +64,8 @@ module avp_sort_chk #(
   else $error("weight outside its sort window");
 
   a_drain_own_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) so_drain_now == sq_drain_v && (!sq_drain_v || so_win_tag == sq_drain_tag))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    so_drain_now == sq_drain_v && (!sq_drain_v || so_win_tag == sq_drain_tag))
   else $error("sorter drain cycle differs from the drain strobe");
 
   // The charged of a region leave the holding FIFO inside its window. Those
@@ -66,7 +80,7 @@ module avp_sort_chk #(
   // DRAIN
   a_drain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sq_drain_v |-> ##(PAIRS-1) so_dr_v && so_dr_pair == PAIR_W'(PAIRS - 1));
+    sq_drain_v |-> ##DRAIN_LAST (out_of_reset < DRAIN_LAST || so_dr_v && so_dr_pair == PAIR_W'(DRAIN_LAST)));
 
   a_drain_steps :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -61,15 +61,28 @@ module avp_top_chk (
     ends_at = {lane_ends[15:8] == count, lane_ends[7:0] == count};
   endfunction
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = FIRST_AT;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // FIRST WORD AT T0 + 180
   // On a lane never held since reset, the first word of the k-th region after
   // reset is shown exactly FIRST_AT cycles after the receiver's T0, after the
   // trailers of the k - 1 regions before it and no other word of its frame.
   /* verilator lint_off TICKCOUNT */
   a_first_word_latency :
-  assert property (@(posedge clk) disable iff (!sys_rst_n) rx_t0 |-> ##FIRST_AT(~unheld | (tvalid & ~mid & ends_at(
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+    rx_t0 |-> ##FIRST_AT(out_of_reset < FIRST_AT || (~unheld | (tvalid & ~mid & ends_at(
     ends, $past(t0_count, FIRST_AT)
-  ))) == '1)
+  ))) == '1))
   else $error("first word of a region not shown %0d cycles after T0 on a lane never held", FIRST_AT + 1);
   /* verilator lint_on TICKCOUNT */
 

@@ -25,19 +25,34 @@ module avp_vertex_chk #(
 
   `include "avp_params.vh"
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = VTX_LAT > OUT_STAGES ? VTX_LAT : OUT_STAGES;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // VERTEX OFFSET
   /* verilator lint_off TICKCOUNT */
   a_valid_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_vtx_v |-> ##VTX_LAT(vx_valid && vx_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_vtx_v |-> ##VTX_LAT(out_of_reset < VTX_LAT || vx_valid && vx_tag == $past(
     sq_vtx_tag, VTX_LAT
   )));
 
   a_valid_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) vx_valid |-> $past(sq_vtx_v, VTX_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= VTX_LAT && vx_valid |-> $past(
+    sq_vtx_v, VTX_LAT
+  ));
 
   // The result is not delayed with its valid, so it must hold until then
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vx_valid |-> vx_bin == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= OUT_STAGES && vx_valid |-> vx_bin == $past(
     vx_bin, OUT_STAGES
   ) && vx_tag == $past(
     vx_tag, OUT_STAGES

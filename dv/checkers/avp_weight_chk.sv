@@ -49,13 +49,28 @@ module avp_weight_chk #(
   wire cfg_access = cfg_cdf_we || cfg_cdf_re;
   wire out_bypass = cfg_rec_flat[wt_tag*REC_W+REC_BYPASS];
 
+  // CYCLES OUT OF RESET
+  // A property that looks back N cycles is enabled from the N-th cycle after
+  // reset, so that it never takes a sample from before the reset.
+  localparam int LOOKBACK_MAX = LATENCY > RB_LAT ? LATENCY : RB_LAT;
+
+  int out_of_reset;  // 1 in the first cycle after reset, held at LOOKBACK_MAX
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1;
+    else if (out_of_reset < LOOKBACK_MAX) out_of_reset <= out_of_reset + 1;
+  end
+
   // FIXED LATENCY
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ad_v |-> ##LATENCY wt_v && wt_tag == $past(ad_tag, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ad_v |-> ##LATENCY (out_of_reset < LATENCY || wt_v && wt_tag == $past(
+    ad_tag, LATENCY
+  )));
 
   a_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) wt_v |-> $past(ad_v, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= LATENCY && wt_v |-> $past(ad_v, LATENCY));
 
   a_keep_valid :
   assert property (@(posedge clk) disable iff (!rst_n) wt_keep != '0 |-> wt_v);
@@ -79,12 +94,13 @@ module avp_weight_chk #(
     wire           out_filled = kind_delay[LATENCY-1][l*KIND_W+:KIND_W] != '0;
 
     a_idx :
-    assert property (@(posedge clk) disable iff (!rst_n) wt_v && out_filled |-> wt_idx[l*IDX_W+:IDX_W] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset >= LATENCY && wt_v && out_filled |-> wt_idx[l*IDX_W+:IDX_W] == $past(
       ad_idx[l*IDX_W+:IDX_W], LATENCY
     ));
 
     a_keep_neutral :
-    assert property (@(posedge clk) disable iff (!rst_n) wt_keep[l] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= LATENCY && wt_keep[l] |-> $past(
       ad_kind[l*KIND_W+:KIND_W], LATENCY
     ) == KIND_NEUTRAL);
 
@@ -98,7 +114,7 @@ module avp_weight_chk #(
 
     a_bypass_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wt_v && out_bypass && out_filled |-> wt_word[l*DATA_W+:DATA_W] == $past(
+      out_of_reset >= LATENCY && wt_v && out_bypass && out_filled |-> wt_word[l*DATA_W+:DATA_W] == $past(
       ad_word[l*DATA_W+:DATA_W], LATENCY
     ));
   end
@@ -116,10 +132,13 @@ module avp_weight_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cfg_access && lane_rd != '0 |-> cfg_cdf_bank != lane_rd_bank);
 
   a_readback :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_cdf_re && !cfg_cdf_we |-> ##RB_LAT wt_cdf_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_cdf_re && !cfg_cdf_we |-> ##RB_LAT (out_of_reset < RB_LAT || wt_cdf_rvalid));
 
   a_readback_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) wt_cdf_rvalid |-> $past(cfg_cdf_re && !cfg_cdf_we, RB_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= RB_LAT && wt_cdf_rvalid |-> $past(
+    cfg_cdf_re && !cfg_cdf_we, RB_LAT
+  ));
 
   // RECORD GATE ONLY FOR A FILLED PAIR
   // The zone constants of the record are clocked only in cycles that bring a
