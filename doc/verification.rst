@@ -70,6 +70,12 @@ latency checker is narrower than the interface note. It checks only a lane
 on which tvalid was never held low by tready since reset, so it sees fewer
 regions than the latency monitor.
 
+A reset can come in any cycle, and ``disable iff`` turns a property off only
+at the clock edges where the reset is low. A checker property that looks back
+N cycles, through ``$past`` or a ``##N`` delay, therefore holds from the N-th
+cycle after reset. Each checker counts the cycles since its own reset was
+released and enables such a property once the count covers its depth.
+
 The checkers of the median mode hold the units to the rules of the design
 note, section Median pileup estimate, each derived apart from the RTL:
 
@@ -225,6 +231,17 @@ Test plan
        The scoreboard checks the Reset section in every cycle of every test:
        ``tready``, ``tvalid`` and ``apb_pready`` low until the first cycle
        after reset, and ``tready`` high in that cycle.
+   * - Reset and look-back
+     - With the reset configuration and sinks that are always ready, a region
+       with two candidates on each lane, then ``rst_n`` low from T0 + 176 for
+       one and for two cycles and from T0 + 177 for one cycle, so that the
+       reset falls between the packer read and the first output word. No
+       word of the region may leave the ports, and a region sent after each
+       reset is compared with the model (``ResetBeforeFirstWord``). An ID read
+       whose master holds the transfer through a reset of one and of two
+       cycles, asserted in its setup cycle and in its first access cycle, must
+       return the ID, and a region follows each case
+       (``ResetDuringRegisterRead``). Both tests run with every checker bound.
    * - Recovery
      - Each case runs twice, with lanes that stream on their own
        (``Independent...``) and with sources that hold each lane's next frame
