@@ -518,11 +518,6 @@ Each lane keeps three more pieces of state:
   can therefore use it.
 - Whether the header at the head of its buffer is held, once or by
   confirmation (see below). Both end when the header leaves the buffer.
-- Whether the lane is aligned. Reset and lane mask entry make it unaligned,
-  and it becomes aligned when it takes a header with R valid and d = 0. An
-  unaligned lane has no history with the other lanes, so its windows cover
-  every distance: its behind window is -128 <= d <= -1, and its loss window
-  L is 1 <= d <= 127 in place of 1 <= d <= LOSS_MAX.
 
 .. list-table::
    :header-rows: 1
@@ -530,17 +525,17 @@ Each lane keeps three more pieces of state:
    * - Header number n
      - Outcome
    * - d = 0, or R invalid
-     - Taken. With R valid the lane is aligned from then on.
-   * - -BEHIND_MAX - m <= d <= -1, or any d <= -1 on an unaligned lane
+     - Taken.
+   * - -BEHIND_MAX - m <= d <= -1
      - Behind: the frame is discarded up to and including its tlast and
        counted (counter 9). It opens no region and delivers nothing.
-   * - d in the loss window L, and d = a (first judgement) or the header is
-       held by confirmation
+   * - 1 <= d <= LOSS_MAX, and d = a (first judgement) or the header is held
+       by confirmation
      - Confirmed ahead: the header is held by confirmation.
    * - d = 1, first judgement of this header
      - Ahead by one: the header is held once.
    * - Any other d, or d = 1 when the header was already held once
-     - Taken. When d is in the loss window L the lane records a = d.
+     - Taken. When 1 <= d <= LOSS_MAX the lane records a = d.
 
 The first row that matches a header gives its outcome, so a header at its
 first judgement with d = 1 and a = 1 is held by confirmation.
@@ -550,9 +545,9 @@ frame to the open region, with no candidates, and opens the region if none is
 open. The header is judged again, against the new E, after the region has
 completed. A header held once that is judged again is no longer at its first
 judgement, so with d = 1 it is taken. A header held by confirmation stays held
-in every later region while d is in the loss window L and is taken when d = 0.
-If the region number jumps so that d falls outside L and is not 0, it is
-judged by the other rows as a header already held once. No hold, of either kind, is
+in every later region while 1 <= d <= LOSS_MAX and is taken when d = 0. If the
+region number jumps so that it falls outside 0 <= d <= LOSS_MAX, it is judged
+by the other rows as a header already held once. No hold, of either kind, is
 made in a cycle that would give a T0 earlier than 36 cycles after the previous
 T0, and neither is the taking of a one-word frame. Such a header waits in the
 buffer and is judged again in each cycle, and only the judgement in the cycle
@@ -660,16 +655,13 @@ frames, as given in Watchdog closes in recovery below.
        the region after the first one its source numbered.
    * - More than LOSS_MAX lost frames
      - No header is held by confirmation. Every frame of the lane is taken
-       into the open region, and every region is bad with bit 36, until the
-       block is reset or the lane leaves the mask. After a reset, or when
-       the lane enters the mask again, it realigns as an unaligned lane
-       (see below).
+       into the open region, and every region is bad with bit 36 until the
+       lane is masked or the block is reset.
    * - A repeated frame, or a replay of up to BEHIND_MAX frames
      - Every repeated header is behind and discarded. No region is bad.
    * - A replay of more than BEHIND_MAX frames
-     - Its frames are taken, and every region is bad with bit 36, until the
-       block is reset or the lane leaves the mask, as for a lost burst beyond
-       LOSS_MAX.
+     - Its frames are taken, and every region is bad with bit 36, as for a
+       lost burst beyond LOSS_MAX.
    * - A wrong number E + 1 in a frame that passes its CRC
      - Taken as a lost frame. The region before it is bad, and the region
        that takes it is good and carries that lane's candidates as the
@@ -702,27 +694,19 @@ skip, are taken into the open region, and the plurality rule gives the next
 region the new numbering, so at most two regions are bad. A common jump
 behind E by at most BEHIND_MAX + m looks like a replay on every lane: those
 frames are discarded until the numbers reach E, and no region is bad.
-After a reset, and for a lane that enters the mask, the lanes are unaligned,
-so their windows cover every distance until each has taken a header at d = 0.
-The lanes agree within two regions when their sources are at most one frame
-apart. R is invalid at the first region after reset, so every lane's frame is
-taken there and no distance is recorded, and that region is bad when the
-lanes disagree. From then on a lane k frames behind E, for any k, discards
-its frames until it reaches E and costs no further bad region, provided the
-discards take less than ``WATCHDOG`` cycles of link time. A lane k frames
-ahead, 2 <= k <= 127, is taken once and records a = k, then holds its next
-header for k regions. It costs k + 2 bad regions after a reset and k + 1
-after it enters the mask, and takes part in the region after the last of
-them. A lane that the plurality left behind, for example after a tie of three
-lanes against three, is brought back by the behind rule.
+After a reset or a lane mask change the lanes agree within two regions when
+their sources are at most one frame apart, and a lane that the plurality left
+behind, for example after a tie of three lanes against three, is brought back
+by the behind rule. Lanes further apart recover by the same rules as a lane
+that repeated or lost that many frames. R is invalid at the first region
+after reset, so no distance is recorded there, and lanes ahead of the
+plurality by k frames, 2 <= k <= LOSS_MAX, cost k + 2 bad regions.
 
 A lane that stops sending is closed out by the watchdog in every region until
-``LANE_MASK`` drops it. An aligned lane whose source alone renumbers beyond
-these windows, or that resumes with a backlog so old that its numbers alias,
-makes every region bad with bit 36 until the block is reset or the lane leaves
-the mask. A jump beyond LOSS_MAX is never taken as a silent realignment by an
-aligned lane, and an unaligned lane takes it only after the confirmed hold
-above.
+``LANE_MASK`` drops it. A lane whose source alone renumbers beyond these
+windows, or that resumes with a backlog so old that its numbers alias, makes
+every region bad with bit 36 until it is masked or the block is reset. A jump
+beyond LOSS_MAX is never taken as a silent realignment.
 
 Watchdog closes in recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
