@@ -125,8 +125,8 @@ normally.
 ``rst_n`` clears the port registers as soon as it falls, not at an edge of
 ``clk``. The tready of every input lane, the tvalid and tlast of every output
 lane, ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` fall at once, at any
-point of the cycle, so a handshake in the cycle in which ``rst_n`` falls is undefined for a
-partner that keeps running.
+point of the cycle, so a handshake in the cycle in which ``rst_n`` falls is
+undefined for a partner that keeps running.
 
 After reset each input lane discards its words up to and including its first
 tlast, because the block cannot tell whether the source was in mid-frame. An
