@@ -482,7 +482,11 @@ The receiver keeps a reference number R, the number of the last completed
 region, which may be invalid. R is invalid after reset. At every completion,
 the watchdog close included, R becomes the region number, unless R was
 invalid and no frame of the region passed its CRC, in which case R stays
-invalid. While R is valid the expected number is E = (R + 1) mod 256, and each
+invalid. R also becomes invalid at a commit that changes ``LANE_MASK`` so
+that no lane of the new mask is aligned (see below), because no lane is then
+left that R describes. At a T0 this happens after R has taken the region
+number. While R
+is valid the expected number is E = (R + 1) mod 256, and each
 header leaving a buffer is judged by its distance d = (n - E) mod 256 from E,
 read as a signed number from -128 to 127. A header is judged at the earliest
 in the cycle after the completion of the previous region, so the next region
@@ -503,21 +507,29 @@ Two constants bound the recovery windows.
      - 8
      - Consecutive frames a lane may lose and still realign
 
-Each lane keeps three more pieces of state:
+Each lane keeps four more pieces of state:
 
 - A lateness count m. It grows by one, saturating at 128 - BEHIND_MAX = 120,
   at every watchdog close at which the lane has not delivered its trailer.
   A held header counts as a delivery, so a close does not raise m for a lane
   that holds one. Reset, lane mask entry, a taken frame and a held header set
   it to 0.
-- A recorded distance a, valid or not. A frame taken with 1 <= d <= LOSS_MAX
-  records a = d, and it stays recorded when the watchdog then cuts the frame
-  off. The first judgement of the lane's next header clears it, whatever the
+- A recorded distance a, valid or not. A frame taken with d in the loss
+  window L records a = d, and it stays recorded when the watchdog then cuts
+  the frame off. The first judgement of the lane's next header clears it, whatever the
   outcome of that judgement, and so do reset and a change of the lane's mask
   bit. Only the header that directly follows the recorded frame on the lane
   can therefore use it.
 - Whether the header at the head of its buffer is held, once or by
   confirmation (see below). Both end when the header leaves the buffer.
+- Whether the lane is aligned. Reset and lane mask entry make it unaligned.
+  It becomes aligned when a frame that it took with R valid and d = 0 ends
+  with a trailer whose CRC matches, so a corrupted header that happens to read
+  E does not align it. An unaligned lane has no history with the other lanes,
+  so its windows cover every distance. Its behind window is -128 <= d <= -1,
+  and its loss window L is 1 <= d <= 127. An aligned lane has the behind
+  window -BEHIND_MAX - m <= d <= -1 and the loss window L of
+  1 <= d <= LOSS_MAX.
 
 .. list-table::
    :header-rows: 1
@@ -526,16 +538,16 @@ Each lane keeps three more pieces of state:
      - Outcome
    * - d = 0, or R invalid
      - Taken.
-   * - -BEHIND_MAX - m <= d <= -1
+   * - -BEHIND_MAX - m <= d <= -1, or any d <= -1 on an unaligned lane
      - Behind: the frame is discarded up to and including its tlast and
        counted (counter 9). It opens no region and delivers nothing.
-   * - 1 <= d <= LOSS_MAX, and d = a (first judgement) or the header is held
-       by confirmation
+   * - d in the loss window L, and d = a (first judgement) or the header is
+       held by confirmation
      - Confirmed ahead: the header is held by confirmation.
    * - d = 1, first judgement of this header
      - Ahead by one: the header is held once.
    * - Any other d, or d = 1 when the header was already held once
-     - Taken. When 1 <= d <= LOSS_MAX the lane records a = d.
+     - Taken. When d is in the loss window L the lane records a = d.
 
 The first row that matches a header gives its outcome, so a header at its
 first judgement with d = 1 and a = 1 is held by confirmation.
@@ -545,9 +557,9 @@ frame to the open region, with no candidates, and opens the region if none is
 open. The header is judged again, against the new E, after the region has
 completed. A header held once that is judged again is no longer at its first
 judgement, so with d = 1 it is taken. A header held by confirmation stays held
-in every later region while 1 <= d <= LOSS_MAX and is taken when d = 0. If the
-region number jumps so that it falls outside 0 <= d <= LOSS_MAX, it is judged
-by the other rows as a header already held once. No hold, of either kind, is
+in every later region while d is in the loss window L and is taken when d = 0.
+If the region number jumps so that d falls outside L and is not 0, it is
+judged by the other rows as a header already held once. No hold, of either kind, is
 made in a cycle that would give a T0 earlier than 36 cycles after the previous
 T0, and neither is the taking of a one-word frame. Such a header waits in the
 buffer and is judged again in each cycle, and only the judgement in the cycle
@@ -569,8 +581,9 @@ the header of the lowest enabled lane that delivered a frame or holds a
 header. When no lane did, which only a watchdog close can leave, it is the
 number in the header of the lowest enabled lane whose header the region took. The frames, the lanes and the lane mask of these rules, and of the
 flags and error counts below, are those of the region at its T0. A commit that
-changes ``LANE_MASK`` at that T0 does not change the region number, R, the
-flags or the counts, also when the lane that leaves the mask delivered the
+changes ``LANE_MASK`` at that T0 does not change the region number, the
+flags or the counts, and changes R only as stated at the start of this
+section, also when the lane that leaves the mask delivered the
 region's only frame that passed its CRC.
 
 A region is bad with trailer bit 36 when a frame that passed its CRC carries
@@ -636,8 +649,9 @@ Recovery
 
 With these rules and with streaming sources, a fault on one lane costs the
 following, where k is the number of frames in the fault. The other lanes lose
-nothing beyond the bad regions. Region-held sources differ only for lost
-frames, as given in Watchdog closes in recovery below.
+nothing beyond the bad regions. Region-held sources differ for lost frames,
+as given in Watchdog closes in recovery below, and for a lane that the source
+numbers apart from the others, as given after the table.
 
 .. list-table::
    :header-rows: 1
@@ -655,13 +669,16 @@ frames, as given in Watchdog closes in recovery below.
        the region after the first one its source numbered.
    * - More than LOSS_MAX lost frames
      - No header is held by confirmation. Every frame of the lane is taken
-       into the open region, and every region is bad with bit 36 until the
-       lane is masked or the block is reset.
+       into the open region, and every region is bad with bit 36, until the
+       block is reset or the lane leaves the mask. After a reset, or when
+       the lane enters the mask again, it realigns as an unaligned lane
+       (see below).
    * - A repeated frame, or a replay of up to BEHIND_MAX frames
      - Every repeated header is behind and discarded. No region is bad.
    * - A replay of more than BEHIND_MAX frames
-     - Its frames are taken, and every region is bad with bit 36, as for a
-       lost burst beyond LOSS_MAX.
+     - Its frames are taken, and every region is bad with bit 36, until the
+       block is reset or the lane leaves the mask, as for a lost burst beyond
+       LOSS_MAX.
    * - A wrong number E + 1 in a frame that passes its CRC
      - Taken as a lost frame. The region before it is bad, and the region
        that takes it is good and carries that lane's candidates as the
@@ -694,19 +711,43 @@ skip, are taken into the open region, and the plurality rule gives the next
 region the new numbering, so at most two regions are bad. A common jump
 behind E by at most BEHIND_MAX + m looks like a replay on every lane: those
 frames are discarded until the numbers reach E, and no region is bad.
-After a reset or a lane mask change the lanes agree within two regions when
-their sources are at most one frame apart, and a lane that the plurality left
-behind, for example after a tie of three lanes against three, is brought back
-by the behind rule. Lanes further apart recover by the same rules as a lane
-that repeated or lost that many frames. R is invalid at the first region
-after reset, so no distance is recorded there, and lanes ahead of the
-plurality by k frames, 2 <= k <= LOSS_MAX, cost k + 2 bad regions.
+After a reset, and for a lane that enters the mask, the lanes are unaligned,
+so their windows cover every distance until each has taken a frame at d = 0
+that passes its CRC. With streaming sources the lanes agree within two
+regions when their sources are at most one frame apart. R is invalid at the
+first region after reset, so every lane's frame is taken there and no
+distance is recorded, and that region is bad when the lanes disagree. From
+then on an unaligned lane recovers as follows.
+
+- A lane k frames behind E, 1 <= k <= 128, discards its frames until it
+  reaches E and costs no further bad region, provided the discards take less
+  than ``WATCHDOG`` cycles of link time. A longer discard is cut by watchdog
+  closes, each a bad region with bit 37 that moves E on by one. With full
+  frames of 26 words at one word per cycle it costs about j closes, the
+  smallest j with 26 (k + j) < ``WATCHDOG`` (j + 1), which is 2 for k = 100
+  at the default ``WATCHDOG``.
+- A lane k frames ahead, 2 <= k <= 127, is taken once and records a = k,
+  then holds its next header by confirmation for k regions. It costs k + 2
+  bad regions after a reset and k + 1 after it enters the mask, and takes
+  part in the region after the last of them. A lane more than 128 frames
+  behind is judged as 256 - k frames ahead.
+- A lane that the plurality left behind, for example after a tie of three
+  lanes against three, is brought back by the behind rule.
+
+A region-held source cannot send one lane's frames ahead of the others', so
+a lane that it numbers two or more frames apart from the other lanes is not
+realigned. The lane holds or discards, the open region waits for frames that
+the source keeps back, and the watchdog closes every region with bit 37 until
+the lane is masked. This holds for an aligned lane inside the windows as
+well.
 
 A lane that stops sending is closed out by the watchdog in every region until
-``LANE_MASK`` drops it. A lane whose source alone renumbers beyond these
-windows, or that resumes with a backlog so old that its numbers alias, makes
-every region bad with bit 36 until it is masked or the block is reset. A jump
-beyond LOSS_MAX is never taken as a silent realignment.
+``LANE_MASK`` drops it. An aligned lane whose source alone renumbers beyond
+these windows, or that resumes with a backlog so old that its numbers alias,
+makes every region bad with bit 36 until the block is reset or the lane leaves
+the mask. An aligned lane never takes a jump beyond LOSS_MAX as a silent
+realignment. An unaligned lane discards the frames of a jump behind and takes
+a jump ahead only after the confirmed hold above.
 
 Watchdog closes in recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
