@@ -32,6 +32,7 @@ module avp_lane_rx (
   ln_hdr_seen,
   ln_hdr_num,
   ln_hdr_exp,
+  ln_aligned,
   ln_cand_valid_s1,
   ln_cand_data_s1,
   ln_ev_discard
@@ -65,15 +66,23 @@ module avp_lane_rx (
   localparam integer BEHIND_FIRST = BEHIND_SPAN + LATE_FIRST;
   localparam [LATE_W-1:0] LATE_ONE = LATE_FIRST[LATE_W-1:0];
   localparam [REGNUM_W-1:0] BEHIND_ONE = BEHIND_FIRST[REGNUM_W-1:0];
+  localparam integer WIDE_SPAN = (1 << (REGNUM_W - 1)) - 1;
+  localparam [REGNUM_W-1:0] BEHIND_WIDE = WIDE_SPAN[REGNUM_W-1:0];  // window start R - 127 of an unaligned lane
+  localparam integer WIDE_STEP = WIDE_SPAN + 1;
+  localparam [REGNUM_W-1:0] WIDE_LAST = WIDE_STEP[REGNUM_W-1:0];  // n - R at d = 127
   localparam integer START_W = REGNUM_W + 1;  // borrow and window start
   localparam integer ITEM_W = 3 * REGNUM_W;
 
-  // Updates of behind_q at a clock edge, one-hot
-  localparam integer BEHIND_WAYS = 4;
+  // Window start after a clock edge, one-hot, by the update of behind_q or
+  // the wide window of an unaligned lane
+  localparam integer BEHIND_WAYS = 5;
   localparam integer WAY_KEEP = 0;
   localparam integer WAY_LATE = 1;  // one more close
   localparam integer WAY_BASE = 2;  // m = 0
   localparam integer WAY_ONE = 3;  // first word in a closing cycle
+  localparam integer WAY_WIDE = 4;  // unaligned
+  localparam integer WIDE_BIT = 1 << WAY_WIDE;
+  localparam [BEHIND_WAYS-1:0] WIDE_WAY = WIDE_BIT[BEHIND_WAYS-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -110,6 +119,7 @@ module avp_lane_rx (
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
   output reg [REGNUM_W-1:0] ln_hdr_num;  // number of the last header taken or held
   output reg ln_hdr_exp;  // that number was R + 1
+  output wire ln_aligned;
 
   output reg ln_cand_valid_s1;
   output reg [DATA_W-1:0] ln_cand_data_s1;
@@ -150,6 +160,8 @@ module avp_lane_rx (
   reg  [REGNUM_W-1:0] record_step_q;  // a + 1
   reg  [REGNUM_W-1:0] confirm_q;  // E + a against the R in force one cycle before
   reg                 confirmed_loss_q;  // the header held by confirmation lies in the loss window
+  reg                 aligned_q;
+  reg                 frame_exp_q;  // the frame in its body was taken with R valid at d = 0
 
   // Effective state, because a mask change takes effect in its first cycle
   wire [ STATE_W-1:0] state;
@@ -158,9 +170,10 @@ module avp_lane_rx (
 
   // HEADER CLASS
   // Every rule on the header number sits here. A header is behind when its
-  // number lies in [R - m - BEHIND_MAX + 1, R]. When that window wraps past
-  // zero its complement is [E, start - 1], so the header is then behind below
-  // E or from the start up. Every bound is compared with the word directly.
+  // number lies in [R - m - BEHIND_MAX + 1, R], or in [R - 127, R] on an
+  // unaligned lane. When that window wraps past zero its complement is
+  // [E, start - 1], so the header is then behind below E or from the start
+  // up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
   // feeds ln_done and ln_first_settled, which decide the region end. It
@@ -182,11 +195,13 @@ module avp_lane_rx (
     end
   endfunction
 
-  // The loss window 1 <= d <= LOSS_MAX, from the step n - R = d + 1
+  // The loss window 1 <= d <= LOSS_MAX, or 1 <= d <= 127 on an unaligned
+  // lane, from the step n - R = d + 1
   function loss_test;
     input [REGNUM_W-1:0] step;
+    input aligned;
     begin
-      loss_test = (step >= LOSS_FIRST) && (step <= LOSS_LAST);
+      loss_test = (step >= LOSS_FIRST) && (aligned ? (step <= LOSS_LAST) : (step <= WIDE_LAST));
     end
   endfunction
 
@@ -231,12 +246,14 @@ module avp_lane_rx (
   reg  [ OPTIONS*START_W-1:0] start_late;
   reg  [ OPTIONS*START_W-1:0] start_base;
   reg  [ OPTIONS*START_W-1:0] start_one;
+  reg  [ OPTIONS*START_W-1:0] start_wide;
   reg  [OPTIONS*REGNUM_W-1:0] confirm_keep;
   reg  [OPTIONS*REGNUM_W-1:0] confirm_record;
   reg  [ OPTIONS*START_W-1:0] start_keep_q;
   reg  [ OPTIONS*START_W-1:0] start_late_q;
   reg  [ OPTIONS*START_W-1:0] start_base_q;
   reg  [ OPTIONS*START_W-1:0] start_one_q;
+  reg  [ OPTIONS*START_W-1:0] start_wide_q;
   reg  [OPTIONS*REGNUM_W-1:0] confirm_keep_q;
   reg  [OPTIONS*REGNUM_W-1:0] confirm_record_q;
   reg  [         OPTIONS-1:0] option_loss_q;
@@ -255,9 +272,10 @@ module avp_lane_rx (
       start_late[option*START_W+:START_W]       = {1'b0, option_value} - {1'b0, behind_late};
       start_base[option*START_W+:START_W]       = {1'b0, option_value} - {1'b0, BEHIND_BASE};
       start_one[option*START_W+:START_W]        = {1'b0, option_value} - {1'b0, BEHIND_ONE};
+      start_wide[option*START_W+:START_W]       = {1'b0, option_value} - {1'b0, BEHIND_WIDE};
       confirm_keep[option*REGNUM_W+:REGNUM_W]   = option_value + record_step_q;
       confirm_record[option*REGNUM_W+:REGNUM_W] = option_value + step;
-      option_loss[option]                       = loss_test(number - option_value);
+      option_loss[option]                       = loss_test(number - option_value, aligned_q);
     end
   end
 
@@ -270,12 +288,15 @@ module avp_lane_rx (
   );
 
   // The registers do not test the enable again, to keep their loads off the
-  // region end, which is late. The gate alone loads them at T0.
+  // region end, which is late. The gate alone loads them at T0. The loss
+  // windows take the aligned state of the T0 cycle, which holds across the
+  // edge for a lane that holds a header, because such a lane takes no trailer.
   always @(posedge option_gclk) begin
     start_keep_q     <= start_keep;
     start_late_q     <= start_late;
     start_base_q     <= start_base;
     start_one_q      <= start_one;
+    start_wide_q     <= start_wide;
     confirm_keep_q   <= confirm_keep;
     confirm_record_q <= confirm_record;
     option_loss_q    <= option_loss;
@@ -300,7 +321,8 @@ module avp_lane_rx (
         ({START_W{behind_way_q[WAY_KEEP]}} & start_keep_q[selected*START_W+:START_W]) |
         ({START_W{behind_way_q[WAY_LATE]}} & start_late_q[selected*START_W+:START_W]) |
         ({START_W{behind_way_q[WAY_BASE]}} & start_base_q[selected*START_W+:START_W]) |
-        ({START_W{behind_way_q[WAY_ONE]}} & start_one_q[selected*START_W+:START_W]);
+        ({START_W{behind_way_q[WAY_ONE]}} & start_one_q[selected*START_W+:START_W]) |
+        ({START_W{behind_way_q[WAY_WIDE]}} & start_wide_q[selected*START_W+:START_W]);
       option_confirm = recorded_q ? confirm_record_q[selected*REGNUM_W+:REGNUM_W] :
         confirm_keep_q[selected*REGNUM_W+:REGNUM_W];
       option_ref = ln_option_items[selected*ITEM_W+:REGNUM_W];
@@ -322,7 +344,7 @@ module avp_lane_rx (
     (ln_region_end_s1 ? |(ln_option_pick & option_loss_q) : confirmed_loss_q);
 
   assign step = number - ln_ref_num;
-  assign in_loss = ln_ref_valid && loss_test(step);
+  assign in_loss = ln_ref_valid && loss_test(step, aligned_q);
   assign settled_behind = ln_settled_valid && behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
   assign settled_ahead = ln_settled_valid && ahead_test(
     number, ln_settled_hold, confirm_q, record_valid_q, !held_once_q, held_confirmed_q && confirmed_loss_q
@@ -415,6 +437,16 @@ module avp_lane_rx (
   assign ln_frame_crc_err = crc_err_q;
   assign ln_frame_held = held_q;
 
+  // ALIGNMENT
+  // A lane aligns on the CRC-clean trailer of a frame whose header was taken
+  // with R valid at d = 0, and it is unaligned while it is outside the mask
+  wire align;
+  wire aligned_next;
+
+  assign align        = trailer && crc_match && frame_exp_q;
+  assign aligned_next = ln_enable && (aligned_q || align);
+  assign ln_aligned   = aligned_q;
+
   // STATE UPDATE
   reg [STATE_W-1:0] state_next;
 
@@ -493,6 +525,13 @@ module avp_lane_rx (
       behind_next          = behind_q;
       behind_way[WAY_KEEP] = 1'b1;
     end
+
+    // behind_q keeps m + BEHIND_MAX - 1 on an unaligned lane, so that the
+    // lane takes it up when it aligns. A lane aligns at a trailer, where
+    // m = 0, because a close cuts a frame in its body.
+    if (!aligned_next) begin
+      behind_way = WIDE_WAY;
+    end
   end
 
   // The settled window start is registered from the R of the next cycle and
@@ -503,16 +542,18 @@ module avp_lane_rx (
   wire [START_W-1:0] next_start_late;
   wire [START_W-1:0] next_start_base;
   wire [START_W-1:0] next_start_one;
+  wire [START_W-1:0] next_start_wide;
 
   assign next_start_keep = {1'b0, ln_ref_num} - {1'b0, behind_q};
   assign next_start_late = {1'b0, ln_ref_num} - {1'b0, behind_late};
   assign next_start_base = {1'b0, ln_ref_num} - {1'b0, BEHIND_BASE};
   assign next_start_one  = {1'b0, ln_ref_num} - {1'b0, BEHIND_ONE};
+  assign next_start_wide = {1'b0, ln_ref_num} - {1'b0, BEHIND_WIDE};
 
   always @(*) begin
     settled_start_next = ({START_W{behind_way[WAY_KEEP]}} & next_start_keep) |
       ({START_W{behind_way[WAY_LATE]}} & next_start_late) | ({START_W{behind_way[WAY_BASE]}} & next_start_base) |
-      ({START_W{behind_way[WAY_ONE]}} & next_start_one);
+      ({START_W{behind_way[WAY_ONE]}} & next_start_one) | ({START_W{behind_way[WAY_WIDE]}} & next_start_wide);
   end
 
   // RECORDED DISTANCE
@@ -543,13 +584,15 @@ module avp_lane_rx (
       held_confirmed_q <= 1'b0;
       late_q           <= {LATE_W{1'b0}};
       behind_q         <= BEHIND_BASE;
-      behind_way_q     <= {{(BEHIND_WAYS - 1) {1'b0}}, 1'b1};
-      settled_start_q  <= {START_W{1'b0}} - {1'b0, BEHIND_BASE};
+      behind_way_q     <= WIDE_WAY;
+      settled_start_q  <= {START_W{1'b0}} - {1'b0, BEHIND_WIDE};
       recorded_q       <= 1'b0;
       record_valid_q   <= 1'b0;
       record_step_q    <= {REGNUM_W{1'b0}};
       confirm_q        <= {REGNUM_W{1'b0}};
       confirmed_loss_q <= 1'b0;
+      aligned_q        <= 1'b0;
+      frame_exp_q      <= 1'b0;
       ln_hdr_seen      <= 1'b0;
       ln_hdr_num       <= {REGNUM_W{1'b0}};
       ln_hdr_exp       <= 1'b0;
@@ -567,6 +610,8 @@ module avp_lane_rx (
       recorded_q       <= (state != ST_DISABLED) && record;
       confirm_q        <= ln_ref_num + record_step_q;
       confirmed_loss_q <= confirmed_in_loss;
+      aligned_q        <= aligned_next;
+      frame_exp_q      <= (state_next == ST_BODY) && (header ? (ln_ref_valid && (number == ln_exp_num)) : frame_exp_q);
 
       // The frame results and header flag of a region are read by the receiver
       // in the cycle after T0 and cleared then, which keeps them off the T0

@@ -151,6 +151,7 @@ module avp_link_rx (
   wire [           LANES-1:0] hdr_seen;
   wire [  LANES*REGNUM_W-1:0] hdr_num;
   wire [           LANES-1:0] hdr_exp;
+  wire [           LANES-1:0] aligned;
   wire [           LANES-1:0] cand_valid_s1;
   wire [    LANES*DATA_W-1:0] cand_data_s1;
 
@@ -197,6 +198,7 @@ module avp_link_rx (
         .ln_hdr_seen      (hdr_seen[lane]),
         .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_hdr_exp       (hdr_exp[lane]),
+        .ln_aligned       (aligned[lane]),
         .ln_cand_valid_s1 (cand_valid_s1[lane]),
         .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
         .ln_ev_discard    (rx_ev_discard[lane])
@@ -309,6 +311,8 @@ module avp_link_rx (
     .rn_hdr_seen     (hdr_seen),
     .rn_hdr_num      (hdr_num),
     .rn_hdr_exp      (hdr_exp),
+    .rn_lane_mask    (cfg_lane_mask),
+    .rn_aligned      (aligned),
     .rn_ref_valid    (ref_valid),
     .rn_settled_valid(settled_valid),
     .rn_settled_num  (settled_num),

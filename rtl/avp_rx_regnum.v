@@ -11,6 +11,8 @@ module avp_rx_regnum (
   rn_hdr_seen,
   rn_hdr_num,
   rn_hdr_exp,
+  rn_lane_mask,
+  rn_aligned,
   rn_ref_valid,
   rn_settled_valid,
   rn_settled_num,
@@ -50,6 +52,8 @@ module avp_rx_regnum (
   input wire [LANES-1:0] rn_hdr_seen;
   input wire [LANES*REGNUM_W-1:0] rn_hdr_num;
   input wire [LANES-1:0] rn_hdr_exp;
+  input wire [LANES-1:0] rn_lane_mask;  // in force
+  input wire [LANES-1:0] rn_aligned;
 
   output wire rn_ref_valid;  // R in force
   output wire rn_settled_valid;
@@ -302,18 +306,44 @@ module avp_rx_regnum (
   assign next_exp        = next_item[REGNUM_W+:REGNUM_W];
   assign next_hold       = next_item[2*REGNUM_W+:REGNUM_W];
 
+  // MASK CHANGE
+  // R is dropped by a mask change that leaves no aligned lane in the mask.
+  // A lane that enters the mask was outside it in the cycle before, so it is
+  // unaligned. At a commit at T0 the mask changes in the cycle after T0, and
+  // the drop then wins over the load of R.
+  reg  [LANES-1:0] mask_q;
+  wire             ref_drop;
+
+  assign ref_drop = (rn_lane_mask != mask_q) && !(|(rn_lane_mask & rn_aligned));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= {LANES{1'b0}};
+    end else begin
+      mask_q <= rn_lane_mask;
+    end
+  end
+
   // R, R + 1 AND R + 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_valid_q <= 1'b0;
-      ref_q       <= {REGNUM_W{1'b0}};
-      exp_q       <= {{(REGNUM_W - 1) {1'b0}}, 1'b1};
-      hold_q      <= HOLD_STEP;
+    end else if (ref_drop) begin
+      ref_valid_q <= 1'b0;
     end else if (rn_region_end_s1) begin
       ref_valid_q <= next_valid;
-      ref_q       <= next_num;
-      exp_q       <= next_exp;
-      hold_q      <= next_hold;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_q  <= {REGNUM_W{1'b0}};
+      exp_q  <= {{(REGNUM_W - 1) {1'b0}}, 1'b1};
+      hold_q <= HOLD_STEP;
+    end else if (rn_region_end_s1) begin
+      ref_q  <= next_num;
+      exp_q  <= next_exp;
+      hold_q <= next_hold;
     end
   end
 
