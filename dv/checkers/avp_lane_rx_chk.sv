@@ -30,12 +30,23 @@ module avp_lane_rx_chk #(
   input logic                record_valid_q,
   input logic [REGNUM_W-1:0] record_step_q,
   input logic [  LATE_W-1:0] late_q,
-  input logic [REGNUM_W-1:0] behind_q
+  input logic [REGNUM_W-1:0] behind_q,
+  input logic [         4:0] behind_way_q,
+  input logic [  REGNUM_W:0] settled_start_q,
+  input logic [REGNUM_W-1:0] ln_settled_num,
+  input logic                body_q,
+  input logic                trailer,
+  input logic                crc_match,
+  input logic                aligned_q,
+  input logic                frame_exp_q,
+  input logic                ln_aligned
 );
 
   localparam int LATE_FIELD_MAX = (1 << LATE_W) - 1;
   localparam int LATE_ROOM = (1 << (REGNUM_W - 1)) - BEHIND_MAX;
   localparam int LATE_MAX = LATE_ROOM < LATE_FIELD_MAX ? LATE_ROOM : LATE_FIELD_MAX;
+  localparam int WIDE_MAX = (1 << (REGNUM_W - 1)) - 1;  // loss window end and behind offset of an unaligned lane
+  localparam int WAY_WIDE = 4;
 
   // RESET RELEASE
   // Counted here, so that only a release after two clocks in reset is checked
@@ -48,7 +59,7 @@ module avp_lane_rx_chk #(
   a_reset_frame :
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     !clean_q && !crc_err_q && !ln_hdr_seen && ln_hdr_num == '0 && late_q == '0 && !record_valid_q &&
-      !held_once_q && !held_confirmed_q)
+      !held_once_q && !held_confirmed_q && !aligned_q && !frame_exp_q)
   else $error("lane frame state not reset (header number %0d)", ln_hdr_num);
 
   // DISTANCE FROM E
@@ -58,6 +69,17 @@ module avp_lane_rx_chk #(
 
   assign distance = $signed(ln_tdata[REGNUM_W-1:0] - ln_ref_num - 1'b1);
   assign recorded = int'(record_step_q) - 1;
+
+  // WINDOWS
+  // An unaligned lane has a behind window over every negative distance and a
+  // loss window up to the largest positive one
+  logic in_behind;
+  logic in_loss;
+  int   loss_end;
+
+  assign loss_end  = aligned_q ? LOSS_MAX : WIDE_MAX;
+  assign in_behind = distance <= -1 && (!aligned_q || int'(distance) >= -BEHIND_MAX - int'(late_q));
+  assign in_loss   = distance >= 1 && int'(distance) <= loss_end;
 
   // CRC FIELD COPY
   // The CRC compare reads the CRC field from its copy
@@ -88,8 +110,8 @@ module avp_lane_rx_chk #(
   else $error("hold flags %b %b, expected %b %b", held_once_q, held_confirmed_q, held_before, held_sure);
 
   a_hold_in_loss_window :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> ln_ref_valid && distance >= 1 && int'(distance) <= LOSS_MAX)
-  else $error("header held at distance %0d from E", distance);
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> ln_ref_valid && in_loss)
+  else $error("header held at distance %0d from E, aligned %0d", distance, aligned_q);
 
   // At its first judgement a header is held one ahead or at the recorded
   // distance. Once held, only a header held by confirmation is held again.
@@ -106,28 +128,29 @@ module avp_lane_rx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !ln_tready)
   else $error("held header taken from the lane");
 
-  // A frame is discarded as behind only for -BEHIND_MAX - m <= d <= -1
+  // A frame is discarded as behind only in the behind window of the lane
   a_behind_window :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_header || stale_single |->
-    ln_ref_valid && distance <= -1 && int'(distance) >= -BEHIND_MAX - int'(late_q))
-  else $error("frame discarded at distance %0d from E with m = %0d", distance, late_q);
+  assert property (@(posedge clk) disable iff (!rst_n) stale_header || stale_single |-> ln_ref_valid && in_behind)
+  else $error("frame discarded at distance %0d from E with m = %0d, aligned %0d", distance, late_q, aligned_q);
 
   // A header taken as a frame is neither behind nor meant for a hold
   a_taken_outside :
   assert property (@(posedge clk) disable iff (!rst_n) (header || single_word) && ln_ref_valid |->
-    !(distance <= -1 && int'(distance) >= -BEHIND_MAX - int'(late_q)) &&
-      !(held_sure && distance >= 1 && int'(distance) <= LOSS_MAX) &&
+    !in_behind && !(held_sure && in_loss) &&
       !(!held_before && (distance == 1 || (record_valid_q && int'(distance) == recorded))))
-  else $error("header taken at distance %0d from E", distance);
+  else $error("header taken at distance %0d from E, aligned %0d", distance, aligned_q);
 
   // RECORDED DISTANCE
+  // A distance recorded on an unaligned lane is cleared by the judgement of
+  // the header at d = 0 that aligns it, so an aligned lane keeps only the
+  // narrow range
   a_record_range :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid_q |-> recorded >= 1 && recorded <= LOSS_MAX)
-  else $error("recorded distance %0d outside 1 to %0d", recorded, LOSS_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid_q |-> recorded >= 1 && recorded <= loss_end)
+  else $error("recorded distance %0d outside 1 to %0d", recorded, loss_end);
 
   a_record_set :
   assert property (@(posedge clk) disable iff (!rst_n) (header || single_word) && ln_enable |=> record_valid_q == $past(
-    ln_ref_valid && distance >= 1 && int'(distance) <= LOSS_MAX
+    ln_ref_valid && in_loss
   ))
   else $error("recorded distance does not follow the frame taken at distance %0d", $past(distance));
 
@@ -150,6 +173,53 @@ module avp_lane_rx_chk #(
   a_behind_offset :
   assert property (@(posedge clk) disable iff (!rst_n) int'(behind_q) == int'(late_q) + BEHIND_MAX - 1)
   else $error("window offset %0d for m = %0d", behind_q, late_q);
+
+  // The settled window start is R minus the offset of the lane, which is
+  // fixed on an unaligned lane
+  a_window_way :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(behind_way_q) && behind_way_q[WAY_WIDE] == !aligned_q)
+  else $error("window update %b with aligned %0d", behind_way_q, aligned_q);
+
+  a_settled_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled_start_q == {1'b0, ln_settled_num} - (aligned_q ? {1'b0, behind_q} : (REGNUM_W + 1)'(WIDE_MAX)))
+  else $error("settled window start %0d for R %0d and offset %0d", settled_start_q, ln_settled_num, behind_q);
+
+  // ALIGNMENT
+  // The checker keeps its own account of the frame in flight: taken with R
+  // valid at d = 0
+  logic taken_at_exp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_at_exp <= 1'b0;
+    else if (header) taken_at_exp <= ln_ref_valid && distance == 0;
+  end
+
+  a_aligned_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_aligned == aligned_q)
+  else $error("aligned output %0d with the state %0d", ln_aligned, aligned_q);
+
+  a_aligned_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) !aligned_q ##1 aligned_q |-> $past(
+    ln_enable && trailer && crc_match && taken_at_exp
+  ))
+  else $error("lane aligned without a CRC-clean trailer of a frame taken with R valid at d = 0");
+
+  a_aligned_set :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_enable && trailer && crc_match && taken_at_exp |=> aligned_q)
+  else $error("CRC-clean trailer of a frame taken at d = 0 left the lane unaligned");
+
+  a_aligned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) aligned_q && ln_enable |=> aligned_q)
+  else $error("aligned lane inside the mask became unaligned");
+
+  a_unaligned_outside_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !ln_enable |=> !aligned_q)
+  else $error("lane outside the mask kept its aligned state");
+
+  a_frame_exp_in_body :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_exp_q |-> body_q && taken_at_exp)
+  else $error("frame taken at d = 0 marked outside the frame body");
 
   // The count steps by one at a watchdog close, and a taken frame or a held
   // header clears it, in the closing cycle too

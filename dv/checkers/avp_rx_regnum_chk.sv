@@ -10,7 +10,9 @@ module avp_rx_regnum_chk (
   pick_q,
   voted_q,
   option_pick,
-  rn_lane_options
+  rn_lane_options,
+  rn_lane_mask,
+  rn_aligned
 );
 
   `include "avp_params.vh"
@@ -30,22 +32,44 @@ module avp_rx_regnum_chk (
   input logic [LANES-1:0] voted_q;  // clean frames that voted at T0
   input logic [OPTIONS-1:0] option_pick;  // option vector of R, formed in the cycle after T0
   input logic [LANES*OPTIONS-1:0] rn_lane_options;  // option vector of each lane, registered at T0
+  input logic [LANES-1:0] rn_lane_mask;  // lane mask in force
+  input logic [LANES-1:0] rn_aligned;
+
+  // MASK CHANGE
+  // The checker keeps its own copy of the mask, from the second cycle after
+  // reset on. A change that leaves no aligned lane in the new mask drops R.
+  logic [LANES-1:0] mask_before;
+  logic             mask_known;
+  logic             drop;
+
+  always @(posedge clk) mask_before <= rn_lane_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mask_known <= 1'b0;
+    else mask_known <= 1'b1;
+  end
+
+  assign drop = mask_known && rn_lane_mask != mask_before && (rn_lane_mask & rn_aligned) == '0;
 
   // REFERENCE
-  // R changes only as a region completes and is never made invalid again
+  // R changes only as a region completes, and it becomes invalid only by a
+  // mask change that leaves no aligned lane
   a_ref_at_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_valid_q != $past(
-    ref_valid_q
-  ) || ref_q != $past(
-    ref_q
-  ) |-> $past(
-    end_s1
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ref_valid_q) || ref_q != $past(ref_q) |-> $past(end_s1))
   else $error("R changed outside a completion");
 
-  a_ref_stays_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(ref_valid_q) |-> ref_valid_q)
-  else $error("R became invalid without a reset");
+  a_ref_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |=> !ref_valid_q)
+  else $error("R valid after a mask change to %b that left no aligned lane", $past(rn_lane_mask));
+
+  a_ref_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ref_valid_q) |-> $past(drop))
+  else $error("R became invalid without a reset or a mask change that left no aligned lane");
+
+  // A completion loads R, unless the mask change of that cycle drops it
+  a_ref_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) end_s1 && (voted_q != '0 || ref_valid_q) && !drop |=> ref_valid_q)
+  else $error("R invalid after a completion with a clean frame or a valid R");
 
   // The pick and the clean frames are taken together at T0, so a region with
   // a clean frame always has a lane to take its number from
