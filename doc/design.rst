@@ -509,7 +509,8 @@ Receiver
 
 Each input lane has its own parser (``avp_lane_rx``) with a frame state, a
 running CRC and the per-lane state of the recovery rules: the lateness count
-m, the recorded distance a and the hold flags of the header at its input.
+m, the recorded distance a, the hold flags of the header at its input and the
+aligned state.
 ``avp_link_rx`` holds the region state, the watchdog, the interval rule, the
 truncation and the store writes. Its region number stages (``avp_rx_regnum``)
 take the plurality vote of the clean frames, keep the reference R and give
@@ -524,10 +525,12 @@ Header judgement
 A lane in its idle state judges the word at its input against R in the cycle
 the word arrives. Three tests are made, each written once as a function:
 
-- Behind, for d in [-BEHIND_MAX - m, -1]. The number is compared with the
-  window start R - (m + BEHIND_MAX - 1) and with R. When the window wraps past
-  zero the header is behind when it lies below E or at the start and above.
-- Loss window, for d in [1, LOSS_MAX], which is a range test of n - R.
+- Behind, for d in [-BEHIND_MAX - m, -1], or [-128, -1] on an unaligned lane.
+  The number is compared with the window start R - (m + BEHIND_MAX - 1), or
+  R - 127, and with R. When the window wraps past zero the header is behind
+  when it lies below E or at the start and above.
+- Loss window, for d in [1, LOSS_MAX], or [1, 127] on an unaligned lane,
+  which is a range test of n - R.
 - Ahead, which holds the header. At its first judgement a header is held at
   R + 2 or, with a valid recorded distance, at E + a. A header held by
   confirmation is held again while it stays in the loss window. A header held
@@ -581,12 +584,13 @@ bound checker asserts both facts.
 
 The settled window start (``settled_start_q``) is loaded every cycle from the
 R of the next cycle minus each offset that ``behind_q`` can load at the same
-edge, selected with the update of ``behind_q``, so it always equals R - (m +
-BEHIND_MAX - 1). The settled E + a (``confirm_q``) is loaded every cycle from
-the R in force plus a + 1, so it lags by one cycle. It is wrong only in the cycle after a
-frame records a, and the lane judges no header in that cycle because it is
-then inside the frame or has delivered it. The checker compares the two
-judgements in every cycle but the one after T0.
+edge, and minus 127, selected with the update of ``behind_q`` and the aligned
+state after the edge. It always equals R - (m + BEHIND_MAX - 1) on an aligned
+lane and R - 127 on an unaligned one. The settled E + a (``confirm_q``) is
+loaded every cycle from the R in force plus a + 1, so it lags by one cycle.
+It is wrong only in the cycle after a frame records a, and the lane judges no
+header in that cycle because it is then inside the frame or has delivered it.
+The checker compares the two judgements in every cycle but the one after T0.
 
 In the cycle after T0, R is one of several options: the number register of
 each lane, or E. Every lane judges the header against each option in
@@ -597,10 +601,10 @@ adder lies on the path to ``ln_first``, tready and the configuration commit.
 The region number stages register R, R + 1 and R + 2 of each option
 (``option_items_q``). Each lane registers, per option, the window start for
 each value that ``behind_q`` can load at the T0 edge (unchanged, one more
-close, m = 0, m = 1), E + a for the kept and for a newly recorded a + 1, and
-the loss window test of the word at its input. In the cycle after T0 the
-update made at that edge (``behind_way_q``, ``recorded_q``) selects the
-window start and E + a of each option.
+close, m = 0, m = 1) and for the wide window, E + a for the kept and for a
+newly recorded a + 1, and the loss window test of the word at its input. In
+the cycle after T0 the update made at that edge (``behind_way_q``,
+``recorded_q``) selects the window start and E + a of each option.
 
 The cut is cycle-identical because every selected value equals the value the
 lane formed in the cycle after T0 before. The picked lane delivered a clean
@@ -616,13 +620,58 @@ The watchdog term reaches the lateness count and the loss of a frame in
 flight without the completion of the other lanes, because a lane that is
 enabled and not done keeps the region from completing.
 
+Alignment
+~~~~~~~~~
+
+Each lane keeps its aligned state in ``aligned_q``. Reset clears it, and so
+does every cycle in which the lane is outside the mask, so a lane that enters
+the mask starts unaligned. When the lane takes a header, ``frame_exp_q``
+records whether R was valid and the number was E. It is kept while the frame
+is in its body, and the trailer sets ``aligned_q`` when its CRC matches. A
+one-word frame has no body and never aligns the lane.
+
+An unaligned lane judges with the wide windows. The loss window test has
+both upper bounds, a step n - R of LOSS_MAX + 1 and of 128, and selects one
+with ``aligned_q``. It does so for the recorded distance and for the option
+loss registers formed at T0. Those registers take the aligned state of the
+T0 cycle, which also holds in the cycle after T0 for any lane that reads
+them, because a lane that holds a header takes no trailer.
+
+The wide behind window is a fifth update of the window start (``WAY_WIDE``
+in ``behind_way``), with its own option start registers (``start_wide_q``)
+and its own settled start term, R - 127. It is chosen at every edge after
+which the lane is unaligned, whatever the update of ``behind_q``. We keep
+m + BEHIND_MAX - 1 in ``behind_q`` on an unaligned lane, so the lane that
+aligns takes its window start from ``behind_q`` through the usual updates
+with no step of its own. m is 0 at that point, because the header set it to 0
+and a watchdog close that would raise it cuts the frame off.
+
+The region number stages keep a copy of the lane mask of the previous cycle
+(``mask_q``). When the mask in force differs from the copy and no lane of
+the mask in force has ``ln_aligned`` set, ``ref_valid_q`` is cleared. A lane
+that enters the mask was outside it in the cycle before, so it is unaligned.
+A commit at T0 changes the mask in the cycle after T0, and there the clear
+wins over the load of R. R is therefore invalid from the second cycle of the
+new mask on. A header judged in the first cycle of the new mask still sees the
+R of the last completed region, because the mask reaches the judgements only
+through the lane enables and a term from the mask to ``ln_ref_valid`` would
+lengthen the mask path to the region end, which already misses its unit input
+budget.
+
+The lane checker keeps its own account of the frame taken at d = 0 and
+asserts that the lane aligns exactly on that frame's CRC-clean trailer, that
+it stays aligned inside the mask, and that the window start and windows
+follow the aligned state. The region number checker asserts that R is
+invalid after a mask change that leaves no aligned lane and that nothing
+else makes R invalid.
+
 Region number stages
 ~~~~~~~~~~~~~~~~~~~~
 
-These stages are the module ``avp_rx_regnum``. It reads the frame results
-and header numbers of the lanes and the region end of the region control,
-and returns R, E and R + 2 to the lanes and the region number, bit 36 and the
-number error lanes to the status at H.
+These stages are the module ``avp_rx_regnum``. It reads the frame results,
+header numbers and aligned states of the lanes, the lane mask and the region
+end of the region control, and returns R, E and R + 2 to the lanes and the
+region number, bit 36 and the number error lanes to the status at H.
 
 .. list-table::
    :header-rows: 1
@@ -688,7 +737,11 @@ reach these registers in the T0 cycle, beside the pick.
      - Meaning
    * - ``ref_valid_q``, ``ref_q``
      - 1, 8
-     - R, loaded at T0 + 1
+     - R, loaded at T0 + 1. ``ref_valid_q`` is also cleared by a mask change
+       that leaves no aligned lane
+   * - ``mask_q``
+     - 6
+     - The lane mask of the previous cycle
    * - ``exp_q``, ``hold_q``
      - 8 each
      - R + 1 (E) and R + 2, the number of a header one ahead
@@ -719,12 +772,13 @@ reach these registers in the T0 cycle, beside the pick.
      - E + a from the R in force one cycle before
    * - ``settled_start_q`` per lane
      - 9
-     - Borrow and behind window start R - (m + BEHIND_MAX - 1)
-   * - ``start_keep_q``, ``start_late_q``, ``start_base_q``, ``start_one_q``
-       per lane
+     - Borrow and behind window start R - (m + BEHIND_MAX - 1), or R - 127
+       on an unaligned lane
+   * - ``start_keep_q``, ``start_late_q``, ``start_base_q``, ``start_one_q``,
+       ``start_wide_q`` per lane
      - 7 x 9 each
      - Window start of each option for each value of ``behind_q`` after
-       the T0 edge, loaded at T0
+       the T0 edge and for the wide window, loaded at T0
    * - ``confirm_keep_q``, ``confirm_record_q`` per lane
      - 7 x 8 each
      - E + a of each option with the kept and with the newly recorded a + 1,
@@ -734,8 +788,9 @@ reach these registers in the T0 cycle, beside the pick.
      - Loss window test of the word at the input against each option, loaded
        at T0
    * - ``behind_way_q``, ``recorded_q`` per lane
-     - 4, 1
-     - The update of ``behind_q`` (one-hot) and of a + 1 at the last edge
+     - 5, 1
+     - The update of the window start (one-hot, the wide window on an
+       unaligned lane) and of a + 1 at the last edge
    * - ``confirmed_loss_q`` per lane
      - 1
      - The header held by confirmation lies in the loss window of R
@@ -746,6 +801,10 @@ reach these registers in the T0 cycle, beside the pick.
      - 1 each
      - The lane holds a header in this region, and its last header number was
        R + 1
+   * - ``aligned_q``, ``frame_exp_q`` per lane
+     - 1 each
+     - The lane is aligned, and the frame in its body was taken with R valid
+       at d = 0
 
 The CRC of a lane folds each word into its state register in the cycle the
 word is taken, from the input buffer register, so the trailer compare starts
