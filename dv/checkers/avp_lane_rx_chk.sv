@@ -35,6 +35,7 @@ module avp_lane_rx_chk #(
   input logic [  REGNUM_W:0] settled_start_q,
   input logic [REGNUM_W-1:0] ln_settled_num,
   input logic                body_q,
+  input logic                delivered_q,
   input logic                trailer,
   input logic                crc_match,
   input logic                aligned_q,
@@ -230,6 +231,12 @@ module avp_lane_rx_chk #(
     late_q
   )) + 1)
   else $error("lateness count moved from %0d to %0d", $past(late_q), late_q);
+
+  // A close cuts a frame in its body, so a lane inside a frame or done with
+  // it has m = 0, also at the trailer that aligns it
+  a_late_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) body_q || delivered_q |-> late_q == '0)
+  else $error("lateness count %0d inside or after a frame", late_q);
 
 endmodule
 
