@@ -310,7 +310,9 @@ module avp_rx_regnum (
   // R is dropped by a mask change that leaves no aligned lane in the mask.
   // A lane that enters the mask was outside it in the cycle before, so it is
   // unaligned. At a commit at T0 the mask changes in the cycle after T0, and
-  // the drop then wins over the load of R.
+  // the drop then wins over the load of R. The lanes already judge the words
+  // of that first cycle of the new mask without R, so the drop also gates
+  // both valid outputs.
   reg  [LANES-1:0] mask_q;
   wire             ref_drop;
 
@@ -347,8 +349,8 @@ module avp_rx_regnum (
     end
   end
 
-  assign rn_ref_valid     = rn_region_end_s1 ? next_valid : ref_valid_q;
-  assign rn_settled_valid = ref_valid_q;
+  assign rn_ref_valid     = (rn_region_end_s1 ? next_valid : ref_valid_q) && !ref_drop;
+  assign rn_settled_valid = ref_valid_q && !ref_drop;
   assign rn_settled_num   = ref_q;
   assign rn_settled_exp   = exp_q;
   assign rn_settled_hold  = hold_q;
