@@ -651,19 +651,20 @@ The region number stages keep a copy of the lane mask of the previous cycle
 the mask in force has ``ln_aligned`` set, ``ref_valid_q`` is cleared. A lane
 that enters the mask was outside it in the cycle before, so it is unaligned.
 A commit at T0 changes the mask in the cycle after T0, and there the clear
-wins over the load of R. R is therefore invalid from the second cycle of the
-new mask on. A header judged in the first cycle of the new mask still sees the
-R of the last completed region, because the mask reaches the judgements only
-through the lane enables and a term from the mask to ``ln_ref_valid`` would
-lengthen the mask path to the region end, which already misses its unit input
-budget.
+wins over the load of R. The same term gates ``rn_ref_valid`` and
+``rn_settled_valid`` in that first cycle of the new mask, so a header judged
+there is judged without R, as the interface note asks for every word taken
+under the new mask. The gate puts a compare of the mask with ``mask_q`` in
+front of the header judgement. In the full design the mask comes from a
+register of the configuration unit.
 
 The lane checker keeps its own account of the frame taken at d = 0 and
 asserts that the lane aligns exactly on that frame's CRC-clean trailer, that
 it stays aligned inside the mask, and that the window start and windows
 follow the aligned state. The region number checker asserts that R is
-invalid after a mask change that leaves no aligned lane and that nothing
-else makes R invalid.
+invalid after a mask change that leaves no aligned lane, that the lanes do
+not see R in the cycle of that change, that an aligned lane in the mask
+always has a valid R, and that nothing else makes R invalid.
 
 Region number stages
 ~~~~~~~~~~~~~~~~~~~~

@@ -12,7 +12,9 @@ module avp_rx_regnum_chk (
   option_pick,
   rn_lane_options,
   rn_lane_mask,
-  rn_aligned
+  rn_aligned,
+  rn_ref_valid,
+  rn_settled_valid
 );
 
   `include "avp_params.vh"
@@ -34,6 +36,8 @@ module avp_rx_regnum_chk (
   input logic [LANES*OPTIONS-1:0] rn_lane_options;  // option vector of each lane, registered at T0
   input logic [LANES-1:0] rn_lane_mask;  // lane mask in force
   input logic [LANES-1:0] rn_aligned;
+  input logic rn_ref_valid;  // R as the lanes judge with it
+  input logic rn_settled_valid;
 
   // MASK CHANGE
   // The checker keeps its own copy of the mask, from the second cycle after
@@ -65,6 +69,17 @@ module avp_rx_regnum_chk (
   a_ref_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(ref_valid_q) |-> $past(drop))
   else $error("R became invalid without a reset or a mask change that left no aligned lane");
+
+  // The lanes judge the first cycle of such a mask without R
+  a_drop_hides_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> !rn_ref_valid && !rn_settled_valid)
+  else $error("lanes judge with R in the first cycle of the mask %b that left no aligned lane", rn_lane_mask);
+
+  // A lane aligns only against a valid R, and R is dropped only when no
+  // aligned lane is left, so an aligned lane in the mask always has R
+  a_aligned_has_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) (rn_lane_mask & rn_aligned) != '0 |-> ref_valid_q)
+  else $error("aligned lanes %b in the mask with R invalid", rn_lane_mask & rn_aligned);
 
   // A completion loads R, unless the mask change of that cycle drops it
   a_ref_loaded :
