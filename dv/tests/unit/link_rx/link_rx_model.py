@@ -24,6 +24,7 @@ RST_TIMEOUT = 25
 BEHIND_MAX = 8
 LOSS_MAX = 8
 LATE_MAX = 128 - BEHIND_MAX
+WIDE_MAX = REGNUM_MOD // 2 - 1  # loss window of an unaligned lane
 
 DISABLED, DISCARD, IDLE, BODY, DONE, HOLD = "disabled", "discard", "idle", "body", "done", "hold"
 TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
@@ -141,6 +142,8 @@ class LaneState:
     confirmed: bool = False
     recorded: int = None
     late: int = 0
+    aligned: bool = False
+    on_time: bool = False  # frame in flight was taken with R valid and d = 0
 
 
 @dataclass
@@ -185,6 +188,10 @@ class LinkRxModel:
     def expected(self):
         return None if self.reference is None else (self.reference + 1) % REGNUM_MOD
 
+    @staticmethod
+    def in_loss_window(info, step):
+        return 1 <= step <= (LOSS_MAX if info.aligned else WIDE_MAX)
+
     def judge(self, lane, number):
         """Outcome of a header against E, and its distance."""
         info = self.lanes[lane]
@@ -193,11 +200,12 @@ class LinkRxModel:
         step = (number - self.expected) % REGNUM_MOD
         step = step - REGNUM_MOD if step >= REGNUM_MOD // 2 else step
         first = not (info.held_once or info.confirmed)
+        behind_min = -BEHIND_MAX - info.late if info.aligned else -(REGNUM_MOD // 2)
         if step == 0:
             return TAKE, step
-        if -BEHIND_MAX - info.late <= step <= -1:
+        if behind_min <= step <= -1:
             return BEHIND, step
-        if 1 <= step <= LOSS_MAX and (info.confirmed or (first and step == info.recorded)):
+        if self.in_loss_window(info, step) and (info.confirmed or (first and step == info.recorded)):
             return HOLD_CONFIRMED, step
         if step == 1 and first:
             return HOLD_ONCE, step
@@ -209,11 +217,18 @@ class LinkRxModel:
             self.running = True
             return CycleResult(tready=[0] * LANES, accept=[0] * LANES)
 
-        # A change of a lane's mask bit drops its recorded distance
-        if self.last_mask is not None:
+        # Mask change
+        # A lane whose mask bit changes loses its recorded distance and its
+        # alignment. R is dropped when no lane of the new mask is aligned. A
+        # commit at a T0 reaches here in the cycle after it, so R has already
+        # taken the region number.
+        if self.last_mask is not None and mask != self.last_mask:
             for lane in range(LANES):
                 if ((mask ^ self.last_mask) >> lane) & 1:
                     self.lanes[lane].recorded = None
+                    self.lanes[lane].aligned = False
+            if not any(self.lanes[lane].aligned for lane in range(LANES) if (mask >> lane) & 1):
+                self.reference = None
         self.last_mask = mask
 
         states = [self._effective(lane, mask) for lane in range(LANES)]
@@ -269,7 +284,9 @@ class LinkRxModel:
                     result.ev_discard |= 1 << lane
             elif state == IDLE:
                 step = judged[lane][1]
-                info.recorded = step if classes[lane] == TAKE and step is not None and 1 <= step <= LOSS_MAX else None
+                taken = classes[lane] == TAKE and step is not None
+                info.recorded = step if taken and self.in_loss_window(info, step) else None
+                info.on_time = taken and step == 0
                 if classes[lane] == BEHIND:
                     if last:
                         result.ev_discard |= 1 << lane
@@ -291,6 +308,8 @@ class LinkRxModel:
                     delivered_now[lane] = True
                     info.clean = frame_crc(info.words) == word & 0xFFFFFFFF
                     info.crc_err = not info.clean
+                    if info.clean and info.on_time:
+                        info.aligned = True
                     next_states[lane] = DONE
                 else:
                     info.words.append(word)
