@@ -1054,12 +1054,16 @@ async def test_replay_of_nine_taken(dut):
 
 
 async def close_by_watchdog(bench, closes):
-    """Close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
+    """Align every lane, close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
+    # Lane 5 must take frame 1 at d = 0 first, because an unaligned lane finds
+    # every negative distance behind, whatever its lateness count.
+    push_numbers(bench, {lane: [0, 1] for lane in range(LANES)}, charged=1, neutral=0)
+    await bench.drain()
     bench.wd_limit = 40
-    push_numbers(bench, {lane: list(range(closes)) for lane in range(5)}, charged=1, neutral=0)
+    push_numbers(bench, {lane: list(range(2, closes + 2)) for lane in range(5)}, charged=1, neutral=0)
     await bench.drain()
     bench.wd_limit = 0x400
-    return closes % 256
+    return (closes + 2) % 256
 
 
 async def catch_up_late_lane(bench, expected):
@@ -1077,7 +1081,7 @@ async def test_lateness_saturates(dut):
     await bench.start()
     expected = await close_by_watchdog(bench, 119)
     bench.finish()
-    assert all(status.timeout for status in bench.region_results())
+    assert all(status.timeout for status in bench.region_results()[2:])
     await catch_up_late_lane(bench, expected)
     # E - 128 is taken into region E, so the lane's own frame E is one behind
     assert regions_of(bench)[-2:] == [(expected, True), (expected + 1, False)]
@@ -1086,7 +1090,7 @@ async def test_lateness_saturates(dut):
     await bench.restart()
     first = len(bench.statuses)
     expected = await close_by_watchdog(bench, 130)
-    assert len(bench.statuses) - first == 130
+    assert len(bench.statuses) - first == 132
     await catch_up_late_lane(bench, expected)
 
     assert regions_of(bench)[-2:] == [(expected, False), (expected + 1, False)]
@@ -1155,7 +1159,7 @@ async def commit_at_t0(bench, frames, mask):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_region_number_at_commit(dut):
-    """The region number and R come from the mask at T0, also when the lane leaving then had the only clean frame."""
+    """Region number from the mask at T0, also when the leaving lane had the only clean frame, and R dropped."""
     bench = Bench(dut, seed=49)
     await bench.start()
     cands = {lane: candidates(bench.rng, 16, 4) for lane in range(LANES)}
@@ -1165,11 +1169,12 @@ async def test_region_number_at_commit(dut):
     await bench.drain()
     bench.finish()
 
-    # R is 40, so 45 is four ahead of E and its region is bad
+    # No lane of the new mask is aligned, because each took only a frame with
+    # R invalid. The commit drops R, so 45 is not judged against E = 41.
     statuses = bench.region_results()
     assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [
         (40, True, False),
-        (45, False, True),
+        (45, False, False),
         (46, False, False),
     ]
 
@@ -1337,15 +1342,16 @@ async def test_loss_confirmed(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_loss_window_edges(dut):
-    """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more is never realigned."""
+    """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more never does on an aligned lane."""
     bench = await hand_two_lanes(dut, 52, {0: list(range(10, 22)), 1: [10, 19, 20, 21]})
     assert regions_of(bench) == [(number, 11 <= number <= 19) for number in range(10, 22)]
     assert bench.dut_events["regnum"][:2] == [0, 9]
 
-    await hand_phase(bench, {0: list(range(30, 38)), 1: [30] + list(range(40, 47))})
+    # Lane 1 is aligned by frame 31 before it loses nine frames
+    await hand_phase(bench, {0: list(range(30, 39)), 1: [30, 31] + list(range(41, 48))})
     bench.finish()
-    assert regions_of(bench) == [(30, False)] + [(number, True) for number in range(31, 38)]
-    assert bench.region_results()[1].regnum_err
+    assert regions_of(bench) == [(30, False), (31, False)] + [(number, True) for number in range(32, 39)]
+    assert bench.region_results()[2].regnum_err
     assert bench.dut_events["regnum"][:2] == [0, 7]
     assert bench.dut_events["discard"] == [0] * LANES
 
@@ -1430,13 +1436,17 @@ async def test_record_mask_change(dut):
 
 
 async def hand_late_lane(bench, closes, catch_up):
-    """Close regions by the watchdog while lane 1 sends nothing, then send lane 1 a frame 128 behind E."""
+    """Align lane 1, close regions by the watchdog while it sends nothing, then send it a frame 128 behind E."""
     await bench.restart()
+
+    # An unaligned lane finds d = -128 behind whatever its lateness count
+    push_numbers(bench, {0: [10, 11], 1: [10, 11]}, charged=1, neutral=0)
+    await bench.drain()
     bench.hand_statuses = []
     bench.dut_events["discard"] = [0] * LANES
-    push_numbers(bench, {0: list(range(10, 10 + closes))}, charged=1, neutral=0)
+    push_numbers(bench, {0: list(range(12, 12 + closes))}, charged=1, neutral=0)
     await bench.drain()
-    expected = 10 + closes
+    expected = 12 + closes
     lane_numbers = [expected - 128] + ([expected] if catch_up else []) + [expected + 1]
     push_numbers(bench, {0: [expected, expected + 1], 1: lane_numbers}, charged=1, neutral=0)
     await bench.drain()
