@@ -1479,3 +1479,309 @@ async def test_lateness_limit(dut):
         ((expected + 1) % 256, False, False),
     ]
     assert bench.dut_events["discard"][1] == 1
+
+
+# UNALIGNED LANES
+
+
+def count_since(bench, name, before):
+    return [now - then for now, then in zip(bench.dut_events[name], before)]
+
+
+async def commit_mask(bench, mask):
+    """Change the mask with no region open, then end the discard of each entering lane with a one-word frame."""
+    entering = mask & ~bench.mask
+    bench.request_mask(mask)
+    for _ in range(OPEN_LIMIT):
+        if bench.pending_mask is None:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"mask {mask:#04x} was not applied within {OPEN_LIMIT} cycles")
+    await bench.run(2)
+    for lane in range(LANES):
+        if (entering >> lane) & 1:
+            bench.sources[lane].push([(0, 1)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_far_ahead(dut):
+    """After reset a lane k = 9 or 100 frames ahead costs k + 2 bad regions and takes part in the next one."""
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    for ahead in (9, 100):
+        if ahead != 9:
+            await bench.restart()
+        first = len(bench.statuses)
+        before = list(bench.dut_events["regnum"])
+        numbers = range(20, 25 + ahead)
+        push_numbers(bench, with_lane(numbers, 1, [number + ahead for number in range(20, 25)]), charged=2)
+        await bench.drain()
+        bench.finish()
+
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(number, number < 22 + ahead) for number in numbers]
+        assert count_since(bench, "regnum", before) == [0, ahead + 2, 0, 0, 0, 0]
+        assert [status.nch for status in statuses[-3:]] == [2 * LANES] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_far_behind(dut):
+    """After reset a lane k = 9 or 128 frames behind discards up to E, and only the first region is bad."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    for behind in (9, 128):
+        if behind != 9:
+            await bench.restart()
+        first = len(bench.statuses)
+        numbers = range(60, 65)
+        push_numbers(bench, with_lane(numbers, 1, list(range(60 - behind, 65))), charged=1, neutral=0)
+        await bench.drain()
+        bench.finish()
+
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(60, True)] + [(number, False) for number in range(61, 65)]
+        assert bench.dut_events["discard"] == [0, behind, 0, 0, 0, 0]
+        assert [status.nch for status in statuses[1:]] == [LANES] * 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_behind_past_watchdog(dut):
+    """A lane 100 behind after reset with full frames outlasts WATCHDOG and costs two watchdog closes."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    numbers = range(60, 67)
+    push_numbers(bench, with_lane(numbers, 1, list(range(-40, 67))), charged=16, neutral=8)
+    await bench.drain()
+    bench.finish(compared=("watchdog",), raised=("watchdog",))
+
+    # Each close moves E on by one, so the lane discards up to frame 62
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number, number <= 62) for number in numbers]
+    assert [status.timeout for status in statuses] == [False, True, True, False, False, False, False]
+    assert bench.dut_events["watchdog"] == 2
+    assert bench.dut_events["discard"] == [0, 102, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[3:]] == [NCH] * 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_entry_ahead(dut):
+    """A lane past the loss window is bad until it leaves the mask, and entering 9 ahead costs 10 bad regions."""
+    bench = Bench(dut, seed=64)
+    await bench.start()
+
+    # Lane 1 loses nine frames after frame 11 aligned it
+    push_numbers(bench, with_lane(range(10, 15), 1, [10, 11, 21, 22, 23]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, True), (14, True)]
+
+    # Out of the mask and in again, still nine ahead
+    await commit_mask(bench, ALL_LANES & ~(1 << 1))
+    push_numbers(bench, {lane: [15, 16] for lane in range(LANES) if lane != 1})
+    await bench.drain()
+    await commit_mask(bench, ALL_LANES)
+    first = len(bench.statuses)
+    before = list(bench.dut_events["regnum"])
+    numbers = range(17, 30)
+    push_numbers(bench, with_lane(numbers, 1, list(range(26, 30))))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first - 2:] == [(15, False), (16, False)] + [(number, number <= 26) for number in numbers]
+    assert count_since(bench, "regnum", before) == [0, 10, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[-3:]] == [3 * LANES] * 3
+    assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_entry_behind(dut):
+    """A lane that enters the mask k = 9 or 128 frames behind E discards up to E, and no region is bad."""
+    bench = Bench(dut, seed=65, mask=ALL_LANES & ~(1 << 1))
+    await bench.start()
+    push_numbers(bench, {lane: [10, 11, 12] for lane in range(LANES) if lane != 1}, charged=1, neutral=0)
+    await bench.drain()
+    expected = 13
+    for behind in (9, 128):
+        await commit_mask(bench, ALL_LANES)
+        first = len(bench.statuses)
+        before = list(bench.dut_events["discard"])
+        numbers = range(expected, expected + 3)
+        own = list(range(expected - behind, expected + 3))
+        push_numbers(bench, with_lane(numbers, 1, own), charged=1, neutral=0)
+        await bench.drain()
+        bench.finish()
+
+        # The entry discard is counted too
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(number, False) for number in numbers]
+        assert count_since(bench, "discard", before) == [0, behind + 1, 0, 0, 0, 0]
+        assert [status.nch for status in statuses] == [LANES] * 3
+        await commit_mask(bench, ALL_LANES & ~(1 << 1))
+        expected += 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_corrupt_header_reads_expected(dut):
+    """A corrupted header reading E fails its CRC and leaves the lane unaligned, so a source 20 behind is discarded."""
+    bench = Bench(dut, seed=66)
+    await bench.start()
+    words = frame(bench.rng, 80, candidates(bench.rng, 3, 1))
+    words += frame(bench.rng, 81, candidates(bench.rng, 3, 1), shown_number=101)
+    for number in range(82, 104):
+        words += frame(bench.rng, number, candidates(bench.rng, 3, 1))
+    bench.sources[1].push(words)
+    push_numbers(bench, {lane: range(100, 104) for lane in range(LANES) if lane != 1})
+    await bench.drain()
+    bench.finish(compared=("crc",), raised=("crc",))
+
+    # An aligned lane would take frame 82 at d = -20, and every region would be bad
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, True), (101, True), (102, False), (103, False)]
+    assert statuses[1].crc and not statuses[1].regnum_err
+    assert bench.dut_events["crc"] == [0, 1, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0, 20, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[2:]] == [3 * LANES] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_aligned_lane_narrow_windows(dut):
+    """An aligned lane takes a replay of 20 and a loss of 9 into bad regions, and after a reset 9 ahead costs 11."""
+    bench = Bench(dut, seed=67)
+    await bench.start()
+    push_numbers(bench, with_lane(range(30, 36), 1, [30, 31] + list(range(12, 16))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(30, False), (31, False)] + [(number, True) for number in range(32, 36)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(40, 46), 1, [40, 41] + list(range(51, 55))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(40, False), (41, False)] + [(number, True) for number in range(42, 46)]
+
+    # The same source nine ahead after a reset
+    await bench.restart()
+    first = len(bench.statuses)
+    numbers = range(60, 74)
+    push_numbers(bench, with_lane(numbers, 1, list(range(69, 74))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(number, number <= 70) for number in numbers]
+    assert [status.nch for status in bench.region_results()[-3:]] == [3 * LANES] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_change_drops_reference(dut):
+    """A mask change that leaves no aligned lane drops R, and one that keeps an aligned lane keeps R."""
+    bench = Bench(dut, seed=68, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {0: [10, 11, 12], 1: [10, 11, 12]})
+    await bench.drain()
+
+    # Lane 2 alone and unaligned. With R kept, frame 200 would be 69 behind and discarded.
+    await commit_mask(bench, 0b000100)
+    first = len(bench.statuses)
+    push_numbers(bench, {2: [200, 201, 202]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(200, False), (201, False), (202, False)]
+    assert bench.dut_events["discard"] == [0, 0, 1, 0, 0, 0]
+
+    # Lanes 0 and 1 come back unaligned. With R kept, 30 would be taken 83 ahead into a bad region.
+    await commit_mask(bench, 0b000011)
+    first = len(bench.statuses)
+    push_numbers(bench, {0: [30, 31], 1: [30, 31]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(30, False), (31, False)]
+
+    # Lane 0 stays aligned, so R stays 31 and 40 is eight ahead of E
+    await commit_mask(bench, 0b000101)
+    first = len(bench.statuses)
+    push_numbers(bench, {0: [40, 41], 2: [40, 41]})
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first:] == [(40, True), (41, False)]
+    assert statuses[0].regnum_err and not statuses[0].crc and not statuses[0].timeout
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_change_at_t0_drops_reference(dut):
+    """At a T0, R takes the region number first, and a commit that leaves no aligned lane then drops it."""
+    bench = Bench(dut, seed=69, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {0: [10, 11], 1: [10, 11]})
+    await bench.drain()
+
+    # Lane 2 alone after the T0 of region 12. With R at 12, frame 100 would be taken 87 ahead into a bad region.
+    first = len(bench.statuses)
+    frames = {lane: frame(bench.rng, 12, candidates(bench.rng, 3, 1)) for lane in (0, 1)}
+    await commit_at_t0(bench, frames, 0b000100)
+    bench.sources[2].push([(0, 1)])
+    push_numbers(bench, {2: [100, 101]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(12, False), (100, False), (101, False)]
+
+    # Lane 1 enters and is aligned by frame 102 of the region whose T0 leaves it alone, so R stays 102
+    await commit_mask(bench, 0b000110)
+    first = len(bench.statuses)
+    frames = {lane: frame(bench.rng, 102, candidates(bench.rng, 3, 1)) for lane in (1, 2)}
+    await commit_at_t0(bench, frames, 0b000010)
+    push_numbers(bench, {1: [150, 151]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(102, False), (150, True), (151, False)]
+
+    # Lane 1 leaves with the only clean frame, 200, which sets R. Lane 0 stays
+    # aligned after its CRC error, so its own 200 is behind and 201 is E.
+    await commit_mask(bench, 0b000011)
+    push_numbers(bench, {0: [152], 1: [152]})
+    await bench.drain()
+    first = len(bench.statuses)
+    before = list(bench.dut_events["discard"])
+    frames = {
+        0: frame(bench.rng, 153, candidates(bench.rng, 3, 1), bad_crc=True),
+        1: frame(bench.rng, 200, candidates(bench.rng, 3, 1)),
+    }
+    await commit_at_t0(bench, frames, 0b000001)
+    push_numbers(bench, {0: [200, 201]})
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()[first:]
+    assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [
+        (200, True, True),
+        (201, False, False),
+    ]
+    assert count_since(bench, "discard", before) == [1, 0, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_unaligned_wrap(dut):
+    """Across the wrap at 255, a lane 127 ahead is held for 127 regions and a lane 128 away is behind."""
+    bench = Bench(dut, seed=70)
+    await bench.start()
+
+    # 129 bad regions, 200 to 72, and the lane takes part from 73
+    numbers = range(200, 332)
+    push_numbers(bench, with_lane(numbers, 1, list(range(327, 332))), charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number % 256, number <= 328) for number in numbers]
+    assert bench.dut_events["regnum"] == [0, 129, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[-3:]] == [LANES] * 3
+
+    # Frame 189 is 128 from E = 61, so the lane discards 189 to 60
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(60, 64), 1, list(range(60 - 128, 64))), charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(60, True), (61, False), (62, False), (63, False)]
+    assert bench.dut_events["discard"] == [0, 128, 0, 0, 0, 0]
