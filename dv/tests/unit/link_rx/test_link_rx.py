@@ -1675,6 +1675,29 @@ async def test_aligned_lane_narrow_windows(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_held_header_aligns(dut):
+    """A header held once or by confirmation and then taken at d = 0 aligns the lane, so a replay of 9 is taken."""
+    bench = Bench(dut, seed=71)
+    await bench.start()
+
+    # One ahead after reset: 12 is held once and taken by region 12
+    push_numbers(bench, with_lane(range(10, 17), 1, [11, 12, 13, 5, 6, 7]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(number, number not in (12, 13)) for number in range(10, 17)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    # Three ahead after reset: 25 is held by confirmation and taken by region 25
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(20, 30), 1, [23, 24, 25, 26, 18, 19, 20]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(number, number not in (25, 26)) for number in range(20, 30)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_mask_change_drops_reference(dut):
     """A mask change that leaves no aligned lane drops R, and one that keeps an aligned lane keeps R."""
     bench = Bench(dut, seed=68, mask=0b000011)
