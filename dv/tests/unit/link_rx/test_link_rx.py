@@ -1054,12 +1054,16 @@ async def test_replay_of_nine_taken(dut):
 
 
 async def close_by_watchdog(bench, closes):
-    """Close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
+    """Align every lane, close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
+    # Lane 5 must take frame 1 at d = 0 first, because an unaligned lane finds
+    # every negative distance behind, whatever its lateness count.
+    push_numbers(bench, {lane: [0, 1] for lane in range(LANES)}, charged=1, neutral=0)
+    await bench.drain()
     bench.wd_limit = 40
-    push_numbers(bench, {lane: list(range(closes)) for lane in range(5)}, charged=1, neutral=0)
+    push_numbers(bench, {lane: list(range(2, closes + 2)) for lane in range(5)}, charged=1, neutral=0)
     await bench.drain()
     bench.wd_limit = 0x400
-    return closes % 256
+    return (closes + 2) % 256
 
 
 async def catch_up_late_lane(bench, expected):
@@ -1077,7 +1081,7 @@ async def test_lateness_saturates(dut):
     await bench.start()
     expected = await close_by_watchdog(bench, 119)
     bench.finish()
-    assert all(status.timeout for status in bench.region_results())
+    assert all(status.timeout for status in bench.region_results()[2:])
     await catch_up_late_lane(bench, expected)
     # E - 128 is taken into region E, so the lane's own frame E is one behind
     assert regions_of(bench)[-2:] == [(expected, True), (expected + 1, False)]
@@ -1086,7 +1090,7 @@ async def test_lateness_saturates(dut):
     await bench.restart()
     first = len(bench.statuses)
     expected = await close_by_watchdog(bench, 130)
-    assert len(bench.statuses) - first == 130
+    assert len(bench.statuses) - first == 132
     await catch_up_late_lane(bench, expected)
 
     assert regions_of(bench)[-2:] == [(expected, False), (expected + 1, False)]
@@ -1155,7 +1159,7 @@ async def commit_at_t0(bench, frames, mask):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_region_number_at_commit(dut):
-    """The region number and R come from the mask at T0, also when the lane leaving then had the only clean frame."""
+    """Region number from the mask at T0, also when the leaving lane had the only clean frame, and R dropped."""
     bench = Bench(dut, seed=49)
     await bench.start()
     cands = {lane: candidates(bench.rng, 16, 4) for lane in range(LANES)}
@@ -1165,11 +1169,12 @@ async def test_region_number_at_commit(dut):
     await bench.drain()
     bench.finish()
 
-    # R is 40, so 45 is four ahead of E and its region is bad
+    # No lane of the new mask is aligned, because each took only a frame with
+    # R invalid. The commit drops R, so 45 is not judged against E = 41.
     statuses = bench.region_results()
     assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [
         (40, True, False),
-        (45, False, True),
+        (45, False, False),
         (46, False, False),
     ]
 
@@ -1337,15 +1342,16 @@ async def test_loss_confirmed(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_loss_window_edges(dut):
-    """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more is never realigned."""
+    """LOSS_MAX lost frames realign after LOSS_MAX + 1 bad regions, and one more never does on an aligned lane."""
     bench = await hand_two_lanes(dut, 52, {0: list(range(10, 22)), 1: [10, 19, 20, 21]})
     assert regions_of(bench) == [(number, 11 <= number <= 19) for number in range(10, 22)]
     assert bench.dut_events["regnum"][:2] == [0, 9]
 
-    await hand_phase(bench, {0: list(range(30, 38)), 1: [30] + list(range(40, 47))})
+    # Lane 1 is aligned by frame 31 before it loses nine frames
+    await hand_phase(bench, {0: list(range(30, 39)), 1: [30, 31] + list(range(41, 48))})
     bench.finish()
-    assert regions_of(bench) == [(30, False)] + [(number, True) for number in range(31, 38)]
-    assert bench.region_results()[1].regnum_err
+    assert regions_of(bench) == [(30, False), (31, False)] + [(number, True) for number in range(32, 39)]
+    assert bench.region_results()[2].regnum_err
     assert bench.dut_events["regnum"][:2] == [0, 7]
     assert bench.dut_events["discard"] == [0] * LANES
 
@@ -1430,13 +1436,17 @@ async def test_record_mask_change(dut):
 
 
 async def hand_late_lane(bench, closes, catch_up):
-    """Close regions by the watchdog while lane 1 sends nothing, then send lane 1 a frame 128 behind E."""
+    """Align lane 1, close regions by the watchdog while it sends nothing, then send it a frame 128 behind E."""
     await bench.restart()
+
+    # An unaligned lane finds d = -128 behind whatever its lateness count
+    push_numbers(bench, {0: [10, 11], 1: [10, 11]}, charged=1, neutral=0)
+    await bench.drain()
     bench.hand_statuses = []
     bench.dut_events["discard"] = [0] * LANES
-    push_numbers(bench, {0: list(range(10, 10 + closes))}, charged=1, neutral=0)
+    push_numbers(bench, {0: list(range(12, 12 + closes))}, charged=1, neutral=0)
     await bench.drain()
-    expected = 10 + closes
+    expected = 12 + closes
     lane_numbers = [expected - 128] + ([expected] if catch_up else []) + [expected + 1]
     push_numbers(bench, {0: [expected, expected + 1], 1: lane_numbers}, charged=1, neutral=0)
     await bench.drain()
@@ -1469,3 +1479,332 @@ async def test_lateness_limit(dut):
         ((expected + 1) % 256, False, False),
     ]
     assert bench.dut_events["discard"][1] == 1
+
+
+# UNALIGNED LANES
+
+
+def count_since(bench, name, before):
+    return [now - then for now, then in zip(bench.dut_events[name], before)]
+
+
+async def commit_mask(bench, mask):
+    """Change the mask with no region open, then end the discard of each entering lane with a one-word frame."""
+    entering = mask & ~bench.mask
+    bench.request_mask(mask)
+    for _ in range(OPEN_LIMIT):
+        if bench.pending_mask is None:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"mask {mask:#04x} was not applied within {OPEN_LIMIT} cycles")
+    await bench.run(2)
+    for lane in range(LANES):
+        if (entering >> lane) & 1:
+            bench.sources[lane].push([(0, 1)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_far_ahead(dut):
+    """After reset a lane k = 9 or 100 frames ahead costs k + 2 bad regions and takes part in the next one."""
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    for ahead in (9, 100):
+        if ahead != 9:
+            await bench.restart()
+        first = len(bench.statuses)
+        before = list(bench.dut_events["regnum"])
+        numbers = range(20, 25 + ahead)
+        push_numbers(bench, with_lane(numbers, 1, [number + ahead for number in range(20, 25)]), charged=2)
+        await bench.drain()
+        bench.finish()
+
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(number, number < 22 + ahead) for number in numbers]
+        assert count_since(bench, "regnum", before) == [0, ahead + 2, 0, 0, 0, 0]
+        assert [status.nch for status in statuses[-3:]] == [2 * LANES] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_far_behind(dut):
+    """After reset a lane k = 9 or 128 frames behind discards up to E, and only the first region is bad."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    for behind in (9, 128):
+        if behind != 9:
+            await bench.restart()
+        first = len(bench.statuses)
+        numbers = range(60, 65)
+        push_numbers(bench, with_lane(numbers, 1, list(range(60 - behind, 65))), charged=1, neutral=0)
+        await bench.drain()
+        bench.finish()
+
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(60, True)] + [(number, False) for number in range(61, 65)]
+        assert bench.dut_events["discard"] == [0, behind, 0, 0, 0, 0]
+        assert [status.nch for status in statuses[1:]] == [LANES] * 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_lane_behind_past_watchdog(dut):
+    """A lane 100 behind after reset with full frames outlasts WATCHDOG and costs two watchdog closes."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    numbers = range(60, 67)
+    push_numbers(bench, with_lane(numbers, 1, list(range(-40, 67))), charged=16, neutral=8)
+    await bench.drain()
+    bench.finish(compared=("watchdog",), raised=("watchdog",))
+
+    # Each close moves E on by one, so the lane discards up to frame 62
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number, number <= 62) for number in numbers]
+    assert [status.timeout for status in statuses] == [False, True, True, False, False, False, False]
+    assert bench.dut_events["watchdog"] == 2
+    assert bench.dut_events["discard"] == [0, 102, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[3:]] == [NCH] * 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_entry_ahead(dut):
+    """A lane past the loss window is bad until it leaves the mask, and entering 9 ahead costs 10 bad regions."""
+    bench = Bench(dut, seed=64)
+    await bench.start()
+
+    # Lane 1 loses nine frames after frame 11 aligned it
+    push_numbers(bench, with_lane(range(10, 15), 1, [10, 11, 21, 22, 23]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(10, False), (11, False), (12, True), (13, True), (14, True)]
+
+    # Out of the mask and in again, still nine ahead
+    await commit_mask(bench, ALL_LANES & ~(1 << 1))
+    push_numbers(bench, {lane: [15, 16] for lane in range(LANES) if lane != 1})
+    await bench.drain()
+    await commit_mask(bench, ALL_LANES)
+    first = len(bench.statuses)
+    before = list(bench.dut_events["regnum"])
+    numbers = range(17, 30)
+    push_numbers(bench, with_lane(numbers, 1, list(range(26, 30))))
+    await bench.drain()
+    bench.finish()
+
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first - 2:] == [(15, False), (16, False)] + [(number, number <= 26) for number in numbers]
+    assert count_since(bench, "regnum", before) == [0, 10, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[-3:]] == [3 * LANES] * 3
+    assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_entry_behind(dut):
+    """A lane that enters the mask k = 9 or 128 frames behind E discards up to E, and no region is bad."""
+    bench = Bench(dut, seed=65, mask=ALL_LANES & ~(1 << 1))
+    await bench.start()
+    push_numbers(bench, {lane: [10, 11, 12] for lane in range(LANES) if lane != 1}, charged=1, neutral=0)
+    await bench.drain()
+    expected = 13
+    for behind in (9, 128):
+        await commit_mask(bench, ALL_LANES)
+        first = len(bench.statuses)
+        before = list(bench.dut_events["discard"])
+        numbers = range(expected, expected + 3)
+        own = list(range(expected - behind, expected + 3))
+        push_numbers(bench, with_lane(numbers, 1, own), charged=1, neutral=0)
+        await bench.drain()
+        bench.finish()
+
+        # The entry discard is counted too
+        statuses = bench.region_results()[first:]
+        assert regions_of(bench)[first:] == [(number, False) for number in numbers]
+        assert count_since(bench, "discard", before) == [0, behind + 1, 0, 0, 0, 0]
+        assert [status.nch for status in statuses] == [LANES] * 3
+        await commit_mask(bench, ALL_LANES & ~(1 << 1))
+        expected += 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_corrupt_header_reads_expected(dut):
+    """A corrupted header reading E fails its CRC and leaves the lane unaligned, so a source 20 behind is discarded."""
+    bench = Bench(dut, seed=66)
+    await bench.start()
+    words = frame(bench.rng, 80, candidates(bench.rng, 3, 1))
+    words += frame(bench.rng, 81, candidates(bench.rng, 3, 1), shown_number=101)
+    for number in range(82, 104):
+        words += frame(bench.rng, number, candidates(bench.rng, 3, 1))
+    bench.sources[1].push(words)
+    push_numbers(bench, {lane: range(100, 104) for lane in range(LANES) if lane != 1})
+    await bench.drain()
+    bench.finish(compared=("crc",), raised=("crc",))
+
+    # An aligned lane would take frame 82 at d = -20, and every region would be bad
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, True), (101, True), (102, False), (103, False)]
+    assert statuses[1].crc and not statuses[1].regnum_err
+    assert bench.dut_events["crc"] == [0, 1, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0, 20, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[2:]] == [3 * LANES] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_aligned_lane_narrow_windows(dut):
+    """An aligned lane takes a replay of 20 and a loss of 9 into bad regions, and after a reset 9 ahead costs 11."""
+    bench = Bench(dut, seed=67)
+    await bench.start()
+    push_numbers(bench, with_lane(range(30, 36), 1, [30, 31] + list(range(12, 16))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(30, False), (31, False)] + [(number, True) for number in range(32, 36)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(40, 46), 1, [40, 41] + list(range(51, 55))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(40, False), (41, False)] + [(number, True) for number in range(42, 46)]
+
+    # The same source nine ahead after a reset
+    await bench.restart()
+    first = len(bench.statuses)
+    numbers = range(60, 74)
+    push_numbers(bench, with_lane(numbers, 1, list(range(69, 74))))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(number, number <= 70) for number in numbers]
+    assert [status.nch for status in bench.region_results()[-3:]] == [3 * LANES] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_held_header_aligns(dut):
+    """A header held once or by confirmation and then taken at d = 0 aligns the lane, so a replay of 9 is taken."""
+    bench = Bench(dut, seed=71)
+    await bench.start()
+
+    # One ahead after reset: 12 is held once and taken by region 12
+    push_numbers(bench, with_lane(range(10, 17), 1, [11, 12, 13, 5, 6, 7]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench) == [(number, number not in (12, 13)) for number in range(10, 17)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    # Three ahead after reset: 25 is held by confirmation and taken by region 25
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(20, 30), 1, [23, 24, 25, 26, 18, 19, 20]))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(number, number not in (25, 26)) for number in range(20, 30)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_change_drops_reference(dut):
+    """A mask change that leaves no aligned lane drops R, and one that keeps an aligned lane keeps R."""
+    bench = Bench(dut, seed=68, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {0: [10, 11, 12], 1: [10, 11, 12]})
+    await bench.drain()
+
+    # Lane 2 alone and unaligned. With R kept, frame 200 would be 69 behind and discarded.
+    await commit_mask(bench, 0b000100)
+    first = len(bench.statuses)
+    push_numbers(bench, {2: [200, 201, 202]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(200, False), (201, False), (202, False)]
+    assert bench.dut_events["discard"] == [0, 0, 1, 0, 0, 0]
+
+    # Lanes 0 and 1 come back unaligned. With R kept, 30 would be taken 83 ahead into a bad region.
+    await commit_mask(bench, 0b000011)
+    first = len(bench.statuses)
+    push_numbers(bench, {0: [30, 31], 1: [30, 31]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(30, False), (31, False)]
+
+    # Lane 0 stays aligned, so R stays 31 and 40 is eight ahead of E
+    await commit_mask(bench, 0b000101)
+    first = len(bench.statuses)
+    push_numbers(bench, {0: [40, 41], 2: [40, 41]})
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first:] == [(40, True), (41, False)]
+    assert statuses[0].regnum_err and not statuses[0].crc and not statuses[0].timeout
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_mask_change_at_t0_drops_reference(dut):
+    """At a T0, R takes the region number first, and a commit that leaves no aligned lane then drops it."""
+    bench = Bench(dut, seed=69, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {0: [10, 11], 1: [10, 11]})
+    await bench.drain()
+
+    # Lane 2 alone after the T0 of region 12. With R at 12, frame 100 would be taken 87 ahead into a bad region.
+    first = len(bench.statuses)
+    frames = {lane: frame(bench.rng, 12, candidates(bench.rng, 3, 1)) for lane in (0, 1)}
+    await commit_at_t0(bench, frames, 0b000100)
+    bench.sources[2].push([(0, 1)])
+    push_numbers(bench, {2: [100, 101]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(12, False), (100, False), (101, False)]
+
+    # Lane 1 enters and is aligned by frame 102 of the region whose T0 leaves it alone, so R stays 102
+    await commit_mask(bench, 0b000110)
+    first = len(bench.statuses)
+    frames = {lane: frame(bench.rng, 102, candidates(bench.rng, 3, 1)) for lane in (1, 2)}
+    await commit_at_t0(bench, frames, 0b000010)
+    push_numbers(bench, {1: [150, 151]})
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(102, False), (150, True), (151, False)]
+
+    # Lane 1 leaves with the only clean frame, 200, which sets R. Lane 0 stays
+    # aligned after its CRC error, so its own 200 is behind and 201 is E.
+    await commit_mask(bench, 0b000011)
+    push_numbers(bench, {0: [152], 1: [152]})
+    await bench.drain()
+    first = len(bench.statuses)
+    before = list(bench.dut_events["discard"])
+    frames = {
+        0: frame(bench.rng, 153, candidates(bench.rng, 3, 1), bad_crc=True),
+        1: frame(bench.rng, 200, candidates(bench.rng, 3, 1)),
+    }
+    await commit_at_t0(bench, frames, 0b000001)
+    push_numbers(bench, {0: [200, 201]})
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()[first:]
+    assert [(status.regnum, status.crc, status.regnum_err) for status in statuses] == [
+        (200, True, True),
+        (201, False, False),
+    ]
+    assert count_since(bench, "discard", before) == [1, 0, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_unaligned_wrap(dut):
+    """Across the wrap at 255, a lane 127 ahead is held for 127 regions and a lane 128 away is behind."""
+    bench = Bench(dut, seed=70)
+    await bench.start()
+
+    # 129 bad regions, 200 to 72, and the lane takes part from 73
+    numbers = range(200, 332)
+    push_numbers(bench, with_lane(numbers, 1, list(range(327, 332))), charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(number % 256, number <= 328) for number in numbers]
+    assert bench.dut_events["regnum"] == [0, 129, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[-3:]] == [LANES] * 3
+
+    # Frame 189 is 128 from E = 61, so the lane discards 189 to 60
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, with_lane(range(60, 64), 1, list(range(60 - 128, 64))), charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(60, True), (61, False), (62, False), (63, False)]
+    assert bench.dut_events["discard"] == [0, 128, 0, 0, 0, 0]
