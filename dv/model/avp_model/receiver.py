@@ -19,6 +19,8 @@ READY_ERRORS_SHOWN = 3
 BEHIND_MAX = 8
 LOSS_MAX = 8
 LATENESS_MAX = 128 - BEHIND_MAX
+UNALIGNED_BEHIND = -128
+UNALIGNED_LOSS = 127
 
 # HEADER OUTCOMES
 TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
@@ -62,13 +64,27 @@ class LaneState:
         self.recorded = None
         self.lateness = 0
         self.delivered = False
+        self.aligned = False
         self.reset_frame()
 
     def reset_frame(self):
         self.started = False
         self.header = None
+        self.at_expected = False  # header taken with R valid and d = 0
         self.crc = Crc32()
         self.crc_ok = False
+
+    @property
+    def behind_window(self):
+        return (-BEHIND_MAX - self.lateness if self.aligned else UNALIGNED_BEHIND), -1
+
+    @property
+    def loss_window(self):
+        return 1, (LOSS_MAX if self.aligned else UNALIGNED_LOSS)
+
+    def in_loss_window(self, step):
+        low, high = self.loss_window
+        return step is not None and low <= step <= high
 
     def pop(self):
         self.taken += 1
@@ -253,6 +269,8 @@ class Receiver:
                 lane.crc_ok = (word & 0xFFFFFFFF) == lane.crc.value
                 lane.delivered = True
                 lane.started = False
+                if lane.crc_ok and lane.at_expected:
+                    lane.aligned = True
                 return
             lane.pop()
             lane.crc.add(word)
@@ -284,8 +302,9 @@ class Receiver:
             if not self.open:
                 self._open(cycle)
             return
-        if step is not None and 1 <= step <= LOSS_MAX:
+        if lane.in_loss_window(step):
             lane.recorded = step
+        lane.at_expected = step == 0
         if last:
             # A one-word frame counts as the lane's trailer, with a CRC error
             lane.pop()
@@ -312,16 +331,19 @@ class Receiver:
         first = not (lane.held_once or lane.confirmed)
         if step == 0:
             return TAKE, step
-        if -BEHIND_MAX - lane.lateness <= step <= -1:
+        low, high = lane.behind_window
+        if low <= step <= high:
             return BEHIND, step
-        if 1 <= step <= LOSS_MAX and (lane.confirmed or (first and step == lane.recorded)):
+        if lane.in_loss_window(step) and (lane.confirmed or (first and step == lane.recorded)):
             return HOLD_CONFIRMED, step
         if step == 1 and first:
             return HOLD_ONCE, step
         return TAKE, step
 
     def change_mask(self, old_mask, new_mask):
-        """Lane state at a commit that changes LANE_MASK."""
+        """Lane state and R at a commit that changes LANE_MASK, after R has taken the number of a region at T0."""
+        if old_mask == new_mask:
+            return
         for index, lane in enumerate(self.lanes):
             bit = 1 << index
             if (old_mask ^ new_mask) & bit:
@@ -329,6 +351,11 @@ class Receiver:
             if new_mask & ~old_mask & bit:
                 lane.discarding = True
                 lane.lateness = 0
+                lane.aligned = False
+
+        # No lane left that R describes
+        if not any(self.lanes[index].aligned for index in range(F.LANES) if (new_mask >> index) & 1):
+            self.reference = None
 
     def _region_number(self, clean, mask):
         expected = self.expected

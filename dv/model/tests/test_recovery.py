@@ -85,12 +85,13 @@ def test_held_header_opens_the_region():
 # FAR NUMBERS
 @pytest.mark.parametrize("offset", [3, 50, 128, -3, -100])
 def test_one_wrong_number_costs_its_own_region(offset):
+    # Lane 2 is aligned by its frame base + 1, so the wrong number meets the windows of an aligned lane
     base = 250
-    regions = lane_numbers([base + k for k in range(6)], [base, base + 1 + offset, base + 2, base + 3, base + 4,
+    regions = lane_numbers([base + k for k in range(6)], [base, base + 1, base + 2 + offset, base + 3, base + 4,
                                                           base + 5])
     runner = run_lanes(regions)
     numbers = [(base + k) % 256 for k in range(6)]
-    assert summary(runner) == [(n, [F.FLG_REGNUM] if k == 1 else []) for k, n in enumerate(numbers)]
+    assert summary(runner) == [(n, [F.FLG_REGNUM] if k == 2 else []) for k, n in enumerate(numbers)]
     assert runner.model.config.counters[C.CNT_REGNUM0 + 2] == 1
 
 
@@ -391,24 +392,48 @@ def test_no_clean_frame_after_reset_takes_the_lowest_enabled_lane():
     assert summary(runner) == [(21, CRC), (60, [])]
 
 
+def commit_at_t0(runner, frames, mask):
+    """Send a region and commit the lane mask while it is open, so the commit takes effect at its T0."""
+    receiver = runner.model.receiver
+    while any(runner.queues) or receiver.open:
+        runner.step()
+    regions = len(runner.model.regions)
+    runner.send_frames(frames)
+    while not receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, mask)
+    runner.write(C.COMMIT, 1)
+    while len(runner.model.regions) == regions:
+        runner.step()
+    assert runner.model.config.lane_mask == mask
+    assert runner.model.config.pending
+
+
 def test_commit_at_t0_keeps_the_region_number_of_the_leaving_lane():
     runner = fresh_runner()
     words = [charged_word(5)] * 20
-    runner.send_frames([frame(40, words) if lane == 1 else frame(90, words, corrupt=True) for lane in range(F.LANES)])
-    receiver = runner.model.receiver
-    while not receiver.open:
-        runner.step()
-    runner.write(C.LANE_MASK, 0x3D)
-    runner.write(C.COMMIT, 1)
-    while not runner.model.regions:
-        runner.step()
-    assert runner.model.config.lane_mask == 0x3D
-    assert runner.model.config.pending
+    for number in (38, 39):
+        runner.send_frames([frame(number, []) for _ in range(F.LANES)])
+    commit_at_t0(runner, [frame(44, words) if lane == 1 else frame(90, words, corrupt=True)
+                          for lane in range(F.LANES)], 0x3D)
     for number in (45, 46):
         runner.send_frames([frame(number, []) if lane != 1 else [] for lane in range(F.LANES)])
     runner.run_until_idle()
-    # Lane 1 carried the only clean frame, so R becomes 40 and 45 is four ahead of E
-    assert summary(runner) == [(40, CRC), (45, REGNUM), (46, [])]
+    # Lane 1 carried the only clean frame, so R becomes 44, and the aligned lanes left in the mask keep it
+    assert summary(runner) == [(38, []), (39, []), (44, CRC + REGNUM), (45, []), (46, [])]
+
+
+def test_commit_at_t0_leaving_no_aligned_lane_drops_r():
+    # After reset no lane is aligned, so R takes 40 at T0 and is then dropped, and 45 is taken as after reset
+    runner = fresh_runner()
+    words = [charged_word(5)] * 20
+    commit_at_t0(runner, [frame(40, words) if lane == 1 else frame(90, words, corrupt=True)
+                          for lane in range(F.LANES)], 0x3D)
+    assert runner.model.receiver.reference is None
+    for number in (45, 46):
+        runner.send_frames([frame(number, []) if lane != 1 else [] for lane in range(F.LANES)])
+    runner.run_until_idle()
+    assert summary(runner) == [(40, CRC), (45, []), (46, [])]
 
 
 # RULE ROWS
@@ -443,31 +468,35 @@ def test_confirmed_header_leaves_the_window(jump, faulty, bad, discarded):
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + discarded
 
 
-@pytest.mark.parametrize("closes", [119, 130])
-def test_lateness_saturates_and_widens_the_behind_window(closes):
+@pytest.mark.parametrize("closes, sent, widened", [(119, 2, False), (130, 2, True), (119, 1, True)])
+def test_lateness_saturates_and_widens_the_behind_window(closes, sent, widened):
+    # Lane 3 sends its first frames and then stays silent. Its frame 0 comes while R is invalid, so it is
+    # aligned by its frame 1 only, and with frame 0 alone it stays unaligned with the widest window.
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 40)
     runner.write(C.COMMIT, 1)
     runner.run(8)
-    for number in range(closes + 1):
-        runner.send_frames([frame(number % 256, []) if lane != 3 or number == 0 else [] for lane in range(F.LANES)])
-    while len(runner.model.regions) < closes + 1:
+    regions = closes + sent
+    for number in range(regions):
+        runner.send_frames([frame(number % 256, []) if lane != 3 or number < sent else [] for lane in range(F.LANES)])
+    while len(runner.model.regions) < regions:
         runner.step()
     lane = runner.model.receiver.lanes[3]
     assert lane.lateness == min(closes, 120)
+    assert lane.aligned == (sent == 2)
 
-    # E - 127 is behind either way, E - 128 only once m reaches 120
-    expected = (closes + 1) % 256
+    # E - 127 is behind either way, E - 128 only once m reaches 120 or on an unaligned lane
+    expected = regions % 256
     runner.send_frames([frame((expected - 127) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
     runner.send_frames([frame((expected - 128) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
     for number in (expected, expected + 1):
         runner.send_frames([frame(number % 256, []) for _ in range(F.LANES)])
     runner.run_until_idle()
-    tail = summary(runner)[closes + 1:]
-    if closes == 119:
-        assert tail == [(expected, REGNUM), (expected + 1, [])]
+    tail = summary(runner)[regions:]
+    if widened:
+        assert tail == [(expected, []), ((expected + 1) % 256, [])]
     else:
-        assert tail == [(expected, []), (expected + 1, [])]
+        assert tail == [(expected, REGNUM), ((expected + 1) % 256, [])]
     assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 2
 
 
@@ -515,3 +544,111 @@ def test_region_held_source_loses_k_regions(lost):
     closed = {n: [F.FLG_TIMEOUT] for n in range(102, 101 + lost)}
     assert summary(runner) == expect(numbers, {**closed, 101 + lost: REGNUM})
     assert runner.model.config.counters[C.CNT_WATCHDOG] == lost - 1
+
+
+# ALIGNMENT AFTER RESET AND MASK ENTRY
+def mask_commit(runner, mask):
+    receiver = runner.model.receiver
+    while any(runner.queues) or receiver.open:
+        runner.step()
+    runner.write(C.LANE_MASK, mask)
+    runner.write(C.COMMIT, 1)
+    while runner.model.config.lane_mask != mask:
+        runner.step()
+
+
+@pytest.mark.parametrize("ahead, bad", [(1, 2), (2, 4), (9, 11), (127, 129)])
+def test_lane_ahead_after_reset_is_realigned(ahead, bad):
+    # The first region takes every frame with R invalid, the next takes the lane's frame and records a = k,
+    # and the frame after it is held for k regions. One frame ahead is held once instead.
+    base = 200
+    numbers = range(base, base + bad + 3)
+    runner = run_streams(numbers, lane_frames(range(base + ahead, base + bad + 3)))
+    assert summary(runner) == expect(numbers, {n % 256: REGNUM for n in numbers[:bad]})
+    assert lane_candidates(runner.model.regions[bad], 2) == [12]
+    assert runner.model.receiver.lanes[2].aligned
+
+
+@pytest.mark.parametrize("behind", [1, 9, 128])
+def test_lane_behind_after_reset_discards_up_to_e(behind):
+    # 128 behind is d = -128, which only the window of an unaligned lane reaches
+    numbers = range(100, 104)
+    runner = run_streams(numbers, lane_frames(range(100 - behind, 104)))
+    assert summary(runner) == expect(numbers, {100: REGNUM})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + behind
+    assert lane_candidates(runner.model.regions[1], 2) == [12]
+
+
+def run_mask_entry(lane_numbers_after):
+    """Lane 2 leaves the mask after region 101 and enters it again before region 104, sending its own numbers."""
+    runner = fresh_runner()
+    for lane in range(F.LANES):
+        for words in lane_frames(range(100, 102), 10 + lane):
+            runner.send(lane, words)
+    mask_commit(runner, 0x3B)
+    for lane in range(F.LANES):
+        if lane != 2:
+            for words in lane_frames(range(102, 104), 10 + lane):
+                runner.send(lane, words)
+    mask_commit(runner, 0x3F)
+    runner.send(2, [0])
+    last = max(lane_numbers_after)
+    for lane in range(F.LANES):
+        numbers = lane_numbers_after if lane == 2 else range(104, last + 1)
+        for words in lane_frames(numbers, 10 + lane):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    return runner, range(100, last + 1)
+
+
+@pytest.mark.parametrize("ahead", [2, 9, 100])
+def test_lane_ahead_at_mask_entry_costs_k_plus_one(ahead):
+    runner, numbers = run_mask_entry(range(104 + ahead, 104 + 2 * ahead + 3))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(104, 105 + ahead)})
+    assert lane_candidates(runner.model.regions[5 + ahead], 2) == [12]
+    assert runner.model.receiver.lanes[2].aligned
+
+
+@pytest.mark.parametrize("behind", [9, 100])
+def test_lane_behind_at_mask_entry_costs_no_region(behind):
+    runner, numbers = run_mask_entry(range(104 - behind, 107))
+    assert summary(runner) == expect(numbers, {})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1 + behind
+    assert lane_candidates(runner.model.regions[4], 2) == [12]
+
+
+@pytest.mark.parametrize("failed", ["crc", "one word"])
+def test_frame_at_e_that_fails_its_crc_does_not_align(failed):
+    # The lane stays unaligned after its failed frame 101, so a loss of LOSS_MAX + 1 frames right after it is
+    # realigned as after reset, where an aligned lane would make every region bad
+    numbers = range(100, 116)
+    broken = frame(101, [charged_word(12)], corrupt=True) if failed == "crc" else [F.header_word(101)]
+    runner = run_streams(numbers, lane_frames([100]) + [broken] + lane_frames(range(111, 116)))
+    bad = {101: CRC, **{n: REGNUM for n in range(102, 112)}}
+    assert summary(runner) == expect(numbers, bad)
+    assert lane_candidates(runner.model.regions[12], 2) == [12]
+
+
+def test_aligned_lane_keeps_the_narrow_windows():
+    # Frame 101 aligns the lane, so the same loss after it is never realigned
+    numbers = range(100, 116)
+    runner = run_streams(numbers, lane_frames([100, 101] + list(range(112, 126))))
+    assert summary(runner) == expect(numbers, {n: REGNUM for n in range(102, 116)})
+
+
+@pytest.mark.parametrize("entering, bad", [(0x02, []), (0x03, REGNUM)])
+def test_idle_commit_leaving_no_aligned_lane_drops_r(entering, bad):
+    # Lane 0 alone keeps R, lane 1 enters unaligned. Without lane 0 no lane that R describes is left, and the
+    # jump to 200 is taken as after reset.
+    runner = fresh_runner()
+    runner.send_frames([frame(100, []) for _ in range(F.LANES)])
+    runner.send_frames([frame(101, []) for _ in range(F.LANES)])
+    mask_commit(runner, 0x01)
+    assert runner.model.receiver.reference == 101
+    runner.send(0, frame(102, []))
+    mask_commit(runner, entering)
+    runner.send(1, [0])
+    for number in (200, 201):
+        runner.send_frames([frame(number, []) if (entering >> lane) & 1 else [] for lane in range(F.LANES)])
+    runner.run_until_idle()
+    assert summary(runner) == [(100, []), (101, []), (102, []), (200, bad), (201, [])]
