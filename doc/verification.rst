@@ -267,8 +267,9 @@ Test plan
        comes from a lane that leaves the mask by a commit at that region's T0,
        once with R invalid and that lane delivering last, and once with R
        valid and that lane delivering first a number two ahead of E. The
-       trailers of that region and of the two after it are checked against the
-       note (``RegionNumberAtMaskCommit``). A watchdog close with one lane
+       first commit leaves no aligned lane in the mask and so drops R, and the
+       second keeps it. The trailers of that region and of the two after it are
+       checked against the note (``RegionNumberAtMaskCommit``). A watchdog close with one lane
        holding a header one ahead and another lane silent, after which a
        header at d = -BEHIND_MAX - 1 must be taken on the holding lane and
        discarded on the silent one, so the close raised m on the silent lane
@@ -294,6 +295,27 @@ Test plan
        of the interface note, reads them from the output trailers, and checks
        that every good region carries only candidates that it sent under that
        region's number. ``WATCHDOG`` keeps its reset value of 1,024 cycles.
+   * - Realignment of unaligned lanes
+     - Every lane sends its frame of step r from cycle 5 + 36 r with one to
+       four candidates, so a lost frame costs its link time, and the sinks are
+       always ready. Lane 2 loses LOSS_MAX + 1 frames
+       (``UnalignedLostBurst``) or replays BEHIND_MAX + 1
+       (``UnalignedReplay``), so every region after the fault is bad. After 16
+       regions ``rst_n`` is low for two cycles while the sources go on, 30
+       regions later lane 2 leaves the mask, and 8 regions later it enters
+       again. A lone source that numbers its lane 20 ahead, then a reset
+       (``UnalignedRenumbering``). After the reset at the start, a frame at
+       d = 0 that fails its CRC, followed by a loss of LOSS_MAX + 1 frames and,
+       once the lane is aligned, a replay of BEHIND_MAX + 1 frames
+       (``UnalignedAfterCrcError``). Each test states its bad regions from the
+       costs in the Recovery section of the interface note (k + 2 after a
+       reset and k + 1 after mask entry for a lane k ahead, one region for a
+       lane behind). It checks that the regions at the ports equal the
+       model's, that the stated regions are bad and that every later good
+       region carries exactly the candidates that the lanes in the mask sent
+       for it. It also checks in the model that lane 2 starts at the distance
+       that the test is written for, so that a change in the stimulus timing
+       shows as such.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the

@@ -219,6 +219,28 @@ async def play_streaming(test, traffic):
         await task
 
 
+async def play_paced(test, traffic, origin, interval=F.INTERVAL, offset=5):
+    """Every lane sends each frame from the cycle of its slot on, as fast as its tready allows.
+
+    A frame's slot is its step, or the slot after the lane's previous frame when that is later. A lost frame
+    therefore leaves its slot empty on the link, and a replayed frame takes a slot of its own.
+    """
+    sources = test.bench.sources
+    board = test.scoreboard
+
+    async def stream(lane):
+        slot = -1
+        for sent in traffic.lanes[lane]:
+            slot = max(slot + 1, sent.step)
+            while board.cycle < origin + offset + interval * slot:
+                await RisingEdge(test.dut.clk)
+            await _send(sources[lane], sent)
+
+    tasks = [cocotb.start_soon(stream(lane)) for lane in range(F.LANES)]
+    for task in tasks:
+        await task
+
+
 async def play_region_held(test, traffic):
     """Every lane sends its frames of a region step, and every word of them is accepted, before the next step."""
     sources = test.bench.sources

@@ -612,13 +612,15 @@ class RegionNumberAtMaskCommit(InterfaceTest):
         # R invalid after reset, lane 5 delivers last
         await self.masked_at_t0(n, n - 0x40, lane5_first=False)
 
-        # R is the number of lane 5, so a jump of five on the other lanes is a number error
+        # R takes the number of lane 5 at T0, and the commit drops it because no lane left in the mask is
+        # aligned yet, so the jump of five on the other lanes is taken as after reset and the region is good
         self.region(n + 5)
         self.region(n + 6)
         await self.all_sent()
         await self.wait_regions(start + 3)
 
-        # R valid, lane 5 delivers first with a number two ahead of E
+        # R valid and lanes 0 to 4 aligned by region n + 6, so R keeps the number of lane 5 after the commit.
+        # Lane 5 delivers first, two ahead of E.
         await self.commit(LANE_MASK=0x3F)
         self.queue(5, frame(n + 7, [charged(60)], corrupt=True))
         self.region(n + 7, range(F.LANES))
@@ -629,7 +631,7 @@ class RegionNumberAtMaskCommit(InterfaceTest):
         self.region(n + 12)
         await self.drain()
 
-        expected = [(n, {F.FLG_CRC}), (n + 5, {F.FLG_REGNUM}), (n + 6, set()), (n + 7, set()),
+        expected = [(n, {F.FLG_CRC}), (n + 5, set()), (n + 6, set()), (n + 7, set()),
                     (n + 10, {F.FLG_CRC, F.FLG_REGNUM}), (n + 11, set()), (n + 12, set())]
         self.check_regions(start, expected)
         await self.registers.counters([C.CNT_BAD, C.CNT_CRC0, C.CNT_REGNUM0, C.CNT_DISCARD])

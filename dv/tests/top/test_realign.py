@@ -1,3 +1,5 @@
+from collections import Counter
+
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, Event
@@ -6,8 +8,8 @@ from cocotbext.axi import AxiStreamFrame
 from avp_env import AvpTest
 from avp_model import config as C
 from avp_model import fields as F
-from avp_sources import (Traffic, bad_numbers, lane_steps, output_regions, play_region_held, play_streaming,
-                         source_done, timeouts, wait_until)
+from avp_sources import (BAD_FLAGS, WAIT_LIMIT, Traffic, bad_numbers, cycle_after, lane_steps, output_regions,
+                         play_paced, play_region_held, play_streaming, source_done, timeouts, wait_until)
 from workload import frame
 
 TIMEOUT_US = 4000
@@ -458,3 +460,315 @@ class StreamingResetTie(ResetTie):
 class RegionHeldResetTie(ResetTie):
     seed = 422
     held = True
+
+
+# UNALIGNED LANES AFTER RESET AND MASK ENTRY
+LOST = LOSS_MAX + 1
+REGNUM = {F.FLG_REGNUM}
+ALL_LANES = tuple(range(F.LANES))
+OTHER_LANES = tuple(lane for lane in ALL_LANES if lane != FAULTY)
+
+
+class UnalignedTest(AvpTest):
+    """Lane 2 beyond the windows of an aligned lane, realigned by a reset or by its return to the lane mask.
+
+    Every lane sends its frame of step r from cycle 5 + 36 r after the start, with one to four candidates, at one
+    word per cycle while tready is high, so a lost frame costs its link time. The sinks are always ready and the
+    configuration keeps its reset values. The regions seen at the output ports must equal the model's, and the
+    test states from the recovery rules of the interface note which of them are bad.
+    """
+
+    first = 220
+    count = 40
+    reset_after = None  # regions from the start to the reset in mid-traffic
+    mask_out_after = None  # regions from the reset to the commit that drops lane 2
+    mask_in_after = 8  # regions from that commit to the one that returns lane 2
+    good_before = None  # good regions before the fault
+    ahead_after_reset = None  # lane 2's number less the region number in the first region after the reset
+    bad_after_reset = None
+    ahead_at_entry = None
+    bad_after_entry = None
+
+    async def body(self):
+        board = self.scoreboard
+        self.bench.source_steady()
+        self.start = len(board.results)
+        self.start_frames = len(board.output_frames[0])
+        self.marks = {}
+        self.traffic = self.make_traffic()
+        self.inject()
+        player = cocotb.start_soon(play_paced(self, self.traffic, board.cycle))
+        await self.events()
+        await player
+        await self.drain()
+        self.judge()
+
+    def make_traffic(self):
+        steps = []
+        for step in range(self.count):
+            number = (self.first + step) % 256
+            words = self.generator.candidates(14, 10)
+            frames = []
+            for _ in range(F.LANES):
+                take = self.rng.randint(1, 4)
+                frames.append(frame(number, words[:take], upper=self.rng.getrandbits(56)))
+                words = words[take:]
+            steps.append(frames)
+        return Traffic(steps, [self.first + step for step in range(self.count)])
+
+    def inject(self):
+        raise NotImplementedError
+
+    # RESET AND LANE MASK
+    async def events(self):
+        board = self.scoreboard
+        if self.reset_after is None:
+            return
+        await self.regions_from(self.start, self.reset_after)
+        # rst_n falls in the cycle after T0, before the receiver can take a word of the next region
+        await self.reset(cycles=2, sync=False)
+        self.marks["reset"] = len(board.results)
+        self.reset_frames = [len(frames) for frames in board.output_frames]
+        self.logger.info(f"reset after {self.marks['reset'] - self.start} regions")
+        if self.mask_out_after is None:
+            return
+        await self.regions_from(self.marks["reset"], self.mask_out_after)
+        self.marks["out"] = await self.commit_mask(0x3F & ~(1 << FAULTY))
+        await self.regions_from(self.marks["out"], self.mask_in_after)
+        self.marks["in"] = await self.commit_mask(0x3F)
+
+    async def regions_from(self, start, count, limit=WAIT_LIMIT):
+        """Return just after the scoreboard has sampled the T0 of region start + count."""
+        board = self.scoreboard
+        for _ in range(limit):
+            if len(board.results) >= start + count:
+                return
+            await cycle_after(self, board.cycle + 1)
+        board.error(f"region {start + count} did not complete within {limit} cycles")
+        raise AssertionError(f"region {start + count} did not complete")
+
+    async def commit_mask(self, mask, limit=WAIT_LIMIT):
+        """Commit LANE_MASK and return the number of regions that completed before it took effect."""
+        board = self.scoreboard
+        await self.registers.write(C.LANE_MASK, mask)
+        await self.registers.write(C.COMMIT, 1)
+        for _ in range(limit):
+            if board.model.config.lane_mask == mask:
+                break
+            await cycle_after(self, board.cycle + 1)
+        else:
+            board.error(f"the commit of LANE_MASK {mask:#04x} did not take effect within {limit} cycles")
+            raise AssertionError("commit did not take effect")
+        applied = len(board.results)
+        await self.registers.wait_commit()
+        self.logger.info(f"LANE_MASK {mask:#04x} from region {applied - self.start}")
+        return applied
+
+    # EXPECTED REGIONS
+    def expected_before(self, length):
+        """(first, last, bad flags or None when good, lanes) over the regions from the start to the reset."""
+        return [(0, self.good_before, None, ALL_LANES), (self.good_before, length, REGNUM, ALL_LANES)]
+
+    def expected_after(self, length):
+        """The same over the regions after the reset."""
+        spans = [(0, self.bad_after_reset, REGNUM, ALL_LANES)]
+        if "out" not in self.marks:
+            return spans + [(self.bad_after_reset, length, None, ALL_LANES)]
+        out = self.marks["out"] - self.marks["reset"]
+        entry = self.marks["in"] - self.marks["reset"]
+        return spans + [
+            (self.bad_after_reset, out, None, ALL_LANES),
+            (out, entry, None, OTHER_LANES),
+            (entry, entry + self.bad_after_entry, REGNUM, ALL_LANES),
+            (entry + self.bad_after_entry, length, None, ALL_LANES),
+        ]
+
+    def offsets(self):
+        """(model region index after the reset, lane 2's expected distance from the region number)."""
+        checks = [(0, self.ahead_after_reset)]
+        if "in" in self.marks:
+            checks.append((self.marks["in"] - self.marks["reset"], self.ahead_at_entry))
+        return checks
+
+    # CHECKS
+    def judge(self):
+        board = self.scoreboard
+        port = output_regions(board, self.start_frames)
+        model = board.results[self.start:]
+        if "reset" in self.marks:
+            split = self.marks["reset"] - self.start
+            if self.reset_frames[0] != self.reset_frames[1]:
+                board.error(f"the output lanes had sent {self.reset_frames} frames at the reset")
+            shown = self.reset_frames[0] - self.start_frames
+            # The regions that completed shortly before the reset never leave the ports
+            self.check_regions("before the reset", port[:shown], model[:split], prefix=True,
+                               spans=self.expected_before(split))
+            port, model = port[shown:], model[split:]
+        self.check_regions("after the reset" if "reset" in self.marks else "from the start", port, model,
+                           spans=self.expected_after(len(model)))
+        for index, ahead in self.offsets():
+            self.check_offset(model, index, ahead)
+
+    def check_regions(self, what, port, model, spans, prefix=False):
+        """Compare the regions at the ports with the model's, and the model's with the spans.
+
+        Before a reset the ports show a prefix of the model's regions, because the regions in flight at the reset
+        never leave the block.
+        """
+        board = self.scoreboard
+        seen = [(region.number, sorted(region.flags)) for region in port]
+        modelled = [(result.number, sorted(result.flags & BAD_FLAGS)) for result in model]
+        self.logger.info(f"regions {what} (number, bad flags): {seen}")
+        if seen != modelled[:len(seen)] or (not prefix and len(seen) != len(modelled)):
+            board.error(f"regions {what} at the ports {seen}, model {modelled}")
+        if not seen:
+            board.error(f"no region {what} left the ports")
+        for first, last, flags, lanes in spans:
+            if first > last or last > len(model):
+                board.error(f"regions {what} {first} to {last - 1} expected, the model has {len(model)}")
+                continue
+            for index in range(first, last):
+                result = model[index]
+                label = f"region {index} {what} (number {result.number})"
+                bad = result.flags & BAD_FLAGS
+                if flags is not None:
+                    if bad != flags:
+                        board.error(f"{label} has bad flags {sorted(bad)}, expected {sorted(flags)}")
+                    continue
+                if bad:
+                    board.error(f"{label} is bad with {sorted(bad)}, expected good")
+                    continue
+                expected = self.sent_candidates(result.number, lanes)
+                if index < len(port) and Counter(port[index].candidates) != expected:
+                    board.error(f"{label} carries {len(port[index].candidates)} candidates, expected the "
+                                f"{sum(expected.values())} that lanes {list(lanes)} sent for it")
+
+    def sent_candidates(self, number, lanes):
+        words = Counter()
+        for lane in lanes:
+            frames = [sent for sent in self.traffic.lanes[lane] if sent.number == number % 256 and sent.clean]
+            if frames:
+                words.update(frames[-1].candidates)
+        return words
+
+    def check_offset(self, model, index, ahead):
+        # A check on the stimulus, so that a change of its timing does not pass for a fault of the design
+        board = self.scoreboard
+        for result in model[index:]:
+            header = result.closed.headers.get(FAULTY)
+            if header is None:
+                continue
+            seen = (header - result.number + 128) % 256 - 128
+            if seen != ahead:
+                board.error(f"lane {FAULTY} is {seen} frames from region {result.number} in the model, "
+                            f"the test is written for {ahead}")
+            return
+        board.error(f"lane {FAULTY} has no header in the model from region {index} on")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class UnalignedLostBurst(UnalignedTest):
+    """Lane 2 loses LOSS_MAX + 1 frames on the link, and every region after them is bad until the reset.
+
+    Each lane loses its next frame at the reset, so lane 2 is still nine frames ahead of the others, which costs
+    k + 2 bad regions after the reset with k = 9. Outside the mask lane 2 drains the backlog of its held frames
+    and is back on its slots. It enters the mask between two frames, discards the whole next one and is then ten
+    frames ahead, which costs k + 1 bad regions with k = 10.
+    """
+
+    seed = 431
+    count = 80
+    reset_after = 16
+    mask_out_after = 30
+    good_before = 3
+    ahead_after_reset = LOST
+    bad_after_reset = LOST + 2
+    ahead_at_entry = LOST + 1
+    bad_after_entry = LOST + 2
+
+    def inject(self):
+        self.traffic.lose(FAULTY, self.first + self.good_before, LOST)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class UnalignedReplay(UnalignedTest):
+    """Lane 2 sends its frames 3 to 11 again after frame 11 and goes on nine frames behind, and every region
+    from the replay on is bad until the reset.
+
+    After the reset only the first region is bad, because R is invalid there and the lanes disagree. Lane 2
+    then discards its frames up to E, and the region waits for their link time, so the other lanes come out of
+    it nine slots late. Lane 2 enters the mask between two frames and discards the whole next one, so it comes
+    back one frame ahead of them, and its header is held once, which costs one bad region.
+    """
+
+    seed = 432
+    count = 80
+    reset_after = 16
+    mask_out_after = 30
+    good_before = 12
+    ahead_after_reset = -LOST
+    bad_after_reset = 1
+    ahead_at_entry = 1
+    bad_after_entry = 1
+
+    def inject(self):
+        self.traffic.replay(FAULTY, self.first + self.good_before, LOST)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class UnalignedRenumbering(UnalignedTest):
+    """Lane 2's source alone numbers its frames 20 ahead from frame 5 on, and every region is bad from there
+    until the reset, after which the lane costs k + 2 bad regions with k = 20."""
+
+    seed = 433
+    count = 40
+    reset_after = 10
+    good_before = 5
+    jump = 20
+    ahead_after_reset = jump
+    bad_after_reset = jump + 2
+
+    def inject(self):
+        renumbered = self.first + self.good_before
+        self.traffic.jump(renumbered, renumbered + self.jump, lanes=[FAULTY])
+        # The lane ends with the others' last number
+        self.traffic.lanes[FAULTY] = [sent for sent in self.traffic.lanes[FAULTY]
+                                      if sent.step < self.count - self.jump]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class UnalignedAfterCrcError(UnalignedTest):
+    """After the reset at the start, lane 2's first frame at d = 0 fails its CRC, and LOSS_MAX + 1 frames are
+    lost right after it.
+
+    The lane is still unaligned, so its first header after the loss is taken and records a = 9, and the next one
+    is held for nine regions, k + 1 bad regions after the CRC error. That header is taken at d = 0 and aligns
+    the lane, so a replay of BEHIND_MAX + 1 frames later is taken, and every region from it is bad.
+    """
+
+    seed = 434
+    count = 27
+    replayed = 23  # step of the frame before which lane 2 replays
+
+    def inject(self):
+        traffic = self.traffic
+        failed = traffic.lanes[FAULTY][traffic.position(FAULTY, self.first + 1)]
+        failed.words[-1] ^= 1
+        failed.clean = False
+        traffic.lose(FAULTY, self.first + 2, LOST)
+        traffic.replay(FAULTY, self.first + self.replayed, LOST)
+        # The lane ends with the others' last region, nine frames behind
+        del traffic.lanes[FAULTY][-LOST:]
+
+    def expected_after(self, length):
+        realigned = 2 + LOST + 1
+        return [
+            (0, 1, None, ALL_LANES),
+            (1, 2, {F.FLG_CRC}, ALL_LANES),
+            (2, realigned, REGNUM, ALL_LANES),
+            (realigned, self.replayed, None, ALL_LANES),
+            (self.replayed, length, REGNUM, ALL_LANES),
+        ]
+
+    def offsets(self):
+        return [(2, LOST)]
