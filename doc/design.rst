@@ -1596,10 +1596,10 @@ base counts the samples of the zones below it.
      - ``m`` times each 3-bit half of ``n``, fallback flag
    * - H + 113
      - Calculator 2
-     - ``D = n * m - 2 * S``
+     - ``D = n * m - 2 * S``, copy of ``m``
    * - H + 114
      - Calculator 3
-     - Each byte of ``m`` times each byte of ``D``
+     - Each byte of the copy of ``m`` times each byte of ``D``
    * - H + 115
      - Calculator 4
      - ``m`` times each byte of ``D``
@@ -1654,7 +1654,11 @@ inputs and the results of earlier stages directly, because each stage is
 loaded once per region and holds its value until the next median region
 reaches it. The count of each zone drives every stage, so the clamp and
 the product with ``RECIP`` take registered copies of their own, kept apart
-in synthesis.
+in synthesis. In the same way stage 3 multiplies a copy of ``m`` registered
+in stage 2 and kept in synthesis. The select 2 register that holds ``m`` also
+drives stages 1 and 12, and its paths into the byte products left stage 3
+without a margin that held between synthesis draws. The copy equals ``m``
+because ``m`` holds over the calculator stages.
 
 Every store belongs to one region over a fixed span, and the bound checker
 and the formal job check each span.
@@ -1669,6 +1673,9 @@ and the formal job check each span.
   enough.
 - The index, select and calculator stages run from H + 109 to H + 124 and
   are free again 20 cycles before the index stage of the next region.
+- ``m`` is registered at the end of H + 111 and read by calculator stages 1
+  and 12 and by the copy of stage 2 until H + 123. The next region registers
+  it at the end of H + 147 at the earliest.
 - ``md_mean`` and ``md_ivar`` are written at the end of H + 123 and read by
   the weight unit until H + 155. The next region writes them at H + 159 at
   the earliest.

@@ -111,6 +111,7 @@ module avp_median_calc (
       (* keep *)reg         [        N_W-1:0] n_s1;  // copies of n for the clamp and the product
       (* keep *)reg         [        N_W-1:0] n_r_s1;
       reg signed  [        D_W-1:0] d_s2;
+      (* keep *)reg         [    ALPHA_W-1:0] m_s2;  // copy of m for the byte products
       reg         [       PH_W-1:0] md0_lo_s3;
       reg signed  [       PH_W-1:0] md0_hi_s3;
       reg         [       PH_W-1:0] md1_lo_s3;
@@ -149,17 +150,22 @@ module avp_median_calc (
       end
 
       // STAGE 2, D = n * m - 2 * S
+      // Stage 3 multiplies a copy of m taken here, because the register
+      // behind the input m also drives stages 1 and 12, and its paths into
+      // stage 3 kept no steady margin in synthesis. The inputs hold from
+      // stage 1 to stage 12, so the copy equals the input.
       always @(posedge mc_gclk[2]) begin
         d_s2 <= {{(D_W - NM_W) {nm_lo_s1[NM_W-1]}}, nm_lo_s1}
               + {nm_hi_s1[D_W-N_LO-1:0], {N_LO{1'b0}}}
               - {{(D_W - S_W - 1) {s[S_W-1]}}, s, 1'b0};
+        m_s2 <= mc_m[z*ALPHA_W+:ALPHA_W];
       end
 
       // STAGE 3, EACH HALF OF m TIMES EACH BYTE OF D
       // A full 17 x 9 product per byte missed the clock, so m is split into
       // bytes here and stage 4 puts the two halves back together.
-      wire        [BYTE_W-1:0] m_lo = mc_m[z*ALPHA_W+:M_LO];
-      wire signed [BYTE_W-1:0] m_hi = mc_m[z*ALPHA_W+M_LO+:BYTE_W];
+      wire        [BYTE_W-1:0] m_lo = m_s2[0+:M_LO];
+      wire signed [BYTE_W-1:0] m_hi = m_s2[M_LO+:BYTE_W];
       wire        [BYTE_W-1:0] d_byte0 = d_s2[0+:BYTE_W];
       wire        [BYTE_W-1:0] d_byte1 = d_s2[BYTE_W+:BYTE_W];
       wire signed [BYTE_W-1:0] d_byte2 = d_s2[D_W-1:2*BYTE_W];

@@ -83,6 +83,11 @@ module avp_median_calc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) stage_v[LAST-1:1] != '0 |-> $stable(inputs))
   else $error("calculator inputs changed while its stages run");
 
+  // Stage 3 multiplies a copy of m taken in stage 2
+  a_m_held_stage3 :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_v[2] |-> $stable(mc_m))
+  else $error("median changed between calculator stages 2 and 3");
+
   a_results_turn :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(mc_mean) || !$stable(mc_ivar) |-> stage_v[LAST])
   else $error("median results changed outside the cycle after stage %0d", LAST);

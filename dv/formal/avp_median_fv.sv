@@ -175,6 +175,9 @@ module avp_median_fv #(
       if (dut.md_start) assert (dut.bk_pipe == '0 && since_cur == START);
       if (dut.bk_pipe != '0) assert (dut.bk_tag == back_tag && dut.bk_med == back_med);
 
+      // m is not loaded again before calculator stage 12 has read it
+      if (dut.u_gate_b2.en) assert (!dut.u_calc.mc_v && dut.u_calc.mc_v_pipe[10:1] == '0);
+
       // Results, written once per region and held over the weight window
       if (dut.bk_pipe[BACK_LAST-1]) assert (back_step == PUB && since_write > USE_LAST - PUB);
       if (dut.u_calc.mc_v_pipe[11]) assert (dut.bk_pipe[BACK_LAST-1] && back_med);

@@ -227,7 +227,10 @@ source's numbering.
   revision, with a margin that moved from +18.5 ps to +165.3 ps between
   draws of nearly the same RTL (+17.1 ps on commit 6673a9a). It is met in
   every run, but like the log stage before its split it has no margin that
-  holds from draw to draw. It was not split further.
+  holds from draw to draw. It was not split further. Stage 3 now multiplies a
+  copy of the median registered in stage 2, away from the fan-out of the
+  select register, and the full design has not been synthesized since
+  (Synthesis and layout, section Stage 3 copy of the median).
 - Alone, the weight unit's stage 3 reads `md_run` at the 889 ps input
   budget and misses by 210.7 ps (`make synth-units`), and the receiver's
   option registers miss by 119.0 ps from the lane mask (receiver front) and
