@@ -239,7 +239,8 @@ class Bench:
             self.fail(f"open/region_open/t0 {got}, model {want}")
         if expect.open:
             self.open_cycles.append(self.cycle)
-            self.live.append(self.model.region)
+            # A one-word frame on a lone lane opens and completes its region in one cycle
+            self.live.append(expect.region if expect.t0 else self.model.region)
             if dut.rx_open_tag.value.to_unsigned() != expect.open_tag:
                 self.fail(f"open tag {dut.rx_open_tag.value.to_unsigned()}, model {expect.open_tag}")
         if expect.t0:
