@@ -775,22 +775,33 @@ async def test_behind_repeat(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_behind_late(dut):
-    """A lane late through two watchdog closes has m = 2, and its late frames are behind across the wrap."""
+    """An aligned lane late through two watchdog closes has m = 2: d = -10 is behind across the wrap, d = -11 is taken."""
     bench = Bench(dut, seed=32, wd_limit=100)
     await bench.start()
-    push_numbers(bench, {lane: [254] for lane in range(LANES)})
+
+    # Frame 253 at d = 0 aligns every lane, then lane 2 misses two regions
+    push_numbers(bench, {lane: [252, 253] for lane in range(LANES)})
     await bench.drain()
-    push_numbers(bench, {lane: [255, 0] for lane in range(LANES) if lane != 2})
+    push_numbers(bench, {lane: [254, 255] for lane in range(LANES) if lane != 2})
     await bench.drain()
-    # R = 0 and m = 2 give the window [254, 0], which wraps
-    push_numbers(bench, {lane: [255, 0, 1, 2] if lane == 2 else [1, 2] for lane in range(LANES)})
+
+    # R = 255 and m = 2 give the window 246 to 255 for E = 0
+    push_numbers(bench, {lane: [246, 254, 255, 0, 1] if lane == 2 else [0, 1] for lane in range(LANES)})
+    await bench.drain()
+
+    # Two more closes, and 249 is one past the window for E = 4
+    push_numbers(bench, {lane: [2, 3] for lane in range(LANES) if lane != 2})
+    await bench.drain()
+    push_numbers(bench, {lane: [249, 5] if lane == 2 else [4, 5] for lane in range(LANES)})
     await bench.drain()
     bench.finish()
 
     statuses = bench.region_results()
-    assert regions_of(bench) == [(254, False), (255, True), (0, True), (1, False), (2, False)]
-    assert [status.timeout for status in statuses] == [False, True, True, False, False]
-    assert bench.dut_events["discard"] == [0, 0, 2, 0, 0, 0]
+    assert regions_of(bench) == [(number % 256, number % 256 in (254, 255, 2, 3, 4)) for number in range(252, 262)]
+    assert [status.timeout for status in statuses] == [False, False, True, True, False, False, True, True, False, False]
+    assert statuses[8].regnum_err and not statuses[8].crc
+    assert bench.dut_events["discard"] == [0, 0, 3, 0, 0, 0]
+    assert bench.dut_events["regnum"] == [0, 0, 1, 0, 0, 0]
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
