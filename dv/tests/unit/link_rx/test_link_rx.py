@@ -1820,3 +1820,146 @@ async def test_unaligned_wrap(dut):
     bench.finish()
     assert regions_of(bench)[first:] == [(60, True), (61, False), (62, False), (63, False)]
     assert bench.dut_events["discard"] == [0, 128, 0, 0, 0, 0]
+
+
+# FIRST CYCLE OF A MASK THAT DROPS R
+
+
+async def align_lane_one(bench, base):
+    """Lanes 0 and 1 take base with R invalid, then lane 1 aligns on base + 1 while lane 0 fails its CRC."""
+    push_numbers(bench, {0: [base], 1: [base]})
+    bench.sources[0].push(frame(bench.rng, base + 1, candidates(bench.rng, 3, 1), bad_crc=True))
+    bench.sources[1].push(frame(bench.rng, base + 1, candidates(bench.rng, 3, 1)))
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[-2:] == [(base % 256, False), ((base + 1) % 256, True)]
+
+
+def lane_frames(bench, numbers, bad_first=False):
+    words = []
+    for index, number in enumerate(numbers):
+        words += frame(bench.rng, number, candidates(bench.rng, 1, 0), bad_crc=bad_first and index == 0)
+    return words
+
+
+async def drop_at_t0(bench, number, mask, lane_zero):
+    """Fill region number with lane 0 short and failing its CRC, commit mask at its T0, and take lane 0's next header."""
+    bench.sources[0].push(lane_frames(bench, [number] + list(lane_zero), bad_first=True))
+    bench.sources[1].push(frame(bench.rng, number, candidates(bench.rng, 10, 2)))
+    opened = len(bench.open_cycles)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.open_cycles) > opened:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"region {number} did not open within {OPEN_LIMIT} cycles")
+    bench.request_mask(mask)
+    t0 = len(bench.t0_cycles)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.t0_cycles) > t0:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"region {number} had no T0 within {OPEN_LIMIT} cycles")
+    assert bench.mask == mask, f"mask {bench.mask:#04x} after the T0"
+    await first_cycle_header(bench, lane_zero[0])
+
+
+async def first_cycle_header(bench, number):
+    """Check that the header of number is lane 0's next word and that the receiver takes it in the coming cycle."""
+    source = bench.sources[0]
+    waiting = source.current or (source.queue[0] if source.queue else None)
+    assert waiting is not None and not waiting[1] and waiting[0] & 0xFF == number % 256, waiting
+    await bench.step()
+    taken = source.current is None and not (source.queue and source.queue[0][:2] == waiting[:2])
+    assert taken, "lane 0 header not taken in the first cycle of the new mask"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_drop_at_t0_header_behind(dut):
+    """A header four behind the old E, taken in the first cycle after a T0 that drops R, is judged with R invalid."""
+    bench = Bench(dut, seed=72, mask=0b000011)
+    await bench.start()
+    await align_lane_one(bench, 10)
+    first = len(bench.statuses)
+    await drop_at_t0(bench, 12, 0b000001, [9, 10, 11])
+    await bench.drain()
+    bench.finish()
+
+    # Against R = 12 an unaligned lane would discard 9
+    assert regions_of(bench)[first:] == [(12, True), (9, False), (10, False), (11, False)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_drop_at_t0_header_at_expected(dut):
+    """A header that reads the old E in the first cycle after a T0 that drops R is taken without aligning its lane."""
+    bench = Bench(dut, seed=73, mask=0b000011)
+    await bench.start()
+    await align_lane_one(bench, 10)
+    first = len(bench.statuses)
+
+    # Frame 250 is 20 behind E = 14, so only an unaligned lane discards it
+    await drop_at_t0(bench, 12, 0b000001, [13, 250, 14, 15])
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(12, True), (13, False), (14, False), (15, False)]
+    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_drop_at_t0_new_numbering(dut):
+    """Lanes 2 and 3 enter 20 ahead at a T0 that drops R: one bad region, then lane 0 discards up to E and realigns."""
+    bench = Bench(dut, seed=74, mask=0b000011)
+    await bench.start()
+    await align_lane_one(bench, 10)
+    first = len(bench.statuses)
+    await drop_at_t0(bench, 12, 0b001101, [13] + list(range(14, 36)))
+    for lane in (2, 3):
+        bench.sources[lane].push([(0, 1)])
+    push_numbers(bench, {2: [33, 34, 35], 3: [33, 34, 35]})
+    await bench.drain()
+    bench.finish()
+
+    # 13 is outvoted, and lane 0 then finds 14 to 33 behind E = 34. The entry discards count too.
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first:] == [(12, True), (33, True), (34, False), (35, False)]
+    assert statuses[1].regnum_err and not statuses[1].crc and not statuses[1].timeout
+    assert bench.dut_events["discard"] == [20, 0, 1, 1, 0, 0]
+    assert bench.dut_events["regnum"] == [1, 0, 0, 0, 0, 0]
+    assert [status.nch for status in statuses[2:]] == [1 + 3 * 2] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_drop_without_region(dut):
+    """With no region open, a header taken in the first cycle of a mask that drops R is judged with R invalid."""
+    bench = Bench(dut, seed=75, mask=0b000011)
+    await bench.start()
+
+    # Three behind the old E is taken and gives the region number
+    await align_lane_one(bench, 40)
+    first = len(bench.statuses)
+    bench.request_mask(0b000001)
+    bench.sources[0].push(lane_frames(bench, [39, 40, 41]), earliest=bench.cycle + 1)
+    await bench.step()
+    assert bench.mask == 0b000001
+    await first_cycle_header(bench, 39)
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(39, False), (40, False), (41, False)]
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    # The old E is taken without aligning lane 0, so 20 behind is still discarded
+    bench.mask = 0b000011
+    await bench.restart()
+    await align_lane_one(bench, 60)
+    first = len(bench.statuses)
+    bench.request_mask(0b000001)
+    bench.sources[0].push(lane_frames(bench, [62, 43, 63, 64]), earliest=bench.cycle + 1)
+    await bench.step()
+    assert bench.mask == 0b000001
+    await first_cycle_header(bench, 62)
+    await bench.drain()
+    bench.finish()
+    assert regions_of(bench)[first:] == [(62, False), (63, False), (64, False)]
+    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
