@@ -5,7 +5,9 @@ Each row of the table below is a case in which an earlier version of the
 interface and microarchitecture notes failed: operations that meet on the same
 state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
-rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, DR-36
+rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, DR-A5
+to DR-A10 the aligned state that realigns a lane after a reset or lane mask
+entry, DR-36
 the commit rule as read before the release, DR-M1 to DR-M4 the median
 pileup estimate and its schedule, and DR-M5 to DR-M9 the timing mends
 of its closure (the split log stage, the registered read of the alpha
@@ -369,7 +371,9 @@ entry says what is missing.
        and then its stale frames would land in good regions without a flag.
      - High
      - A confirmed hold only up to LOSS_MAX = 8. Beyond it the frames are
-       taken and every region is bad until the lane is masked.
+       taken and every region is bad until the lane is masked. This holds for
+       an aligned lane. DR-A5 realigns the lane after a reset or when it
+       enters the mask again.
      - Top-level tests ``StreamingLoneRestart``, ``RegionHeldLoneRestart``
        and ``StreamingLostBeyondMax``; receiver unit test
        ``test_no_hold_beyond_loss_max`` (9 lost frames). With region-held
@@ -406,6 +410,87 @@ entry says what is missing.
        passes its CRC carries. The interface note states the outcome.
      - Top-level tests ``IndependentWrongNumber``, ``LockstepWrongNumber``,
        ``StreamingWrongNumbers`` and ``RegionHeldWrongNumbers``
+   * - DR-A5
+     - One lane loses LOSS_MAX + 1 frames, replays BEHIND_MAX + 1, or its
+       source alone renumbers it 20 ahead. Every later region is bad with bit
+       36, and a reset does not end it. The reset clears R and the lane's
+       history but not the offset of its source from the others, so from the
+       second region after it the lane's headers are again outside every
+       window. A lane that leaves the mask and enters it again is judged the
+       same way, so the lane is lost until it is masked for good.
+     - High
+     - Each lane has an aligned state. Reset and lane mask entry make it
+       unaligned, and an unaligned lane has the behind window -128 to -1 and
+       the loss window 1 to 127, so it discards any replay and holds by
+       confirmation after any loss. The interface note states the costs:
+       k + 2 bad regions after a reset and k + 1 after mask entry for a lane
+       k ahead, and one region for a lane behind.
+     - Top-level tests ``UnalignedLostBurst``, ``UnalignedReplay`` and
+       ``UnalignedRenumbering`` (reset after the fault, then the lane leaves
+       and enters the mask), each failing on the receiver before the fix;
+       receiver unit tests ``test_reset_lane_far_ahead``,
+       ``test_reset_lane_far_behind``, ``test_mask_entry_ahead``,
+       ``test_mask_entry_behind``, ``test_aligned_lane_narrow_windows`` and
+       ``test_unaligned_wrap``
+   * - DR-A6
+     - In a first version of the DR-A5 rule R stayed valid when a commit left
+       only unaligned lanes in the mask. Those lanes judge against a stale R
+       with the wide behind window, so a source that had moved on by up to
+       128 frames was discarded frame by frame with no bad region to show it.
+     - Medium
+     - R becomes invalid at a commit that changes ``LANE_MASK`` so that no
+       lane of the new mask is aligned.
+     - Receiver unit tests ``test_mask_change_drops_reference`` and
+       ``test_mask_change_at_t0_drops_reference``; top-level test
+       ``RegionNumberAtMaskCommit``; region number checker ``a_ref_dropped``
+   * - DR-A7
+     - In the same first version a lane aligned on a header that read E.
+       A corrupted header that happens to read E, with a failing CRC, aligned
+       a lane whose source was 20 frames behind, which then kept the narrow
+       windows and took every later frame into a bad region.
+     - Medium
+     - A lane aligns only when a frame that it took with R valid and d = 0
+       ends with a trailer whose CRC matches.
+     - Receiver unit tests ``test_corrupt_header_reads_expected`` and
+       ``test_held_header_aligns``; top-level test ``UnalignedAfterCrcError``
+   * - DR-A8
+     - A region-held source numbers one lane two or more frames apart from the
+       others after a reset. The lane holds or discards, the open region
+       waits for frames that the source keeps back, and the watchdog closes
+       every region.
+     - Low
+     - None. A region-held source cannot send one lane's frames ahead of the
+       others', so no rule of the receiver can realign the lane. The interface
+       note states the outcome, and the lane must be masked.
+     - Partly: top-level test ``RegionHeldLoneRestart`` checks the same
+       outcome for an aligned lane. The case after a reset is stated and not
+       tested.
+   * - DR-A9
+     - An unaligned lane 100 frames behind, with full frames, discards for
+       longer than ``WATCHDOG`` cycles of link time, so the open region is
+       closed by the watchdog before the lane reaches E.
+     - Low
+     - None in the design. The interface note gives the cost, about j closes
+       for the smallest j with 26 (k + j) < ``WATCHDOG`` (j + 1), which is 2
+       for k = 100 at the default ``WATCHDOG``.
+     - Receiver unit test ``test_reset_lane_behind_past_watchdog`` (two
+       closes)
+   * - DR-A10
+     - The receiver cleared R at the end of the first cycle of a mask change
+       that drops it, so the header judged in that cycle, which after a commit
+       at T0 is the first header of the next region, saw the old R. It could
+       be discarded as behind, or taken at d = 0 and align its lane against
+       the old R. With two new lanes numbered 20 ahead, that lane then kept
+       the narrow windows and every later region was bad.
+     - High
+     - The drop also hides R from the lanes in that cycle, as the interface
+       note asks for every word taken under the new mask. The note did not
+       change.
+     - Receiver unit tests ``test_drop_at_t0_header_behind``,
+       ``test_drop_at_t0_header_at_expected``,
+       ``test_drop_at_t0_new_numbering`` and ``test_drop_without_region``,
+       each failing on the receiver before the fix; region number checker
+       ``a_drop_hides_ref`` and ``a_aligned_has_ref``
    * - DR-36
      - A COMMIT write completes in the cycle in which a pending commit takes
        effect, while the next region opens. The note gave no outcome. The
