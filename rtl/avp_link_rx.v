@@ -152,6 +152,7 @@ module avp_link_rx (
   wire [  LANES*REGNUM_W-1:0] hdr_num;
   wire [           LANES-1:0] hdr_exp;
   wire [           LANES-1:0] aligned;
+  wire [           LANES-1:0] lane_trailer_ok;  // copies of interval_ok_q
   wire [           LANES-1:0] cand_valid_s1;
   wire [    LANES*DATA_W-1:0] cand_data_s1;
 
@@ -175,7 +176,7 @@ module avp_link_rx (
         .ln_tlast         (rx_tlast[lane]),
         .ln_tready        (rx_tready[lane]),
         .ln_enable        (cfg_lane_mask[lane]),
-        .ln_trailer_ok    (interval_ok_q),
+        .ln_trailer_ok    (lane_trailer_ok[lane]),
         .ln_ref_valid     (ref_valid),
         .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
@@ -294,6 +295,30 @@ module avp_link_rx (
       interval_ok_q <= ({1'b0, gap_q} + {{GAP_W{1'b0}}, 1'b1} >= GAP_END);
     end
   end
+
+  // Each lane reads its own copy of the interval flag. One flag for every
+  // trailer, hold and alignment term was left with a fan-out of 55 and a slow
+  // edge in synthesis, which put it at the head of the T0 vote path.
+  wire interval_ok_next;
+
+  assign interval_ok_next = region_end ? (INTERVAL <= 1) : ({1'b0, gap_q} + {{GAP_W{1'b0}}, 1'b1} >= GAP_END);
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_interval
+      (* keep *)
+      reg lane_ok_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_ok_q <= 1'b1;
+        end else if (region_end || !lane_ok_q) begin
+          lane_ok_q <= interval_ok_next;
+        end
+      end
+
+      assign lane_trailer_ok[lane] = lane_ok_q;
+    end
+  endgenerate
 
   // REGION NUMBER STAGES
   avp_rx_regnum #(
