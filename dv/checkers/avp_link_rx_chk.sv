@@ -29,6 +29,7 @@ module avp_link_rx_chk (
   settled_valid,
   settled_num,
   interval_ok_q,
+  lane_trailer_ok,
   first,
   first_settled,
   cfg_wd_limit,
@@ -86,6 +87,7 @@ module avp_link_rx_chk (
   input logic settled_valid;  // reference R
   input logic [REGNUM_W-1:0] settled_num;
   input logic interval_ok_q;  // interval since the last T0 is over
+  input logic [LANES-1:0] lane_trailer_ok;  // the lanes' copies of it
   input logic [LANES-1:0] first;  // first words judged against R in force
   input logic [LANES-1:0] first_settled;  // the same against R from registers
   input logic [WD_W-1:0] cfg_wd_limit;
@@ -247,6 +249,10 @@ module avp_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     interval_ok_q ? (gap_q == 0 || 32'(gap_q) == INTERVAL) : (gap_q != 0 && 32'(gap_q) < INTERVAL))
   else $error("interval count %0d with the interval flag %0d", gap_q, interval_ok_q);
+
+  a_interval_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_trailer_ok == {LANES{interval_ok_q}})
+  else $error("lane copies %b of the interval flag %0d", lane_trailer_ok, interval_ok_q);
 
   a_watchdog_hit :
   assert property (@(posedge clk) disable iff (!rst_n) region_open_q |->
