@@ -580,7 +580,11 @@ flags and the header registers. The two differ only in the cycle after T0. In
 that cycle the interval rule holds ``interval_ok_q`` low, because INTERVAL is
 at least 2 (the receiver refuses to elaborate otherwise), so no lane delivers
 and no region ends, and the settled judgement gives the region end exactly. A
-bound checker asserts both facts.
+bound checker asserts both facts. Each lane reads its own copy of
+``interval_ok_q`` (``g_interval``), kept apart in synthesis, because the one
+flag for the trailer, hold, delivery and alignment terms of every lane had
+more than 50 loads and slowed the T0 vote path. The checker asserts that the
+copies equal the flag.
 
 The settled window start (``settled_start_q``) is loaded every cycle from the
 R of the next cycle minus each offset that ``behind_q`` can load at the same
