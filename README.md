@@ -52,8 +52,9 @@ adds the event-by-event median pileup mode to release 1.0.
 - Six input lanes with CRC-32 check, region framing, truncation at 96 charged
   and 48 neutral, a watchdog, and recovery by an expected region number that
   discards a replay of up to 8 frames, holds a header one ahead for a lost
-  frame, realigns a lane after up to 8 lost frames by a confirmed hold and
-  takes the region number by plurality
+  frame, realigns a lane after up to 8 lost frames by a confirmed hold,
+  realigns a lane at any distance after a reset or lane mask entry, and takes
+  the region number by plurality
 - Vertex finder with six banked 256-bin pT-weighted z0 histograms, a
   three-bin window and an argmax tree
 - Charged classification with a z0 window per eta zone
@@ -141,9 +142,22 @@ delay buffer holds no register that no logic reads, and elaboration stops
 outside the delays for which it is correct. The latency is still exactly
 180 cycles in every mode, and no value at the ports changed.
 
+This revision realigns an input lane whose source is further from the other
+lanes than the recovery windows reach. Before it, such a lane (for example
+one that lost nine frames) made every region bad until it was masked for
+good, because neither a reset nor lane mask entry realigned it. A lane is
+now unaligned after a reset and after it enters the lane mask, and it judges
+headers with windows over every distance until a frame that it took at the
+expected number passes its CRC. R is dropped when a mask change leaves no
+aligned lane in the mask. Each lane reads its own copy of the interval flag,
+and the median calculator's stage 3 multiplies a registered copy of the
+median, both for timing. The register map and the latency did not change.
+Commit 4562fdd holds the RTL of this revision, and the RTL did not change
+after it.
+
 Each figure of the results table names its make target and the commit whose
-RTL it ran on. Commit d2d2aee holds the RTL of this revision, and the RTL
-did not change after it. Commit ddff3cd has the same RTL. Commit f54b88e
+RTL it ran on. Commit d2d2aee holds the RTL of the median closure revision
+before this one. Commit ddff3cd has the same RTL. Commit f54b88e
 differs from it only in the alpha delay buffer (two unread registers that
 synthesis removed, a second test of the read enable, no range guard) and in
 comments. A figure marked "release" comes from commit 0606b99, one marked
@@ -168,11 +182,11 @@ The targets are the block's specified targets, given in the Target column.
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d2d2aee |
 | Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.2% (12.92 mW against 44.24 mW) on the seed 0 netlist, 105,784 and 97,305 nets unknown for part of the window. Release: 28.7% | `make power`, f54b88e |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on both netlists | `make gate`, ddff3cd and f54b88e |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +165.3 ps in seed 0 (median calculator stage 3) and +132.5 ps in seed 1 (register file read data), read back equal. On f54b88e, +18.5 ps and +184.7 ps (read back +18.5 ps and +172.4 ps). Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, ddff3cd and f54b88e |
-| Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +390.9 ps (seed 0) and +451.7 ps (seed 1), receiver option registers +273.4 ps and +231.0 ps. Alone, the vote path from the input buffer heads has +646.0 ps | `make synth`, `make synth-units`, ddff3cd |
-| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, ddff3cd and f54b88e |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the eleven units whose RTL or elaboration changed: the configuration unit, the receiver front, the accumulators, the alpha delay buffer, the weight unit, the estimator, the median unit, the packer, the input buffer, the sequencer and the scheduler (at reduced size). The other units did not change, and their earlier layouts stand | `make pnr` (`PNR_UNITS`), ddff3cd, f54b88e and the branches of section Median closure measurements in Synthesis and layout |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 4562fdd |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +120.4 ps in seed 0 (median calculator stage 3, from its copy of the median) and +66.6 ps in seed 1 (weight stage 3 from `md_run`), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. A synthesis before the lanes' copies of the interval flag missed by 36.7 ps in seed 1 (Synthesis and layout, section Receiver realignment measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 4562fdd |
+| Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +347.4 ps (seed 0) and +347.5 ps (seed 1), receiver option registers +169.0 ps and +231.1 ps | `make synth`, 4562fdd |
+| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 4562fdd |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the median unit. The other units did not change, and their layouts of the median closure (ddff3cd, f54b88e) and earlier stand | `make pnr` (`PNR_UNITS`), 4562fdd |
 | Line and branch coverage of the RTL | 90% | 98.8% of lines (3,327 of 3,369) and 98.3% of branches (1,470 of 1,495) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d2d2aee |
 | Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d2d2aee |
 | Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`), the latency on the delayed back end and the receiver jobs on the receiver front with its input buffers (Formal proofs, section Results) | `make formal`, d2d2aee |
@@ -223,20 +237,21 @@ source's numbering.
   at H + 75. Elaboration stops if the schedule include moves the samples
   later, so a change there needs a new stage layout of the median front.
 - The median calculator's stage 3 (the byte products of the median) is the
-  worst endpoint of the full design in three of the four runs of this
-  revision, with a margin that moved from +18.5 ps to +165.3 ps between
-  draws of nearly the same RTL (+17.1 ps on commit 6673a9a). It is met in
-  every run, but like the log stage before its split it has no margin that
-  holds from draw to draw. It was not split further. Stage 3 now multiplies a
-  copy of the median registered in stage 2, away from the fan-out of the
-  select register, and the full design has not been synthesized since
-  (Synthesis and layout, section Stage 3 copy of the median).
+  worst register endpoint of the full design in seed 0, with +120.4 ps, and
+  has +94.6 ps in seed 1 (`make synth`, 4562fdd). Its margin from the select register
+  had moved between +17.5 ps and +184.7 ps over earlier draws, and to
+  -10.3 ps in one draw of an earlier version of the receiver change, so stage
+  3 now multiplies a copy of the median registered in stage 2. Its products
+  were not split further.
 - Alone, the weight unit's stage 3 reads `md_run` at the 889 ps input
-  budget and misses by 210.7 ps (`make synth-units`), and the receiver's
-  option registers miss by 119.0 ps from the lane mask (receiver front) and
-  190.7 ps from the CRC copy (receiver alone). In the full design all of
-  them start at registers and have at least +220.7 ps. The receiver alone
-  also has input-to-output paths down to -118.8 ps, which it never has in
+  budget and misses by 210.7 ps (`make synth-units`, ddff3cd), and the
+  receiver's option registers miss by 174.2 ps from the lane mask (receiver
+  front) and 216.7 ps (receiver alone, `make synth-units`, 4562fdd). The
+  mask path grew from -119.0 ps because the drop of R compares the mask
+  with its copy in front of the header judgement. In the full design these
+  paths start at registers and have at least +66.6 ps, the worst register
+  endpoint of seed 1 (weight stage 3 from `md_run`, +220.7 ps on ddff3cd). The receiver alone
+  also has input-to-output paths down to -165.9 ps, which it never has in
   the top, where it is laid out with its buffers.
 - A fresh reading of the median RTL found clock gate enables with logic in
   front of the latch (in the median unit, the alpha delay buffer, whose new
@@ -317,9 +332,17 @@ source's numbering.
   tell a wrong number from a lost frame.
 - With streaming sources, more than LOSS_MAX (8) lost frames, a replay of
   more than BEHIND_MAX (8) frames or a lone renumbering beyond these windows
-  makes every region bad (bit 36) until the lane is masked or the block is
-  reset, because a jump beyond the windows is never taken as a silent
-  realignment. Region-held sources recover after k - 1 watchdog closes.
+  on an aligned lane makes every region bad (bit 36) until the block is
+  reset or the lane leaves the mask, because an aligned lane never takes a
+  jump beyond the windows as a silent realignment. After the reset, or when
+  the lane enters the mask again, it realigns at the cost that the interface
+  note states. Region-held sources recover from lost frames after k - 1
+  watchdog closes.
+- A region-held source that numbers one lane two or more frames apart from
+  the others is not realigned: the watchdog closes every region until the
+  lane is masked, because such a source cannot send one lane's frames ahead
+  of the others'. The interface note states it. `RegionHeldLoneRestart`
+  checks it for an aligned lane, and the case after a reset is not tested.
 - The longest lost burst that the default `WATCHDOG` covers for streaming
   sources (about 27 frames) is worked out in the interface note and not
   measured, because the top-level tests drop lost frames without their link
