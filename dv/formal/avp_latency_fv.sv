@@ -268,6 +268,14 @@ module avp_latency_fv #(
   // The region spacing comes from the receiver's interval rule and keeps at
   // most one region between T0 and H, one frame in the packer and the
   // sequencer slots in order.
+
+  // Copies of the interval flag in the lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_interval_copy
+    always @(*) begin
+      if (live) assert (dut.u_link_rx_front.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx_front.u_link_rx.interval_ok_q);
+    end
+  end
+
   always @(*) begin
     if (live) begin
       assert (since_t0 != '0 && since_h != '0 && since_outrd != '0);

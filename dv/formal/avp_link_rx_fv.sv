@@ -22,6 +22,7 @@ module avp_link_rx_fv #(
 
   `include "avp_params.vh"
   `include "avp_word.vh"
+  `include "avp_frame.vh"
   `include "avp_sched.vh"
   `include "avp_rec.vh"
 
@@ -310,6 +311,22 @@ module avp_link_rx_fv #(
     end
   end
 
+  // WIDE WINDOWS
+  // An unaligned lane discards a header more than BEHIND_MAX behind E, and it
+  // holds one by confirmation more than LOSS_MAX ahead of E
+  logic [LANES-1:0] far_discard;
+  logic [LANES-1:0] far_hold;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_wide
+    wire       unaligned = !dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
+    wire [7:0] d = dut.u_link_rx.g_lane[lane].u_lane.number - dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
+
+    assign far_discard[lane] = dut.u_link_rx.ref_valid && unaligned && d[7] && d < 8'(-AVP_BEHIND_MAX) &&
+      (dut.u_link_rx.g_lane[lane].u_lane.stale_header || dut.u_link_rx.g_lane[lane].u_lane.stale_single);
+    assign far_hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold && unaligned && !d[7] && d > AVP_LOSS_MAX &&
+      (dut.u_link_rx.g_lane[lane].u_lane.confirm || dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q);
+  end
+
   // REACHABILITY
   // Each bound above is met exactly by some trace.
   always @(*) begin
@@ -321,6 +338,8 @@ module avp_link_rx_fv #(
       cover (watching && age == 2 && |rx_st_we);
       cover (word_pipe[1] && rx_st_we[watch_lane] && rx_hist_we[watch_lane]);
       cover (word_pipe[1] && !rx_st_we[watch_lane]);
+      cover (|far_discard);
+      cover (|far_hold);
     end
   end
 
@@ -346,6 +365,10 @@ module avp_link_rx_fv #(
   logic [LANES-1:0]   buf_ready;
   logic [LANES-1:0]   buf_arm;
   logic [LANES-1:0]   buf_last;
+  logic [LANES-1:0]   lane_aligned;
+  logic [LANES-1:0]   lane_frame_exp;
+  logic [LANES*5-1:0] lane_way;
+  logic [LANES*9-1:0] lane_start;
 
   initial settled = 1'b0;
 
@@ -373,6 +396,14 @@ module avp_link_rx_fv #(
     assign buf_ready[lane]         = dut.g_in_buf[lane].u_in_buf.in_ready;
     assign buf_arm[lane]           = dut.g_in_buf[lane].u_in_buf.skid_arm;
     assign buf_last[lane]          = dut.g_in_buf[lane].u_in_buf.out_last;
+    assign lane_aligned[lane]      = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
+    assign lane_frame_exp[lane]    = dut.u_link_rx.g_lane[lane].u_lane.frame_exp_q;
+    assign lane_way[lane*5+:5]     = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+    assign lane_start[lane*9+:9]   = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
+
+    always @(*) begin
+      if (rst_n) assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+    end
   end
 
   always @(*) begin
@@ -417,7 +448,9 @@ module avp_link_rx_fv #(
         end
         if (buf_skid[lane]) assert (buf_valid[lane]);
         if (buf_last[lane]) assert (buf_valid[lane]);
-        if (lane_recorded[lane]) assert (lane_step[lane*8+:8] >= 8'd2 && lane_step[lane*8+:8] <= 8'd9);
+        if (lane_recorded[lane]) begin
+          assert (lane_step[lane*8+:8] >= 8'd2 && lane_step[lane*8+:8] <= (lane_aligned[lane] ? 8'd9 : 8'd128));
+        end
         if (lane_recorded[lane] && lane_state[lane*3+:3] == 3'd2 && !dut.u_link_rx.end_s1) begin
           assert (lane_confirm[lane*8+:8] == dut.u_link_rx.u_regnum.ref_q + lane_step[lane*8+:8]);
         end
@@ -426,7 +459,18 @@ module avp_link_rx_fv #(
           if (dut.u_link_rx.frame_held[lane]) assert (lane_state[lane*3+:3] == 3'd5);
         end
         if (lane_state[lane*3+:3] >= 3'd3) assert (dut.u_link_rx.region_open_q);
+
+        // Alignment and the window start
+        if (settled) assert ((lane_state[lane*3+:3] == 3'd0) == !mask_q[lane]);
+        if (lane_aligned[lane]) assert (mask_q[lane]);
+        if (lane_frame_exp[lane]) assert (lane_state[lane*3+:3] == 3'd3 && !lane_recorded[lane]);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (lane_late[lane*7+:7] == '0);
+        assert ((lane_way[lane*5+:5] & (lane_way[lane*5+:5] - 1'b1)) == '0 && lane_way[lane*5+:5] != '0);
+        assert (lane_way[lane*5+4] == !lane_aligned[lane]);
+        assert (lane_start[lane*9+:9] == {1'b0, dut.u_link_rx.u_regnum.ref_q} -
+                                         {1'b0, lane_aligned[lane] ? lane_behind[lane*8+:8] : 8'd127});
       end
+      if (settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
       if (word_pipe[0]) begin
         assert (dut.u_link_rx.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
         assert (dut.u_link_rx.bank_s1 == word_tag_q1[0]);

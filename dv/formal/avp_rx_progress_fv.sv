@@ -43,7 +43,8 @@ module avp_rx_progress_fv #(
   localparam integer POS_W      = $clog2(FRAME_MAX + 2);
   localparam integer STALL_W    = $clog2(STALL + 2);
   localparam integer WAIT_W     = $clog2(BOUND + 2);
-  localparam integer LATE_MAX   = (1 << (REGNUM_W - 1)) - BEHIND_MAX;  // lateness saturation
+  localparam integer HALF       = 1 << (REGNUM_W - 1);
+  localparam integer LATE_MAX   = HALF - BEHIND_MAX;  // lateness saturation
 
   // Reserved bits of a good word: its frame position and frame number
   localparam integer MARK_BIT = WORD_W - 1;
@@ -278,6 +279,95 @@ module avp_rx_progress_fv #(
     cover (good && waiting == BOUND - 1);
   end
 
+  // ALIGNMENT AND WINDOWS
+  // A lane becomes aligned when it delivers a CRC-clean trailer of a frame
+  // whose header it took with R valid at d = 0, and every cycle outside the
+  // mask leaves it unaligned. An aligned lane judges with the behind window
+  // -BEHIND_MAX - m <= d <= -1 and the loss window 1 <= d <= LOSS_MAX, an
+  // unaligned one with every negative and every positive d, which at three-bit
+  // numbers are -4 <= d <= -1 and 1 <= d <= 3. R is invalid for the words
+  // taken under a new mask that leaves no aligned lane in the mask, and from
+  // the cycle after the change on.
+  logic [LANES-1:0]          taken_exp;  // frame in flight taken with R valid at d = 0
+  logic [LANES-1:0]          aligned;
+  logic [LANES-1:0]          in_behind;
+  logic [LANES-1:0]          in_loss;
+  logic [LANES-1:0]          far_discard;
+  logic [LANES-1:0]          far_hold;
+  logic [LANES-1:0]          taken_q;
+  logic [LANES-1:0]          loss_q;
+  logic [LANES*REGNUM_W-1:0] distance_q;
+  logic                      ref_valid;
+  logic                      mask_drop;  // new mask without an aligned lane
+  logic                      drop_q;
+
+  initial aligned = '0;
+  initial taken_q = '0;
+  initial drop_q = 1'b0;
+
+  assign ref_valid = dut.u_link_rx.ref_valid;
+  assign mask_drop = started && cfg_lane_mask != mask_q && (cfg_lane_mask & aligned) == '0;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_align
+    wire                    header    = dut.u_link_rx.g_lane[lane].u_lane.header;
+    wire                    single    = dut.u_link_rx.g_lane[lane].u_lane.single_word;
+    wire                    trailer   = dut.u_link_rx.g_lane[lane].u_lane.trailer;
+    wire                    crc_ok    = dut.u_link_rx.g_lane[lane].u_lane.crc_match;
+    wire                    in_idle   = dut.u_link_rx.g_lane[lane].u_lane.in_idle;
+    wire                    confirmed = dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q;
+    wire                    recorded  = dut.u_link_rx.g_lane[lane].u_lane.record_valid_q;
+    wire [REGNUM_W-1:0]     step      = dut.u_link_rx.g_lane[lane].u_lane.record_step_q;
+    wire [6:0]              late      = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    wire [REGNUM_W-1:0]     number    = dut.u_link_rx.g_lane[lane].u_lane.number;
+    wire [REGNUM_W-1:0]     d         = number - dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
+    wire signed [REGNUM_W:0] signed_d = $signed({d[REGNUM_W-1], d});
+    wire [8:0]              reach     = {2'b00, late} + 9'(BEHIND_MAX);  // BEHIND_MAX + m
+
+    assign in_behind[lane] = signed_d < 0 && (!aligned[lane] || signed_d >= -$signed(reach));
+    assign in_loss[lane]   = signed_d > 0 && (!aligned[lane] || signed_d <= LOSS_MAX);
+    assign far_discard[lane] = ref_valid && !aligned[lane] && signed_d < -BEHIND_MAX &&
+                               (dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
+                                dut.u_link_rx.g_lane[lane].u_lane.stale_single);
+    assign far_hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold && !aligned[lane] && signed_d > LOSS_MAX &&
+                            (dut.u_link_rx.g_lane[lane].u_lane.confirm || confirmed);
+
+    always @(posedge clk) begin
+      if (header) taken_exp[lane] <= ref_valid && d == '0;
+      aligned[lane] <= rst_n && cfg_lane_mask[lane] && (aligned[lane] || (trailer && crc_ok && taken_exp[lane]));
+      taken_q[lane] <= rst_n && (header || single);
+      loss_q[lane]  <= ref_valid && in_loss[lane];
+      distance_q[lane*REGNUM_W+:REGNUM_W] <= d;
+    end
+
+    // Aligned state, judgement windows and the recorded distance
+    always @(*) begin
+      if (rst_n) begin
+        assert (dut.u_link_rx.g_lane[lane].u_lane.aligned_q == aligned[lane]);
+        if (in_idle && ref_valid) begin
+          assert (dut.u_link_rx.g_lane[lane].u_lane.behind == in_behind[lane]);
+          if (confirmed) assert (dut.u_link_rx.g_lane[lane].u_lane.ahead == in_loss[lane]);
+        end
+        if (taken_q[lane]) begin
+          assert (recorded == loss_q[lane]);
+          if (loss_q[lane]) assert (step == distance_q[lane*REGNUM_W+:REGNUM_W] + 1'b1);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    drop_q <= rst_n && mask_drop;
+  end
+
+  // R dropped by a mask change, and the wide windows reached
+  always @(*) begin
+    if (rst_n && mask_drop) assert (!ref_valid && !dut.u_link_rx.settled_valid);
+    if (rst_n && drop_q) assert (!dut.u_link_rx.u_regnum.ref_valid_q);
+    cover (|far_discard);
+    cover (|far_hold);
+    cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
+  end
+
   // INDUCTION STRENGTHENING
   // Receiver registers against each other, the input buffers against the
   // words their sources sent, and the harness registers against the
@@ -303,6 +393,10 @@ module avp_rx_progress_fv #(
   logic [LANES-1:0]   buf_last;
   logic [LANES*WORD_W-1:0] buf_head;
   logic [LANES*(WORD_W+1)-1:0] buf_next;
+  logic [LANES-1:0]   lane_aligned;
+  logic [LANES-1:0]   lane_frame_exp;
+  logic [LANES*5-1:0] lane_way;
+  logic [LANES*(REGNUM_W+1)-1:0] lane_start;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
     assign lane_state[lane*3+:3] = dut.u_link_rx.g_lane[lane].u_lane.state_q;
@@ -324,6 +418,15 @@ module avp_rx_progress_fv #(
     assign buf_ready[lane]       = dut.g_in_buf[lane].u_in_buf.in_ready;
     assign buf_arm[lane]         = dut.g_in_buf[lane].u_in_buf.skid_arm;
     assign buf_last[lane]        = dut.g_in_buf[lane].u_in_buf.out_last;
+    assign lane_aligned[lane]    = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
+    assign lane_frame_exp[lane]  = dut.u_link_rx.g_lane[lane].u_lane.frame_exp_q;
+    assign lane_way[lane*5+:5]   = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+    assign lane_start[lane*(REGNUM_W+1)+:REGNUM_W+1] = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
+
+    always @(*) begin
+      if (STRENGTHEN && rst_n) assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+    end
+
     // The buffers also carry a copy of the CRC field above each word
     assign buf_head[lane*WORD_W+:WORD_W] = dut.g_in_buf[lane].u_in_buf.head_q[WORD_W-1:0];
     assign buf_next[lane*(WORD_W+1)+:WORD_W+1] = {dut.g_in_buf[lane].u_in_buf.skid_q[WORD_W+AVP_CRC_W],
@@ -377,8 +480,10 @@ module avp_rx_progress_fv #(
         assert (lane_late[lane*7+:7] <= LATE_MAX);
         assert (lane_behind[lane*REGNUM_W+:REGNUM_W] == REGNUM_W'(lane_late[lane*7+:7] + BEHIND_MAX - 1));
         if (lane_held_confirmed[lane]) assert (lane_held_once[lane]);
+        if (lane_held_once[lane]) assert (buf_valid[lane]);
         if (lane_recorded[lane]) begin
-          assert (lane_step[lane*REGNUM_W+:REGNUM_W] >= 2 && lane_step[lane*REGNUM_W+:REGNUM_W] <= LOSS_MAX + 1);
+          assert (lane_step[lane*REGNUM_W+:REGNUM_W] >= 2);
+          assert ({1'b0, lane_step[lane*REGNUM_W+:REGNUM_W]} <= (lane_aligned[lane] ? LOSS_MAX + 1 : HALF));
           if (lane_state[lane*3+:3] == 3'd2 && !dut.u_link_rx.end_s1) begin
             assert (lane_confirm[lane*REGNUM_W+:REGNUM_W] == dut.u_link_rx.u_regnum.ref_q + lane_step[lane*REGNUM_W+:REGNUM_W]);
           end
@@ -389,6 +494,17 @@ module avp_rx_progress_fv #(
         end
         if (lane_state[lane*3+:3] >= 3'd3) assert (dut.u_link_rx.region_open_q);
         if (lane_state[lane*3+:3] == 3'd5) assert (buf_valid[lane] && lane_held_once[lane]);
+
+        // Alignment and the window start
+        if (settled) assert ((lane_state[lane*3+:3] == 3'd0) == !mask_q[lane]);
+        if (lane_aligned[lane]) assert (mask_q[lane]);
+        if (lane_frame_exp[lane]) assert (lane_state[lane*3+:3] == 3'd3 && !lane_recorded[lane]);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (lane_late[lane*7+:7] == '0);
+        if (lane_state[lane*3+:3] == 3'd3) assert (lane_frame_exp[lane] == taken_exp[lane]);
+        assert ((lane_way[lane*5+:5] & (lane_way[lane*5+:5] - 1'b1)) == '0 && lane_way[lane*5+:5] != '0);
+        assert (lane_way[lane*5+4] == !lane_aligned[lane]);
+        assert (lane_start[lane*(REGNUM_W+1)+:REGNUM_W+1] == {1'b0, dut.u_link_rx.u_regnum.ref_q} -
+                {1'b0, lane_aligned[lane] ? lane_behind[lane*REGNUM_W+:REGNUM_W] : REGNUM_W'(HALF - 1)});
 
         // Input buffer
         if (settled) begin
@@ -435,7 +551,30 @@ module avp_rx_progress_fv #(
         end
       end
     end
+    if (STRENGTHEN && settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
     if (!good) assert (waiting == '0);
+  end
+
+  // Window start of every option in the cycle after T0
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_option_start
+    for (genvar option = 0; option <= LANES; option++) begin : g_option
+      localparam integer SW = REGNUM_W + 1;
+      wire [4:0] way = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+      wire [SW-1:0] start =
+        ({SW{way[0]}} & dut.u_link_rx.g_lane[lane].u_lane.start_keep_q[option*SW+:SW]) |
+        ({SW{way[1]}} & dut.u_link_rx.g_lane[lane].u_lane.start_late_q[option*SW+:SW]) |
+        ({SW{way[2]}} & dut.u_link_rx.g_lane[lane].u_lane.start_base_q[option*SW+:SW]) |
+        ({SW{way[3]}} & dut.u_link_rx.g_lane[lane].u_lane.start_one_q[option*SW+:SW]) |
+        ({SW{way[4]}} & dut.u_link_rx.g_lane[lane].u_lane.start_wide_q[option*SW+:SW]);
+      wire [REGNUM_W-1:0] option_ref = dut.u_link_rx.u_regnum.option_items_q[option*3*REGNUM_W+:REGNUM_W];
+
+      always @(*) begin
+        if (STRENGTHEN && rst_n && dut.u_link_rx.end_s1) begin
+          assert (start == {1'b0, option_ref} - {1'b0, lane_aligned[lane] ? lane_behind[lane*REGNUM_W+:REGNUM_W] : REGNUM_W'(HALF - 1)});
+          assert (dut.u_link_rx.u_regnum.option_items_q[option*3*REGNUM_W+REGNUM_W+:REGNUM_W] == option_ref + 1'b1);
+        end
+      end
+    end
   end
 
   // COVER GUIDE
