@@ -363,9 +363,11 @@ module avp_rx_progress_fv #(
   always @(*) begin
     if (rst_n && mask_drop) assert (!ref_valid && !dut.u_link_rx.settled_valid);
     if (rst_n && drop_q) assert (!dut.u_link_rx.u_regnum.ref_valid_q);
-    cover (|far_discard);
-    cover (|far_hold);
-    cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
+    if (!GUIDE) begin
+      cover (|far_discard);
+      cover (|far_hold);
+      cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
+    end
   end
 
   // INDUCTION STRENGTHENING
