@@ -169,17 +169,17 @@ The targets are the block's specified targets, given in the Target column.
 
 | Figure | Target | Measured | Make target, RTL |
 |---|---|---|---|
-| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, d2d2aee |
-| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end with the alphas at H + 75, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), d2d2aee |
-| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), d2d2aee |
-| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), d2d2aee |
-| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), d2d2aee |
-| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), d2d2aee |
-| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), d2d2aee |
-| Weights within 2/256, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 1.19/256, against the floating-point lower median and spread about it, with 345 of 360 zones (95.8%) on their own median and counter 31 at 15 | `make test` (`MedianOwnAccuracy`), d2d2aee |
-| Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d2d2aee |
-| Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d2d2aee |
-| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d2d2aee |
+| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, d81170f |
+| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end with the alphas at H + 75, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), d81170f |
+| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), d81170f |
+| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), d81170f |
+| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), d81170f |
+| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), d81170f |
+| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), d81170f |
+| Weights within 2/256, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 1.19/256, against the floating-point lower median and spread about it, with 345 of 360 zones (95.8%) on their own median and counter 31 at 15 | `make test` (`MedianOwnAccuracy`), d81170f |
+| Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d81170f |
+| Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d81170f |
+| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d81170f |
 | Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.2% (12.92 mW against 44.24 mW) on the seed 0 netlist, 105,784 and 97,305 nets unknown for part of the window. Release: 28.7% | `make power`, f54b88e |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 4562fdd |
@@ -187,11 +187,11 @@ The targets are the block's specified targets, given in the Target column.
 | Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +347.4 ps (seed 0) and +347.5 ps (seed 1), receiver option registers +169.0 ps and +231.1 ps | `make synth`, 4562fdd |
 | Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 4562fdd |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the median unit. The other units did not change, and their layouts of the median closure (ddff3cd, f54b88e) and earlier stand | `make pnr` (`PNR_UNITS`), 4562fdd |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,327 of 3,369) and 98.3% of branches (1,470 of 1,495) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d2d2aee |
-| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d2d2aee |
-| Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`), the latency on the delayed back end and the receiver jobs on the receiver front with its input buffers (Formal proofs, section Results) | `make formal`, d2d2aee |
-| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, d2d2aee |
-| CI time | within 60 minutes on 4 cores | 21 minutes (1,281 s) for `.ci/run` on a clean clone pinned to 4 cores (`taskset -c 0-3`), while synthesis, layout and power runs used the other four: 807 tests passed, 32 formal tasks, 49 mutant rows | `.ci/run`, 6c5de5e |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,351 of 3,393) and 98.3% of branches (1,478 of 1,503) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d81170f |
+| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d81170f |
+| Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and wide windows of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, d81170f |
+| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, d81170f |
+| CI time | within 60 minutes on 4 cores | 19 minutes (1,132 s) for `.ci/run` on a clean clone on 8 cores, while a power timer ran beside it: 869 tests passed, 32 formal tasks, 49 mutant rows. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, d81170f |
 
 The synthesis and layout runs of this revision are listed in Synthesis and
 layout (section Median closure measurements), the earlier ones in its
@@ -309,10 +309,10 @@ source's numbering.
 - The receiver progress proof (`make formal`, job `avp_rx_progress`) runs at
   two lanes, 3-bit region numbers, windows of 2, two-word frames and a
   20-cycle watchdog, above the four frame times (12 cycles) that the
-  interface note asks for. Run again at exactly 12 cycles on the current
-  receiver, its induction at bound 48 fails on a wait of 48 cycles with four
-  watchdog closes in a row, and the task `cover_wd12` reaches such a wait
-  from reset. The note allows that wait, because the closes come from two
+  interface note asks for. Run again at exactly 12 cycles on the receiver
+  before its lanes gained their aligned state, its induction at bound 48
+  failed on a wait of 48 cycles with four watchdog closes in a row, and the
+  task `cover_wd12` reaches such a wait from reset, also on this revision. The note allows that wait, because the closes come from two
   frames from before the sources turned good that pass their CRC with wrong
   numbers, and from the 3-bit numbers, which a lane running 16 frames ahead
   laps twice (Formal proofs, section Run at WATCHDOG 12).
