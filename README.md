@@ -180,7 +180,7 @@ The targets are the block's specified targets, given in the Target column.
 | Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d81170f |
 | Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d81170f |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d81170f |
-| Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.2% (12.92 mW against 44.24 mW) on the seed 0 netlist, 105,784 and 97,305 nets unknown for part of the window. Release: 28.7% | `make power`, f54b88e |
+| Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.94 mW against 44.24 mW) on the seed 0 netlist, 106,005 and 97,522 nets unknown for part of the window. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 4562fdd |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 4562fdd |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +120.4 ps in seed 0 (median calculator stage 3, from its copy of the median) and +66.6 ps in seed 1 (weight stage 3 from `md_run`), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. A synthesis before the lanes' copies of the interval flag missed by 36.7 ps in seed 1 (Synthesis and layout, section Receiver realignment measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 4562fdd |
@@ -223,11 +223,10 @@ source's numbering.
   this revision. Gating the weight unit's lanes on neutral slots would save
   part of the difference, and the rest is the median's own work. The fixed
   configuration meets the target (29.2%).
-- The power runs were made on the netlist of commit f54b88e and not repeated
-  on the final RTL (d2d2aee), because a pair of timer runs takes about 40
-  minutes and 13 GB. The final RTL removes two unread register groups that
-  synthesis had already removed (both netlists have 214,562 registers) and a
-  second test of an enable behind its gate.
+- The median-mode power run was made on the netlist of commit f54b88e and
+  not repeated on this revision's RTL (4562fdd), because a pair of timer runs
+  takes about 40 minutes and 13 GB. The default-mode pair was repeated on
+  4562fdd (29.3%).
 - In the median-mode power run every zone of the full-occupancy regions
   falls back, because full regions fill every row slot with neutrals and
   leave no pileup charged to sample. The median unit therefore works only in
@@ -294,10 +293,11 @@ source's numbering.
   cells (`make synth`) it is far past the layout size limit. Paths between
   units, the reset tree and hold at the unit borders under one clock tree are
   therefore not checked.
-- `make power` on commit f54b88e counts 105,784 nets at quarter occupancy
-  and 97,305 at full as quiet while they are unknown for part of the window
-  (78,650 and 70,332 at the release), most of them in the vertex finder, the
-  median unit (22,191) and the estimator (12,332). By reading the RTL they
+- `make power` on commit 4562fdd counts 106,005 nets at quarter occupancy
+  and 97,522 at full as quiet while they are unknown for part of the window
+  (105,784 and 97,305 on f54b88e, 78,650 and 70,332 at the release), most of
+  them in the vertex finder, the median unit (22,267) and the estimator
+  (12,312). By reading the RTL they
   are registers behind clock gates that no region has opened since reset,
   and the logic they drive. The median unit's share is the sum sets and
   results that a default-mode run never opens. They were not traced net by
