@@ -312,10 +312,11 @@ source's numbering.
   interface note asks for. Run again at exactly 12 cycles on the receiver
   before its lanes gained their aligned state, its induction at bound 48
   failed on a wait of 48 cycles with four watchdog closes in a row, and the
-  task `cover_wd12` reaches such a wait from reset, also on this revision. The note allows that wait, because the closes come from two
-  frames from before the sources turned good that pass their CRC with wrong
-  numbers, and from the 3-bit numbers, which a lane running 16 frames ahead
-  laps twice (Formal proofs, section Run at WATCHDOG 12).
+  task `cover_wd12` reaches such a wait from reset, also on this revision.
+  The note allows that wait, because the closes come from two frames from
+  before the sources turned good that pass their CRC with wrong numbers, and
+  from the 3-bit numbers, which a lane running 16 frames ahead laps twice
+  (Formal proofs, section Run at WATCHDOG 12).
 - Three or more lanes, full sizes, frames with candidates, configuration
   changes, sources that pause longer than one cycle or between frames, and a
   reset after the sources turn good are outside that proof and checked in
