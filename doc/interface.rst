@@ -246,14 +246,14 @@ per cycle, and it is low while the block is in reset (see Reset). The receiver
 takes the words of a lane from its buffer in order. A word accepted at the
 port in cycle c is taken in cycle c + 1, unless the receiver holds the lane (a
 lane waiting for its region to complete, a trailer waiting for the 36-cycle
-rule, or a held header, see Errors and recovery). The rules of this note that
-speak of a word being taken, discarded or held apply to words leaving the
-buffer.
+rule, or a held or deferred header, see Errors and recovery). The rules of
+this note that speak of a word being taken, discarded or held apply to words
+leaving the buffer.
 
 A region opens with the first word that is taken and not discarded, or with a
-held header (see Errors and recovery), and it completes when every lane
-enabled in ``LANE_MASK`` has delivered its trailer or holds a header for a
-later region. A lane that has delivered its trailer is held until the region
+held or deferred header (see Errors and recovery), and it completes when
+every lane enabled in ``LANE_MASK`` has delivered its trailer or holds a
+header for a later region. A lane that has delivered its trailer is held until the region
 completes, so only one region fills at a time. Its buffer then fills with the
 first two words of its next frame and ``tready`` falls. Headers and candidates
 of the next region flow as soon as a lane is released.
@@ -525,11 +525,12 @@ Each lane keeps four more pieces of state:
 - Whether the lane is aligned. Reset and lane mask entry make it unaligned.
   It becomes aligned when a frame that it took with R valid and d = 0 ends
   with a trailer whose CRC matches, so a corrupted header that happens to read
-  E does not align it. An unaligned lane has no history with the other lanes,
-  so its windows cover every distance. Its behind window is -128 <= d <= -1,
-  and its loss window L is 1 <= d <= 127. An aligned lane has the behind
-  window -BEHIND_MAX - m <= d <= -1 and the loss window L of
-  1 <= d <= LOSS_MAX.
+  E does not align it. Every lane has the behind window
+  -BEHIND_MAX - m <= d <= -1. An aligned lane has the loss window L of
+  1 <= d <= LOSS_MAX. An unaligned lane has no history with the other lanes,
+  so its loss window L is 1 <= d <= 127, and a header further behind than
+  its behind window, d < -BEHIND_MAX - m, is far behind and is decided with
+  the other lanes (see Far behind headers below).
 
 .. list-table::
    :header-rows: 1
@@ -538,9 +539,12 @@ Each lane keeps four more pieces of state:
      - Outcome
    * - d = 0, or R invalid
      - Taken.
-   * - -BEHIND_MAX - m <= d <= -1, or any d <= -1 on an unaligned lane
+   * - -BEHIND_MAX - m <= d <= -1
      - Behind: the frame is discarded up to and including its tlast and
        counted (counter 9). It opens no region and delivers nothing.
+   * - d < -BEHIND_MAX - m on an unaligned lane
+     - Far behind: deferred, and then behind or taken, as the lanes decide
+       (see Far behind headers below).
    * - d in the loss window L, and d = a (first judgement) or the header is
        held by confirmation
      - Confirmed ahead: the header is held by confirmation.
@@ -622,6 +626,35 @@ error, and so does each lane that holds a header.
      - Dropped and counted, trailer bit 32 or 33. The region is not bad.
    * - More than 96 neighbor entries (charged plus neutral mode)
      - Entries past 96 are not used, trailer bit 34, counted.
+
+Far behind headers
+~~~~~~~~~~~~~~~~~~
+
+A far-behind header of an unaligned lane either belongs to a lane whose
+source is apart from the others, or to lanes that all moved back together,
+and only the other lanes can tell which. A lane that took a frame numbered E
+shows that R still describes the sources, and then the far-behind lane is
+apart from them. When every lane has shown its header and none is at E, the
+lanes have moved together. The header is judged in every cycle, against
+what the open region shows two cycles before. In cycle c it is:
+
+- Behind, and discarded as in the table above, when a lane of the mask took
+  a header or a one-word frame numbered E into the open region in cycle
+  c - 2 or before.
+- Otherwise taken, as by the last row of the table, when in cycle c - 2
+  every lane of the mask had taken a header or a one-word frame into the
+  open region, held a header, or deferred a header.
+- Otherwise deferred. The header stays at the head of the buffer and is
+  judged again in the next cycle. The lane delivers nothing, so the region
+  cannot complete while a lane defers, but the header opens the region if
+  none is open, so that the watchdog runs.
+
+Only what happened in the open region counts: a take, a hold or a deferral
+in the T0 cycle of the previous region or before does not. A deferral is not
+a delivery, so a watchdog close raises the lateness count of a deferring
+lane, and its header is judged again after the close. A taken far-behind
+header gives the plurality rule its number, so the region that takes the
+lanes' frames is bad and the next region has their numbering.
 
 Sources
 ~~~~~~~
@@ -705,27 +738,38 @@ regions of the first region its source numbered for, also after it was late
 for several regions that the watchdog closed, provided ``WATCHDOG`` is at
 least four times the longest frame time (the default covers full frames).
 With a shorter ``WATCHDOG`` a late lane can be caught inside a frame or a
-discard at several closes in a row before it takes part. All lanes that jump together
-ahead of E, or more than BEHIND_MAX + m behind it, by a restart or a common
-skip, are taken into the open region, and the plurality rule gives the next
-region the new numbering, so at most two regions are bad. A common jump
-behind E by at most BEHIND_MAX + m looks like a replay on every lane: those
-frames are discarded until the numbers reach E, and no region is bad.
+discard at several closes in a row before it takes part.
+
+All lanes that jump together ahead of E, or more than BEHIND_MAX + m behind
+it, by a restart or a common skip, are taken into the open region, and the
+plurality rule gives the next region the new numbering, so at most two
+regions are bad. This holds for aligned and unaligned lanes and any mix of
+them, after a reset and after a lane mask entry: no lane is at E, so the
+far-behind headers of unaligned lanes are taken once every lane has shown
+its header. A common jump behind E by at most BEHIND_MAX + m looks like a
+replay on every lane: those frames are discarded until the numbers reach E,
+and no region is bad. Lanes that jump while another lane of the mask stays
+at E are apart from it: an unaligned lane among them recovers as below, and
+an aligned one as in the table above.
+
 After a reset, and for a lane that enters the mask, the lanes are unaligned,
-so their windows cover every distance until each has taken a frame at d = 0
-that passes its CRC. With streaming sources the lanes agree within two
+so their loss window covers every distance ahead and their far-behind
+headers are decided with the other lanes, until each has taken a frame at
+d = 0 that passes its CRC. With streaming sources the lanes agree within two
 regions when their sources are at most one frame apart. R is invalid at the
 first region after reset, so every lane's frame is taken there and no
 distance is recorded, and that region is bad when the lanes disagree. From
 then on an unaligned lane recovers as follows.
 
-- A lane k frames behind E, 1 <= k <= 128, discards its frames until it
-  reaches E and costs no further bad region, provided the discards take less
-  than ``WATCHDOG`` cycles of link time. A longer discard is cut by watchdog
-  closes, each a bad region with bit 37 that moves E on by one. With full
-  frames of 26 words at one word per cycle it costs about j closes, the
-  smallest j with 26 (k + j) < ``WATCHDOG`` (j + 1), which is 2 for k = 100
-  at the default ``WATCHDOG``.
+- A lane k frames behind E, 1 <= k <= 128, while another lane of the mask is
+  at E, discards its frames until it reaches E and costs no further bad
+  region, provided the discards take less than ``WATCHDOG`` cycles of link
+  time. With k > BEHIND_MAX + m its header waits in the buffer until another
+  lane has taken its frame at E, and the discards start then. A longer
+  discard is cut by watchdog closes, each a bad region with bit 37 that
+  moves E on by one. With full frames of 26 words at one word per cycle it
+  costs about j closes, the smallest j with 26 (k + j) < ``WATCHDOG``
+  (j + 1), which is 2 for k = 100 at the default ``WATCHDOG``.
 - A lane k frames ahead, 2 <= k <= 127, is taken once and records a = k,
   then holds its next header by confirmation for k regions. It costs k + 2
   bad regions after a reset and k + 1 after it enters the mask, and takes
@@ -742,12 +786,15 @@ the lane is masked. This holds for an aligned lane inside the windows as
 well.
 
 A lane that stops sending is closed out by the watchdog in every region until
-``LANE_MASK`` drops it. An aligned lane whose source alone renumbers beyond
-these windows, or that resumes with a backlog so old that its numbers alias,
-makes every region bad with bit 36 until the block is reset or the lane leaves
-the mask. An aligned lane never takes a jump beyond LOSS_MAX as a silent
-realignment. An unaligned lane discards the frames of a jump behind and takes
-a jump ahead only after the confirmed hold above.
+``LANE_MASK`` drops it. While it sends nothing, a far-behind header of an
+unaligned lane stays deferred unless another lane takes its frame at E, so
+lanes that jump back together while a lane of the mask is silent wait with
+it, one watchdog close per region, until that lane is masked. An aligned
+lane whose source alone renumbers beyond these windows, or that resumes with
+a backlog so old that its numbers alias, makes every region bad with bit 36
+until the block is reset or the lane leaves the mask. An aligned lane never takes a jump beyond LOSS_MAX as a silent
+realignment. An unaligned lane discards a jump behind of its own and takes a
+jump ahead of its own only after the confirmed hold above.
 
 Watchdog closes in recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
