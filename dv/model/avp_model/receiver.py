@@ -15,15 +15,21 @@ COUNT_DISCARD_DELAY = 2
 BUFFER_WORDS = 2
 READY_ERRORS_SHOWN = 3
 
+# A far-behind header is decided on what the lanes of the open region showed two cycles before
+FAR_BEHIND_DELAY = 2
+
 # RECOVERY WINDOWS
 BEHIND_MAX = 8
 LOSS_MAX = 8
 LATENESS_MAX = 128 - BEHIND_MAX
-UNALIGNED_BEHIND = -128
 UNALIGNED_LOSS = 127
 
 # HEADER OUTCOMES
-TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
+TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED, DEFER = "take", "behind", "hold once", "hold confirmed", "defer"
+
+# REGION MARKS, kept per lane with the first cycle of each in the open region
+# A lane has shown its header once it took a header or one-word frame, or held or deferred a header.
+SHOWN, TOOK_EXPECTED, DEFERRED = "shown", "took E", "deferred"
 
 
 def ahead(number, reference):
@@ -65,6 +71,7 @@ class LaneState:
         self.lateness = 0
         self.delivered = False
         self.aligned = False
+        self.marks = {}
         self.reset_frame()
 
     def reset_frame(self):
@@ -76,7 +83,7 @@ class LaneState:
 
     @property
     def behind_window(self):
-        return (-BEHIND_MAX - self.lateness if self.aligned else UNALIGNED_BEHIND), -1
+        return -BEHIND_MAX - self.lateness, -1
 
     @property
     def loss_window(self):
@@ -85,6 +92,13 @@ class LaneState:
     def in_loss_window(self, step):
         low, high = self.loss_window
         return step is not None and low <= step <= high
+
+    def mark(self, cycle, *marks):
+        for mark in marks:
+            self.marks.setdefault(mark, cycle)
+
+    def marked(self, mark, cycle):
+        return mark in self.marks and self.marks[mark] <= cycle
 
     def pop(self):
         self.taken += 1
@@ -152,6 +166,7 @@ class Receiver:
         for lane in self.lanes:
             lane.delivered = False
             lane.holding = None
+            lane.marks = {}
 
     def error(self, cycle, text):
         self.errors.append(f"cycle {cycle}: {text}")
@@ -279,7 +294,7 @@ class Receiver:
 
         # HEADER, judged against the expected number
         number = word & 0xFF
-        outcome, step = self._judge(lane, number)
+        outcome, step = self._judge(cycle, lane, number)
         # A hold or a one-word frame that the interval rule delays is judged again in a later cycle
         if outcome in (HOLD_ONCE, HOLD_CONFIRMED) or (outcome == TAKE and last):
             if self._too_early(cycle):
@@ -293,18 +308,26 @@ class Receiver:
             else:
                 lane.discarding = True
             return
+        if not self.open:
+            self._open(cycle)
+        if outcome == DEFER:
+            # The header stays at the head of the buffer and the lane delivers nothing
+            lane.mark(cycle, SHOWN, DEFERRED)
+            return
         if outcome in (HOLD_ONCE, HOLD_CONFIRMED):
             lane.holding = number
             lane.held_once = outcome == HOLD_ONCE
             lane.confirmed = outcome == HOLD_CONFIRMED
             lane.lateness = 0
             lane.delivered = True
-            if not self.open:
-                self._open(cycle)
+            lane.mark(cycle, SHOWN)
             return
         if lane.in_loss_window(step):
             lane.recorded = step
         lane.at_expected = step == 0
+        lane.mark(cycle, SHOWN)
+        if step == 0:
+            lane.mark(cycle, TOOK_EXPECTED)
         if last:
             # A one-word frame counts as the lane's trailer, with a CRC error
             lane.pop()
@@ -312,18 +335,14 @@ class Receiver:
             lane.lateness = 0
             lane.delivered = True
             lane.crc_ok = False
-            if not self.open:
-                self._open(cycle)
             return
         lane.pop()
         lane.started = True
         lane.header = number
         lane.lateness = 0
         lane.crc.add(word)
-        if not self.open:
-            self._open(cycle)
 
-    def _judge(self, lane, number):
+    def _judge(self, cycle, lane, number):
         """Outcome of a header at the head of its buffer, and its distance from E."""
         if self.reference is None:
             return TAKE, None
@@ -334,11 +353,25 @@ class Receiver:
         low, high = lane.behind_window
         if low <= step <= high:
             return BEHIND, step
+        if step < low and not lane.aligned:
+            return self._far_behind(cycle), step
         if lane.in_loss_window(step) and (lane.confirmed or (first and step == lane.recorded)):
             return HOLD_CONFIRMED, step
         if step == 1 and first:
             return HOLD_ONCE, step
         return TAKE, step
+
+    def _far_behind(self, cycle):
+        """Behind once a lane took E, taken once every lane showed its header, deferred until then."""
+        if not self.open:
+            return DEFER
+        seen = cycle - FAR_BEHIND_DELAY
+        lanes = [lane for index, lane in enumerate(self.lanes) if (self.mask >> index) & 1]
+        if any(lane.marked(TOOK_EXPECTED, seen) for lane in lanes):
+            return BEHIND
+        if all(lane.marked(SHOWN, seen) for lane in lanes):
+            return TAKE
+        return DEFER
 
     def change_mask(self, old_mask, new_mask):
         """Lane state and R at a commit that changes LANE_MASK, after R has taken the number of a region at T0."""

@@ -2,6 +2,7 @@ import pytest
 
 from avp_model import config as C
 from avp_model import fields as F
+from avp_model.receiver import DEFERRED, SHOWN, TOOK_EXPECTED
 from helpers import fresh_runner
 from workload import frame
 
@@ -652,3 +653,197 @@ def test_idle_commit_leaving_no_aligned_lane_drops_r(entering, bad):
         runner.send_frames([frame(number, []) if (entering >> lane) & 1 else [] for lane in range(F.LANES)])
     runner.run_until_idle()
     assert summary(runner) == [(100, []), (101, []), (102, []), (200, bad), (201, [])]
+
+
+# FAR BEHIND HEADERS
+TIMEOUT = [F.FLG_TIMEOUT]
+
+
+def step_noting_pops(runner, cycles):
+    """Step the runner, noting per lane the cycles in which a word left its buffer and the marks it made."""
+    pops = [[] for _ in range(F.LANES)]
+    marks = [{} for _ in range(F.LANES)]
+    lanes = runner.model.receiver.lanes
+    for _ in range(cycles):
+        before = [lane.taken for lane in lanes]
+        cycle = runner.cycle
+        runner.step()
+        for index, lane in enumerate(lanes):
+            if lane.taken != before[index]:
+                pops[index].append(cycle)
+            for mark, stamp in lane.marks.items():
+                marks[index].setdefault(mark, stamp)
+    return pops, marks
+
+
+def first_region_after_reset(runner, number=100):
+    runner.send_frames([frame(number, [charged_word(10 + lane)]) for lane in range(F.LANES)])
+    runner.run_until_idle()
+    assert runner.model.receiver.expected == number + 1
+
+
+def candidate_lanes(result):
+    return sorted(cand.lane for cand in result.closed.charged)
+
+
+@pytest.mark.parametrize("back", [9, 40, 100])
+def test_common_jump_far_behind_after_reset(back):
+    # No lane is aligned after the region taken with R invalid, so every header is far behind and none is at E
+    jumped = [101 - back + k for k in range(6)]
+    runner = run_streams([100] + jumped, lane_frames([100] + jumped))
+    assert summary(runner) == expect([100] + jumped, {jumped[0] % 256: REGNUM})
+    assert all(candidate_lanes(result) == list(range(F.LANES)) for result in runner.model.regions)
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+
+
+@pytest.mark.parametrize("back", [9, 40, 100])
+def test_common_jump_far_behind_after_mask_entry(back):
+    # Lane 0 is aligned and takes its header at once, the entering lanes defer theirs until every lane showed one
+    runner = fresh_runner()
+    mask_commit(runner, 0x01)
+    for words in lane_frames(range(100, 103), 10):
+        runner.send(0, words)
+    mask_commit(runner, 0x3F)
+    assert runner.model.receiver.lanes[0].aligned and runner.model.receiver.expected == 103
+    for lane in range(1, F.LANES):
+        runner.send(lane, [0])
+    jumped = [103 - back + k for k in range(6)]
+    for lane in range(F.LANES):
+        for words in lane_frames(jumped, 10 + lane):
+            runner.send(lane, words)
+    runner.run_until_idle()
+    assert summary(runner) == expect([100, 101, 102] + jumped, {jumped[0] % 256: REGNUM})
+    assert all(candidate_lanes(result) == list(range(F.LANES)) for result in runner.model.regions[3:])
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 5
+
+
+@pytest.mark.parametrize("back", [9, 20, 128])
+def test_lone_lane_far_behind_after_reset_is_discarded(back):
+    numbers = range(100, 104)
+    runner = run_streams(numbers, lane_frames([100] + list(range(101 - back, 104))))
+    assert summary(runner) == expect(numbers, {})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + back
+    assert lane_candidates(runner.model.regions[1], 2) == [12]
+
+
+@pytest.mark.parametrize("back", [20, 40])
+def test_lone_lane_far_behind_at_mask_entry_is_discarded(back):
+    runner, numbers = run_mask_entry(range(104 - back, 107))
+    assert summary(runner) == expect(numbers, {})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 1 + back
+    assert all(candidate_lanes(result) == list(range(F.LANES)) for result in runner.model.regions[4:])
+
+
+@pytest.mark.parametrize("late", [0, 5])
+def test_far_behind_header_is_discarded_two_cycles_after_a_take_at_e(late):
+    runner = fresh_runner()
+    first_region_after_reset(runner)
+    receiver = runner.model.receiver
+    others = [lane for lane in range(F.LANES) if lane != late]
+    sent = runner.cycle
+    for lane in others:
+        runner.send(lane, frame(61, [charged_word(1)]))
+        runner.send(lane, frame(101, [charged_word(10 + lane)]))
+    runner.run(20)
+
+    # The deferrals open the region and keep the headers in the buffers
+    assert receiver.open and receiver.open_cycle == sent
+    assert all(receiver.lanes[lane].marks[DEFERRED] == sent for lane in others)
+    assert not any(receiver.lanes[lane].delivered for lane in others)
+
+    taken_at_e = runner.cycle
+    runner.send(late, frame(101, [charged_word(10 + late)]))
+    pops, marks = step_noting_pops(runner, 10)
+    assert marks[late][TOOK_EXPECTED] == taken_at_e
+    assert all(pops[lane][0] == taken_at_e + 2 for lane in others)
+
+    runner.run_until_idle()
+    assert summary(runner) == [(100, []), (101, [])]
+    assert candidate_lanes(runner.model.regions[1]) == list(range(F.LANES))
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6 + 5
+
+
+@pytest.mark.parametrize("late", [0, 3, 5])
+def test_far_behind_headers_are_taken_two_cycles_after_the_last_lane_shows(late):
+    runner = fresh_runner()
+    first_region_after_reset(runner)
+    others = [lane for lane in range(F.LANES) if lane != late]
+    for lane in others:
+        runner.send(lane, frame(61, [charged_word(10 + lane)]))
+    runner.run(20)
+    assert all(DEFERRED in runner.model.receiver.lanes[lane].marks for lane in others)
+
+    shown = runner.cycle
+    runner.send(late, frame(61, [charged_word(10 + late)]))
+    pops, marks = step_noting_pops(runner, 10)
+    assert marks[late][DEFERRED] == shown
+    assert all(pops[lane][0] == shown + 2 for lane in range(F.LANES))
+
+    runner.send_frames([frame(62, []) for _ in range(F.LANES)])
+    runner.run_until_idle()
+    assert summary(runner) == [(100, []), (61, REGNUM), (62, [])]
+    assert candidate_lanes(runner.model.regions[1]) == list(range(F.LANES))
+
+
+def test_held_header_shows_its_lane():
+    # Lane 0 is one ahead and holds its header, which shows the lane as a take or a deferral would
+    runner = fresh_runner()
+    first_region_after_reset(runner)
+    for lane in range(1, F.LANES):
+        runner.send(lane, frame(61, [charged_word(10 + lane)]))
+    runner.run(20)
+    held = runner.cycle
+    runner.send(0, frame(102, [charged_word(10)]))
+    pops, marks = step_noting_pops(runner, 10)
+    assert marks[0] == {SHOWN: held}
+    assert all(pops[lane][0] == held + 2 for lane in range(1, F.LANES))
+    runner.run_until_idle()
+    assert summary(runner)[1] == (61, REGNUM)
+    assert runner.model.regions[1].closed.regnum_lanes == [0]
+
+
+def test_deferral_opens_the_region_and_a_silent_lane_keeps_it_waiting():
+    # Lane 5 stays silent, so lanes 0 to 4 defer until the watchdog closes each region. Once lane 5 leaves the
+    # mask no aligned lane is left, R is dropped and the lanes' frames are taken as after a reset.
+    runner = fresh_runner()
+    runner.write(C.WATCHDOG, 100)
+    runner.write(C.COMMIT, 1)
+    first_region_after_reset(runner)
+    receiver = runner.model.receiver
+    sent = runner.cycle
+    for lane in range(5):
+        for words in lane_frames(range(61, 64), 10 + lane):
+            runner.send(lane, words)
+    runner.step()
+    assert receiver.open and receiver.open_cycle == sent
+    assert all(receiver.lanes[lane].marks[DEFERRED] == sent for lane in range(5))
+
+    for closes in (1, 2):
+        opened = receiver.open_cycle
+        while len(runner.model.regions) == closes:
+            runner.step()
+        closed = runner.model.regions[-1]
+        assert closed.t0 == opened + 99
+        assert [lane.lateness for lane in receiver.lanes] == [closes] * F.LANES
+        assert all(receiver.lanes[lane].buffer[0][0] == F.header_word(61) for lane in range(5))
+        runner.step()
+        assert receiver.open and receiver.open_cycle == closed.t0 + 1
+        assert all(receiver.lanes[lane].marks[DEFERRED] == closed.t0 + 1 for lane in range(5))
+
+    runner.write(C.LANE_MASK, 0x1F)
+    runner.write(C.COMMIT, 1)
+    runner.run_until_idle()
+    assert summary(runner) == [(100, []), (101, TIMEOUT), (102, TIMEOUT), (103, TIMEOUT), (61, []), (62, []),
+                               (63, [])]
+    assert runner.model.config.counters[C.CNT_WATCHDOG] == 3
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+
+
+@pytest.mark.parametrize("aligned", [False, True])
+@pytest.mark.parametrize("jump", [2, 40])
+def test_common_jump_ahead_costs_one_region(jump, aligned):
+    start = [100, 101, 102] if aligned else [100]
+    jumped = [start[-1] + 1 + jump + k for k in range(4)]
+    runner = run_streams(start + jumped, lane_frames(start + jumped))
+    assert summary(runner) == expect(start + jumped, {jumped[0] % 256: REGNUM})
+    assert runner.model.config.counters[C.CNT_DISCARD] == 6
