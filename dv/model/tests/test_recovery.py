@@ -472,7 +472,7 @@ def test_confirmed_header_leaves_the_window(jump, faulty, bad, discarded):
 @pytest.mark.parametrize("closes, sent, widened", [(119, 2, False), (130, 2, True), (119, 1, True)])
 def test_lateness_saturates_and_widens_the_behind_window(closes, sent, widened):
     # Lane 3 sends its first frames and then stays silent. Its frame 0 comes while R is invalid, so it is
-    # aligned by its frame 1 only, and with frame 0 alone it stays unaligned with the widest window.
+    # aligned by its frame 1 only, and with frame 0 alone it stays unaligned.
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 40)
     runner.write(C.COMMIT, 1)
@@ -486,7 +486,8 @@ def test_lateness_saturates_and_widens_the_behind_window(closes, sent, widened):
     assert lane.lateness == min(closes, 120)
     assert lane.aligned == (sent == 2)
 
-    # E - 127 is behind either way, E - 128 only once m reaches 120 or on an unaligned lane
+    # E - 127 is behind either way. E - 128 is behind once m reaches 120, and on an unaligned lane it is far
+    # behind and is discarded because the other lanes take E.
     expected = regions % 256
     runner.send_frames([frame((expected - 127) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
     runner.send_frames([frame((expected - 128) % 256, []) if lane == 3 else [] for lane in range(F.LANES)])
@@ -572,7 +573,7 @@ def test_lane_ahead_after_reset_is_realigned(ahead, bad):
 
 @pytest.mark.parametrize("behind", [1, 9, 128])
 def test_lane_behind_after_reset_discards_up_to_e(behind):
-    # 128 behind is d = -128, which only the window of an unaligned lane reaches
+    # 9 and 128 behind are far behind, and are discarded because the other lanes take their frames at E
     numbers = range(100, 104)
     runner = run_streams(numbers, lane_frames(range(100 - behind, 104)))
     assert summary(runner) == expect(numbers, {100: REGNUM})
