@@ -28,7 +28,9 @@ WIDE_MAX = REGNUM_MOD // 2 - 1  # loss window of an unaligned lane
 
 DISABLED, DISCARD, IDLE, BODY, DONE, HOLD = "disabled", "discard", "idle", "body", "done", "hold"
 TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
+FAR, DEFER = "far behind", "defer"
 HOLDS = (HOLD_ONCE, HOLD_CONFIRMED)
+WAITS = HOLDS + (DEFER,)
 
 
 def frame_crc(words):
@@ -177,6 +179,8 @@ class LinkRxModel:
         self.last_t0 = None
         self.reference = None
         self.last_mask = None
+        self.expected_taken = None  # first cycle of the open region with a take at E
+        self.accounted = {}  # cycle: every lane of the mask took, held or deferred
 
     def _effective(self, lane, mask):
         if not (mask >> lane) & 1:
@@ -200,16 +204,28 @@ class LinkRxModel:
         step = (number - self.expected) % REGNUM_MOD
         step = step - REGNUM_MOD if step >= REGNUM_MOD // 2 else step
         first = not (info.held_once or info.confirmed)
-        behind_min = -BEHIND_MAX - info.late if info.aligned else -(REGNUM_MOD // 2)
         if step == 0:
             return TAKE, step
-        if behind_min <= step <= -1:
+        if -BEHIND_MAX - info.late <= step <= -1:
             return BEHIND, step
+        if step < -BEHIND_MAX - info.late and not info.aligned:
+            return FAR, step
         if self.in_loss_window(info, step) and (info.confirmed or (first and step == info.recorded)):
             return HOLD_CONFIRMED, step
         if step == 1 and first:
             return HOLD_ONCE, step
         return TAKE, step
+
+    def far_outcome(self, cycle):
+        """Outcome of a far-behind header in this cycle, from what the open region showed two cycles before."""
+        seen = cycle - 2
+        if self.last_t0 is not None and seen <= self.last_t0:
+            return DEFER
+        if self.expected_taken is not None and self.expected_taken <= seen:
+            return BEHIND
+        if self.accounted.get(seen, False):
+            return TAKE
+        return DEFER
 
     def step(self, cycle, tvalid, tdata, tlast, mask, wd_limit):
         """Advance one cycle. tvalid and tlast are bit masks, tdata a list."""
@@ -234,7 +250,8 @@ class LinkRxModel:
         states = [self._effective(lane, mask) for lane in range(LANES)]
         interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
         judged = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
-        classes = [outcome for outcome, _ in judged]
+        far = self.far_outcome(cycle)
+        classes = [far if outcome == FAR else outcome for outcome, _ in judged]
         tready = []
         for lane in range(LANES):
             last = (tlast >> lane) & 1
@@ -244,7 +261,7 @@ class LinkRxModel:
                 tready.append(0)
             elif states[lane] == BODY:
                 tready.append(1 if (not last or interval_ok) else 0)
-            elif classes[lane] in HOLDS:
+            elif classes[lane] in WAITS:
                 tready.append(0)
             else:
                 tready.append(1 if (classes[lane] == BEHIND or not last or interval_ok) else 0)
@@ -255,6 +272,7 @@ class LinkRxModel:
         next_states = list(states)
         opened = False
         delivered_now = [False] * LANES
+        deferred_now = [False] * LANES
         candidates = []
         first_now = [False] * LANES
         for lane in range(LANES):
@@ -276,6 +294,11 @@ class LinkRxModel:
                 delivered_now[lane] = opened = first_now[lane] = True
                 next_states[lane] = HOLD
                 continue
+            if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == DEFER:
+                # Deferred: opens the region but delivers nothing and keeps m
+                info.recorded = None
+                deferred_now[lane] = opened = True
+                continue
             if not accept[lane]:
                 continue
             if state == DISCARD:
@@ -295,6 +318,8 @@ class LinkRxModel:
                     continue
                 info.number = word & 0xFF
                 first_now[lane] = opened = True
+                if step == 0 and self.expected_taken is None:
+                    self.expected_taken = cycle
                 if last:
                     delivered_now[lane] = True
                     info.clean, info.crc_err = False, True
@@ -314,6 +339,14 @@ class LinkRxModel:
                 else:
                     info.words.append(word)
                     candidates.append((lane, word))
+
+        # Lanes accounted for by far-behind headers
+        self.accounted[cycle] = all(
+            next_states[lane] in (BODY, DONE, HOLD) or deferred_now[lane]
+            for lane in range(LANES)
+            if (mask >> lane) & 1
+        )
+        self.accounted.pop(cycle - 3, None)
 
         for lane in range(LANES):
             if first_now[lane]:
@@ -407,5 +440,6 @@ class LinkRxModel:
         self.regions.append(region)
         self.region = None
         self.last_t0 = cycle
+        self.expected_taken = None
         for info in lanes:
             info.seen = info.delivered = info.clean = info.crc_err = info.held = False

@@ -230,9 +230,12 @@ class Bench:
     def check_control(self, tvalid, tlast, words, tready):
         dut = self.dut
         expect = self.model.step(self.cycle, tvalid, words, tlast, self.mask, self.wd_limit)
+        # Compare tready only on lanes that present a word. An idle lane has
+        # nothing to take, and for a stale word that reads far behind its
+        # tready would depend on the other lanes.
         expect_ready = sum(bit << lane for lane, bit in enumerate(expect.tready))
-        if tready != expect_ready:
-            self.fail(f"tready {tready:#04x}, model {expect_ready:#04x}")
+        if tready & tvalid != expect_ready & tvalid:
+            self.fail(f"tready {tready & tvalid:#04x}, model {expect_ready & tvalid:#04x} (tvalid {tvalid:#04x})")
         got = (int(dut.rx_open.value), int(dut.rx_region_open.value), int(dut.rx_t0.value))
         want = (int(expect.open), int(expect.region_open), int(expect.t0))
         if got != want:
@@ -1067,8 +1070,8 @@ async def test_replay_of_nine_taken(dut):
 
 async def close_by_watchdog(bench, closes):
     """Align every lane, close `closes` regions by the watchdog while lane 5 sends nothing, and return E."""
-    # Lane 5 must take frame 1 at d = 0 first, because an unaligned lane finds
-    # every negative distance behind, whatever its lateness count.
+    # Lane 5 must take frame 1 at d = 0 first. Unaligned, its frame E - 128
+    # would be far behind and discarded once another lane took E.
     push_numbers(bench, {lane: [0, 1] for lane in range(LANES)}, charged=1, neutral=0)
     await bench.drain()
     bench.wd_limit = 40
@@ -1451,7 +1454,8 @@ async def hand_late_lane(bench, closes, catch_up):
     """Align lane 1, close regions by the watchdog while it sends nothing, then send it a frame 128 behind E."""
     await bench.restart()
 
-    # An unaligned lane finds d = -128 behind whatever its lateness count
+    # Lane 1 is aligned first, because unaligned its frame at d = -128 would be
+    # far behind and discarded once lane 0 took E
     push_numbers(bench, {0: [10, 11], 1: [10, 11]}, charged=1, neutral=0)
     await bench.drain()
     bench.hand_statuses = []
@@ -1717,7 +1721,8 @@ async def test_mask_change_drops_reference(dut):
     push_numbers(bench, {0: [10, 11, 12], 1: [10, 11, 12]})
     await bench.drain()
 
-    # Lane 2 alone and unaligned. With R kept, frame 200 would be 69 behind and discarded.
+    # Lane 2 alone and unaligned. With R kept, frame 200 would be 69 behind, and
+    # the lone lane would take it as far behind into a bad region.
     await commit_mask(bench, 0b000100)
     first = len(bench.statuses)
     push_numbers(bench, {2: [200, 201, 202]})
@@ -1899,12 +1904,14 @@ async def test_drop_at_t0_header_at_expected(dut):
     await align_lane_one(bench, 10)
     first = len(bench.statuses)
 
-    # Frame 250 is 20 behind E = 14, so only an unaligned lane discards it
-    await drop_at_t0(bench, 12, 0b000001, [13, 250, 14, 15])
+    # Lane 2 enters with the commit and takes E = 14 while lane 0 shows frame
+    # 250, 20 behind. Unaligned, lane 0 discards it, and aligned it would take it.
+    await drop_at_t0(bench, 12, 0b000101, [13, 250, 14, 15])
+    bench.sources[2].push([(0, 1)] + lane_frames(bench, [13, 14, 15]))
     await bench.drain()
     bench.finish()
     assert regions_of(bench)[first:] == [(12, True), (13, False), (14, False), (15, False)]
-    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [1, 0, 1, 0, 0, 0]
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1949,17 +1956,20 @@ async def test_drop_without_region(dut):
     assert regions_of(bench)[first:] == [(39, False), (40, False), (41, False)]
     assert bench.dut_events["discard"] == [0] * LANES
 
-    # The old E is taken without aligning lane 0, so 20 behind is still discarded
+    # The old E is taken without aligning lane 0, so its frame 43, 20 behind,
+    # is discarded once lane 2, entering with the commit, takes E
     bench.mask = 0b000011
     await bench.restart()
     await align_lane_one(bench, 60)
     first = len(bench.statuses)
-    bench.request_mask(0b000001)
+    bench.request_mask(0b000101)
     bench.sources[0].push(lane_frames(bench, [62, 43, 63, 64]), earliest=bench.cycle + 1)
     await bench.step()
-    assert bench.mask == 0b000001
+    assert bench.mask == 0b000101
+    bench.sources[2].push([(0, 1)] + lane_frames(bench, [62, 63, 64]))
     await first_cycle_header(bench, 62)
     await bench.drain()
     bench.finish()
     assert regions_of(bench)[first:] == [(62, False), (63, False), (64, False)]
-    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
+    assert bench.dut_events["discard"] == [1, 0, 1, 0, 0, 0]
+
