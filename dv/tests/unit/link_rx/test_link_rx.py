@@ -75,6 +75,7 @@ class Source:
         self.idle = idle
         self.queue = deque()
         self.current = None
+        self.shown_at = None  # cycle in which the current word was first presented
 
     def push(self, words, earliest=0):
         for data, last in words:
@@ -89,6 +90,7 @@ class Source:
         if self.current is None and self.queue and self.queue[0][2] <= cycle:
             if self.rng.random() >= self.idle:
                 self.current = self.queue.popleft()
+                self.shown_at = cycle
         return self.current
 
     @property
@@ -124,6 +126,7 @@ class Bench:
         self.raised = {name: 0 for name in self.EVENT_LAG}
         self.dut_store = {}
         self.dut_hist = {}
+        self.word_log = []  # (lane, data, presented cycle, accepted cycle)
 
     def fail(self, text):
         if len(self.failures) < 50:
@@ -214,7 +217,9 @@ class Bench:
         for lane in range(LANES):
             if (tvalid >> lane) & 1:
                 if (tready >> lane) & 1:
-                    self.sources[lane].current = None
+                    source = self.sources[lane]
+                    self.word_log.append((lane, source.current[0], source.shown_at, self.cycle))
+                    source.current = None
                 else:
                     self.stalls[lane] += 1
                     if (tlast >> lane) & 1:
@@ -1973,3 +1978,362 @@ async def test_drop_without_region(dut):
     assert regions_of(bench)[first:] == [(62, False), (63, False), (64, False)]
     assert bench.dut_events["discard"] == [1, 0, 1, 0, 0, 0]
 
+
+# FAR-BEHIND HEADERS
+
+
+def push_frame(bench, lane, number, earliest=0, one_word=False):
+    """Queue one frame with a single charged candidate, or a one-word frame, and return its header."""
+    if one_word:
+        words = [((bench.rng.getrandbits(56) << 8) | (number % 256), 1)]
+    else:
+        words = frame(bench.rng, number, candidates(bench.rng, 1, 0))
+    bench.sources[lane].push(words, earliest)
+    return words[0][0]
+
+
+def word_cycles(bench, lane, word):
+    """Cycle in which a word was first presented on its lane, and cycle in which the receiver accepted it."""
+    for logged_lane, data, shown, accepted in bench.word_log:
+        if logged_lane == lane and data == word:
+            return shown, accepted
+    raise AssertionError(f"word {word:#x} was never accepted on lane {lane}")
+
+
+async def first_region(bench, number):
+    """Fill one region on every lane of the mask while R is invalid, so no lane is aligned."""
+    push_numbers(bench, {lane: [number] for lane in range(LANES) if (bench.mask >> lane) & 1}, charged=1, neutral=0)
+    await bench.drain()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_reset_common_jump(dut):
+    """After reset every lane jumps 40 back: the jump is taken into one bad region, and the next region is good."""
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    push_numbers(bench, {lane: [100] for lane in range(LANES)}, charged=1, neutral=0)
+
+    # E = 101, and 61 is far behind on every unaligned lane
+    headers = {lane: push_frame(bench, lane, 61) for lane in range(LANES)}
+    push_numbers(bench, {lane: [62, 63] for lane in range(LANES)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("regnum",))
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (61, True), (62, False), (63, False)]
+    assert statuses[1].regnum_err and not statuses[1].crc and not statuses[1].timeout
+    assert bench.dut_events["regnum"] == [0] * LANES
+    assert bench.dut_events["discard"] == [0] * LANES
+
+    # Every lane defers from T0 + 1, and the deferrals count from T0 + 3 on
+    t0 = bench.t0_cycles[0]
+    assert [word_cycles(bench, lane, headers[lane]) for lane in range(LANES)] == [(t0 + 1, t0 + 3)] * LANES
+    assert bench.open_cycles[1] == t0 + 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_mask_entry_common_jump(dut):
+    """Five lanes enter beside one aligned lane and all jump 40 back: one bad region, then the new numbering."""
+    bench = Bench(dut, seed=82, mask=0b000001)
+    await bench.start()
+    push_numbers(bench, {0: [50, 51]}, charged=1, neutral=0)
+    await bench.drain()
+    await commit_mask(bench, ALL_LANES)
+
+    # Lane 0 is aligned and takes 12 at once, the entering lanes defer it
+    headers = {lane: push_frame(bench, lane, 12) for lane in range(LANES)}
+    push_numbers(bench, {lane: [13, 14] for lane in range(LANES)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(50, False), (51, False), (12, True), (13, False), (14, False)]
+    assert bench.dut_events["discard"] == [0, 1, 1, 1, 1, 1]
+    cycles = {lane: word_cycles(bench, lane, headers[lane]) for lane in range(LANES)}
+    shown, taken = cycles[0]
+    assert taken == shown
+    accounted = max([taken] + [cycles[lane][0] for lane in range(1, LANES)])
+    assert [cycles[lane][1] for lane in range(1, LANES)] == [accounted + 2] * (LANES - 1)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_lone_lane_discarded(dut):
+    """A lane alone 40 behind is discarded two cycles after the other lanes take E, and no region is bad."""
+    bench = Bench(dut, seed=83)
+    await bench.start()
+    await first_region(bench, 100)
+
+    far = push_frame(bench, 3, 61)
+    expected = {lane: push_frame(bench, lane, 101) for lane in range(LANES)}
+    push_numbers(bench, {lane: [102] for lane in range(LANES)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("discard",), raised=("discard",))
+
+    assert regions_of(bench) == [(100, False), (101, False), (102, False)]
+    assert bench.dut_events["discard"] == [0, 0, 0, 1, 0, 0]
+    taken = {word_cycles(bench, lane, expected[lane])[1] for lane in range(LANES) if lane != 3}
+    assert len(taken) == 1
+    assert word_cycles(bench, 3, far)[1] == taken.pop() + 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_waits_for_take_at_expected(dut):
+    """A far-behind header waits for the first take at E, however long, and is discarded two cycles after it."""
+    bench = Bench(dut, seed=84, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 100)
+
+    far = push_frame(bench, 0, 61)
+    push_frame(bench, 0, 101)
+    await bench.run(2)
+    first = push_frame(bench, 1, 101, earliest=bench.cycle + 10)
+    push_frame(bench, 2, 101, earliest=bench.cycle + 20)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(100, False), (101, False)]
+    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
+    shown, discarded = word_cycles(bench, 0, far)
+    taken = word_cycles(bench, 1, first)[1]
+    assert taken >= shown + 10
+    assert discarded == taken + 2
+    assert bench.open_cycles[1] == shown
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_waits_for_last_lane(dut):
+    """Far-behind headers shown apart are all taken two cycles after the last lane is accounted for, here by a take."""
+    bench = Bench(dut, seed=85, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 100)
+
+    # Lanes 0 and 1 defer 61, and lane 2 takes 106 five ahead of E
+    start = bench.cycle + 1
+    headers = {lane: push_frame(bench, lane, 61, earliest=start + 5 * lane) for lane in (0, 1)}
+    ahead = push_frame(bench, 2, 106, earliest=start + 12)
+    push_numbers(bench, {lane: [62, 63] for lane in range(3)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("regnum",), raised=("regnum",))
+
+    # Lane 2 took its frame 106 at d = 5 and records a = 5, which its header 62 at d = 0 clears
+    assert regions_of(bench) == [(100, False), (61, True), (62, False), (63, False)]
+    assert bench.dut_events["regnum"] == [0, 0, 1, 0, 0, 0]
+    assert bench.dut_events["discard"] == [0] * LANES
+    cycles = [word_cycles(bench, lane, headers[lane]) for lane in (0, 1)]
+    assert [shown for shown, _ in cycles] == [start, start + 5]
+    shown, taken = word_cycles(bench, 2, ahead)
+    assert taken == shown == start + 12
+    assert [accepted for _, accepted in cycles] == [taken + 2] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_discard_wins(dut):
+    """When the last lane is accounted for by a take at E, far-behind headers two cycles later are discarded."""
+    bench = Bench(dut, seed=86, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 100)
+
+    start = bench.cycle + 1
+    headers = {lane: push_frame(bench, lane, 61, earliest=start) for lane in (0, 1)}
+    push_numbers(bench, {lane: [101, 102] for lane in (0, 1)}, charged=1, neutral=0)
+    last = push_frame(bench, 2, 101, earliest=start + 9)
+    push_frame(bench, 2, 102)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(100, False), (101, False), (102, False)]
+    assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+    shown, taken = word_cycles(bench, 2, last)
+    assert taken == shown == start + 9
+    assert [word_cycles(bench, lane, headers[lane]) for lane in (0, 1)] == [(start, taken + 2)] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_watchdog_silent_lane(dut):
+    """A deferral opens the region, lane 1 is silent through two watchdog closes, and the header waits after each."""
+    bench = Bench(dut, seed=87, mask=0b000011, wd_limit=60)
+    await bench.start()
+    await first_region(bench, 100)
+
+    far = push_frame(bench, 0, 61)
+    push_frame(bench, 0, 103)
+    push_frame(bench, 0, 104)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.t0_cycles) == 3:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"no second watchdog close within {OPEN_LIMIT} cycles")
+
+    # Two closes give lane 1 m = 2, so 93 at d = -10 is behind and not far behind
+    late = push_frame(bench, 1, 93)
+    expected = push_frame(bench, 1, 103)
+    push_frame(bench, 1, 104)
+    await bench.drain()
+    bench.finish(compared=("watchdog", "discard"), raised=("watchdog", "discard"))
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (101, True), (102, True), (103, False), (104, False)]
+    assert [status.timeout for status in statuses] == [False, True, True, False, False]
+    assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+
+    shown = word_cycles(bench, 0, far)[0]
+    t0 = bench.t0_cycles
+    assert bench.open_cycles[1:4] == [shown, t0[1] + 1, t0[2] + 1]
+    assert [t0[index + 1] - bench.open_cycles[index + 1] + 1 for index in (0, 1)] == [60, 60]
+    shown, discarded = word_cycles(bench, 1, late)
+    assert discarded == shown
+    assert word_cycles(bench, 0, far)[1] == word_cycles(bench, 1, expected)[1] + 2
+
+
+async def close_with_far_header(bench):
+    """Fill region 100, defer 61 on lane 0 while lane 2 stays silent, and return the closing cycle of region 101."""
+    await first_region(bench, 100)
+    opened = len(bench.open_cycles)
+    far = push_frame(bench, 0, 61)
+    for _ in range(OPEN_LIMIT):
+        if len(bench.open_cycles) > opened:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"the deferral opened no region within {OPEN_LIMIT} cycles")
+    return far, bench.open_cycles[-1] + bench.wd_limit - 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_previous_region(dut):
+    """A take at E or the last lane accounted for in the closing cycle of a region counts nothing for the next one."""
+    bench = Bench(dut, seed=88, mask=0b000111, wd_limit=60)
+    await bench.start()
+
+    # Lane 1 takes 101 at E in the closing cycle and discards that frame
+    far, closing = await close_with_far_header(bench)
+    push_frame(bench, 0, 102)
+    push_frame(bench, 1, 101, earliest=closing)
+    expected = push_frame(bench, 1, 102, earliest=closing + 10)
+    push_frame(bench, 2, 102, earliest=closing + 10)
+    await bench.drain()
+    bench.finish()
+
+    assert bench.t0_cycles[1] == closing
+    assert regions_of(bench) == [(100, False), (101, True), (102, False)]
+    assert bench.region_results()[1].timeout
+    assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+    taken = word_cycles(bench, 1, expected)[1]
+    assert taken >= closing + 10
+    assert word_cycles(bench, 0, far)[1] == taken + 2
+
+    # Lane 2 defers 61 in the closing cycle, so every lane is accounted for from there
+    await bench.restart()
+    first = len(bench.statuses)
+    far, closing = await close_with_far_header(bench)
+    headers = {0: far, 1: push_frame(bench, 1, 61), 2: push_frame(bench, 2, 61, earliest=closing)}
+    push_numbers(bench, {lane: [62] for lane in range(3)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+
+    assert bench.t0_cycles[-3] == closing
+    assert regions_of(bench)[first:] == [(100, False), (101, True), (61, True), (62, False)]
+    assert word_cycles(bench, 2, headers[2])[0] == closing
+    assert [word_cycles(bench, lane, headers[lane])[1] for lane in range(3)] == [closing + 3] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_one_word_frame(dut):
+    """A one-word far-behind frame is discarded after a take at E, and in a common jump it is taken as a CRC error."""
+    bench = Bench(dut, seed=89, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 100)
+
+    start = bench.cycle + 1
+    lone = push_frame(bench, 0, 61, earliest=start, one_word=True)
+    push_frame(bench, 0, 101)
+    expected = {lane: push_frame(bench, lane, 101, earliest=start + 6) for lane in (1, 2)}
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(100, False), (101, False)]
+    assert bench.dut_events["discard"] == [1, 0, 0, 0, 0, 0]
+    assert bench.dut_events["crc"] == [0] * LANES
+    taken = word_cycles(bench, 1, expected[1])[1]
+    assert word_cycles(bench, 0, lone) == (start, taken + 2)
+
+    # Lane 2 shows its one-word frame last, 40 cycles after the T0, so the
+    # 36-cycle rule does not hold it back
+    await bench.restart()
+    first = len(bench.statuses)
+    await first_region(bench, 100)
+    start = bench.t0_cycles[-1] + 40
+    headers = {lane: push_frame(bench, lane, 61, earliest=start) for lane in (0, 1)}
+    headers[2] = push_frame(bench, 2, 61, earliest=start + 4, one_word=True)
+    push_numbers(bench, {lane: [62] for lane in range(3)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("crc",), raised=("crc",))
+
+    statuses = bench.region_results()[first:]
+    assert regions_of(bench)[first:] == [(100, False), (61, True), (62, False)]
+    assert statuses[1].crc and statuses[1].regnum_err
+    assert bench.dut_events["crc"] == [0, 0, 1, 0, 0, 0]
+    assert bench.dut_events["regnum"] == [0] * LANES
+    assert [word_cycles(bench, lane, headers[lane])[1] for lane in range(3)] == [start + 6] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_mask_drops_silent_lane(dut):
+    """Lanes 0 and 1 defer a common jump until a commit at a watchdog close drops silent lane 2, and R with it."""
+    bench = Bench(dut, seed=90, mask=0b000111, wd_limit=60)
+    await bench.start()
+    await first_region(bench, 100)
+
+    headers = {lane: push_frame(bench, lane, 61) for lane in (0, 1)}
+    push_numbers(bench, {lane: [62] for lane in (0, 1)}, charged=1, neutral=0)
+    await bench.run(2)
+    bench.request_mask(0b000011)
+    await bench.drain()
+    bench.finish()
+
+    # No lane of the new mask is aligned, so 61 is taken with R invalid and its region is good
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (101, True), (61, False), (62, False)]
+    assert statuses[1].timeout
+    assert bench.mask == 0b000011
+    close = bench.t0_cycles[1]
+    assert [word_cycles(bench, lane, headers[lane])[1] for lane in (0, 1)] == [close + 1] * 2
+    assert bench.dut_events["discard"] == [0] * LANES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_wrap(dut):
+    """Across the wrap d = -8 is behind and d = -9 far behind, and a common jump from 5 back to 250 is taken."""
+    bench = Bench(dut, seed=91, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 2)
+
+    # E = 3: 251 is discarded at once and opens nothing, 250 defers and opens the region
+    start = bench.cycle + 1
+    edge = push_frame(bench, 0, 251, earliest=start)
+    far = push_frame(bench, 0, 250)
+    push_numbers(bench, {0: [3, 4]}, charged=1, neutral=0)
+    expected = push_frame(bench, 1, 3, earliest=start + 12)
+    push_frame(bench, 2, 3, earliest=start + 12)
+    push_numbers(bench, {lane: [4] for lane in (1, 2)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench) == [(2, False), (3, False), (4, False)]
+    assert bench.dut_events["discard"] == [2, 0, 0, 0, 0, 0]
+    assert word_cycles(bench, 0, edge) == (start, start)
+    shown, discarded = word_cycles(bench, 0, far)
+    assert bench.open_cycles[1] == shown
+    assert discarded == word_cycles(bench, 1, expected)[1] + 2
+
+    await bench.restart()
+    first = len(bench.statuses)
+    push_numbers(bench, {lane: [4] for lane in range(3)}, charged=1, neutral=0)
+    headers = {lane: push_frame(bench, lane, 250) for lane in range(3)}
+    push_numbers(bench, {lane: [251, 252] for lane in range(3)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench)[first:] == [(4, False), (250, True), (251, False), (252, False)]
+    t0 = bench.t0_cycles[-4]
+    assert [word_cycles(bench, lane, headers[lane]) for lane in range(3)] == [(t0 + 1, t0 + 3)] * 3
