@@ -180,7 +180,8 @@ class LinkRxModel:
         self.reference = None
         self.last_mask = None
         self.expected_taken = None  # first cycle of the open region with a take at E
-        self.accounted = {}  # cycle: every lane of the mask took, held or deferred
+        self.deferred = [False] * LANES  # lane deferred a header in the open region
+        self.accounted = {}  # cycle: every lane of the mask had taken, held or deferred
 
     def _effective(self, lane, mask):
         if not (mask >> lane) & 1:
@@ -272,7 +273,6 @@ class LinkRxModel:
         next_states = list(states)
         opened = False
         delivered_now = [False] * LANES
-        deferred_now = [False] * LANES
         candidates = []
         first_now = [False] * LANES
         for lane in range(LANES):
@@ -297,7 +297,7 @@ class LinkRxModel:
             if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == DEFER:
                 # Deferred: opens the region but delivers nothing and keeps m
                 info.recorded = None
-                deferred_now[lane] = opened = True
+                self.deferred[lane] = opened = True
                 continue
             if not accept[lane]:
                 continue
@@ -341,8 +341,10 @@ class LinkRxModel:
                     candidates.append((lane, word))
 
         # Lanes accounted for by far-behind headers
+        # A lane that deferred stays accounted for when its header, a one-word
+        # frame, is taken but then waits for the 36-cycle rule.
         self.accounted[cycle] = all(
-            next_states[lane] in (BODY, DONE, HOLD) or deferred_now[lane]
+            next_states[lane] in (BODY, DONE, HOLD) or self.deferred[lane]
             for lane in range(LANES)
             if (mask >> lane) & 1
         )
@@ -441,5 +443,6 @@ class LinkRxModel:
         self.region = None
         self.last_t0 = cycle
         self.expected_taken = None
+        self.deferred = [False] * LANES
         for info in lanes:
             info.seen = info.delivered = info.clean = info.crc_err = info.held = False

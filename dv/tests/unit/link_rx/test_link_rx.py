@@ -2337,3 +2337,34 @@ async def test_far_behind_wrap(dut):
     assert regions_of(bench)[first:] == [(4, False), (250, True), (251, False), (252, False)]
     t0 = bench.t0_cycles[-4]
     assert [word_cycles(bench, lane, headers[lane]) for lane in range(3)] == [(t0 + 1, t0 + 3)] * 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_one_word_interval(dut):
+    """One-word far-behind frames decided early wait for the 36-cycle rule and are taken at T0 + 36, with no number."""
+    bench = Bench(dut, seed=92, mask=0b000011)
+    await bench.start()
+    push_numbers(bench, {lane: [100] for lane in (0, 1)}, charged=1, neutral=0)
+    for _ in range(OPEN_LIMIT):
+        if bench.t0_cycles:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"region 100 had no T0 within {OPEN_LIMIT} cycles")
+
+    # Decided from T0 + 5, the frames stay accounted for while the rule holds them
+    t0 = bench.t0_cycles[0]
+    headers = {lane: push_frame(bench, lane, 61, earliest=t0 + 3, one_word=True) for lane in (0, 1)}
+    push_numbers(bench, {lane: [62, 63] for lane in (0, 1)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("crc",), raised=("crc",))
+
+    # No frame of region 101 passed its CRC, so it takes E and the jump costs one more region
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False), (101, True), (62, True), (63, False)]
+    assert statuses[1].crc and not statuses[1].regnum_err
+    assert statuses[2].regnum_err and not statuses[2].crc
+    assert bench.dut_events["crc"] == [1, 1, 0, 0, 0, 0]
+    assert [word_cycles(bench, lane, headers[lane]) for lane in (0, 1)] == [(t0 + 3, t0 + INTERVAL)] * 2
+    assert bench.open_cycles[1] == t0 + 3
+    assert bench.t0_cycles[1] == t0 + INTERVAL
