@@ -307,15 +307,34 @@ Test plan
        (``UnalignedRenumbering``). After the reset at the start, a frame at
        d = 0 that fails its CRC, followed by a loss of LOSS_MAX + 1 frames and,
        once the lane is aligned, a replay of BEHIND_MAX + 1 frames
-       (``UnalignedAfterCrcError``). Each test states its bad regions from the
-       costs in the Recovery section of the interface note (k + 2 after a
-       reset and k + 1 after mask entry for a lane k ahead, one region for a
-       lane behind). It checks that the regions at the ports equal the
-       model's, that the stated regions are bad and that every later good
-       region carries exactly the candidates that the lanes in the mask sent
-       for it. It also checks in the model that lane 2 starts at the distance
-       that the test is written for, so that a change in the stimulus timing
-       shows as such.
+       (``UnalignedAfterCrcError``). A replay of 20 frames on lane 2, then a
+       reset, so that the lane's first header after the reset is far behind
+       while the other lanes are at E (``UnalignedFarReplay``). Each test
+       states its bad regions from the costs in the Recovery section of the
+       interface note (k + 2 after a reset and k + 1 after mask entry for a
+       lane k ahead, one region for a lane behind). It checks that the
+       regions at the ports equal the model's, that the stated regions are
+       bad and that every later good region carries exactly the candidates
+       that the lanes in the mask sent for it. It also checks in the model
+       that lane 2 starts at the distance that the test is written for, so
+       that a change in the stimulus timing shows as such.
+   * - Common jumps of unaligned lanes
+     - Every frame has zero to three candidates, the sinks are always ready
+       and ``WATCHDOG`` keeps its reset value. After ``rst_n`` is low for one
+       to three cycles, every lane sends a one-word frame and then a frame
+       numbered X, which the first region takes with R invalid, and every
+       lane then sends six frames that start 40, 9 or 100 behind E, or 2 or
+       40 ahead of it (``ResetRestart...``). With only lane 0 in the mask,
+       three regions align it, all lanes enter the mask, lanes 1 to 5 send a
+       one-word frame, and every lane then jumps 40 behind or ahead
+       (``MaskEntryRestart...``). The frames are sent in the slots of the
+       realignment tests, except in ``StreamingResetRestart`` and
+       ``RegionHeldMaskEntryRestart``, which use the sources of their names.
+       From the Far behind headers and Recovery sections of the interface
+       note, the region of the jumped frames is bad with bit 36 and the five
+       after it are good and carry every lane's candidates. The tests also
+       check that at most two regions are bad and that the ports equal the
+       model.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the

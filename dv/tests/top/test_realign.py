@@ -772,3 +772,241 @@ class UnalignedAfterCrcError(UnalignedTest):
 
     def offsets(self):
         return [(2, LOST)]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class UnalignedFarReplay(UnalignedTest):
+    """Lane 2 sends its frames 2 to 21 again after frame 21 and goes on 20 frames behind, and every region from
+    the replay on is bad until the reset.
+
+    After the reset only the first region is bad, because R is invalid there and the lanes disagree. The lane's
+    next header is then more than BEHIND_MAX + m behind while the other lanes take their frames at E, so it is
+    discarded as behind. The lane discards its frames up to E, and the region waits for their link time of about
+    720 cycles, less than WATCHDOG, so no further region is bad.
+    """
+
+    seed = 435
+    count = 64
+    reset_after = 30
+    good_before = 22
+    far = 20
+    ahead_after_reset = -far
+    bad_after_reset = 1
+
+    def inject(self):
+        self.traffic.replay(FAULTY, self.first + self.good_before, self.far)
+
+
+# COMMON JUMPS OF UNALIGNED LANES
+JUMPED_FRAMES = 6
+ENTERING = (1, 2, 3, 4, 5)  # lanes that enter the mask in the lane mask cases
+
+
+class CommonJumpTest(UnalignedTest):
+    """Every lane's source jumps to a new numbering at the same frame while some or all lanes are unaligned.
+
+    Every frame has zero to three candidates and the right CRC, and each lane sends one word per cycle while
+    tready is high. The sinks are always ready and the configuration keeps its reset values, LANE_MASK aside.
+    The jump puts the lanes' first frame at E + jump, and the next frames follow it in order.
+    """
+
+    jump = None
+    pacing = "paced"  # or "streaming" and "held", the source kinds of the interface note
+
+    async def body(self):
+        board = self.scoreboard
+        self.bench.source_steady()
+        self.marks = {}
+        self.traffic = Traffic([], [])
+        self.lead = []  # (number, lanes) of the good regions before the jump
+        steps, numbers = await self.lead_in()
+        expected = (self.lead[-1][0] + 1) % 256
+        self.jumped = [(expected + self.jump + offset) % 256 for offset in range(JUMPED_FRAMES)]
+        self.logger.info(f"E is {expected} and the lanes jump to {self.jumped[0]}")
+        steps += [self.step_frames(number) for number in self.jumped]
+        await self.play(steps, numbers + self.jumped)
+        await self.drain()
+        self.judge()
+
+    async def lead_in(self):
+        """Bring the lanes to the state before the jump, and return the steps that lead up to it."""
+        raise NotImplementedError
+
+    # STIMULUS
+    def step_frames(self, number, lanes=ALL_LANES):
+        words = self.generator.candidates(9, 9)
+        frames = [None] * F.LANES
+        for lane in lanes:
+            take = self.rng.randint(0, 3)
+            frames[lane] = frame(number, words[:take], upper=self.rng.getrandbits(56))
+            words = words[take:]
+        return frames
+
+    def one_word_frames(self, lanes):
+        number = self.rng.randrange(256)
+        return [[F.header_word(number, self.rng.getrandbits(56))] if lane in lanes else None
+                for lane in range(F.LANES)], number
+
+    async def play(self, steps, numbers):
+        traffic = Traffic(steps, numbers)
+        for lane, frames in enumerate(traffic.lanes):
+            for sent in frames:
+                # A one-word frame carries no CRC
+                sent.clean = len(sent.words) > 1
+            self.traffic.lanes[lane] += frames
+        if self.pacing == "streaming":
+            await play_streaming(self, traffic)
+        elif self.pacing == "held":
+            await play_region_held(self, traffic)
+        else:
+            await play_paced(self, traffic, self.scoreboard.cycle)
+
+    # CHECKS
+    def judge(self):
+        board = self.scoreboard
+        port = output_regions(board, self.start_frames)
+        model = board.results[self.start:]
+        lead = len(self.lead)
+        expected = [number for number, _ in self.lead] + self.jumped
+        numbers = [region.number for region in port]
+        if numbers != expected:
+            board.error(f"regions {numbers} at the ports, expected {expected}")
+        bad = [region.number for region in port if region.bad]
+        if len(bad) > 2:
+            board.error(f"{len(bad)} bad regions at the ports ({bad}), a common jump may cost two at most")
+        spans = [(index, index + 1, None, lanes) for index, (_, lanes) in enumerate(self.lead)]
+        spans += [(lead, lead + 1, REGNUM, ALL_LANES), (lead + 1, len(expected), None, ALL_LANES)]
+        self.check_regions("of the run", port, model, spans=spans)
+
+
+class ResetRestart(CommonJumpTest):
+    """rst_n is low for one to three cycles, and every lane sends a one-word frame, which it discards as its first
+    tlast, and then a frame numbered X. R is invalid at the first region, so it takes every lane's frame and is
+    good, and E = X + 1 with no lane aligned. Every lane then jumps.
+
+    A jump ahead is taken by the loss window of an unaligned lane, and a jump of more than BEHIND_MAX behind is
+    far behind on every lane. No lane is at E, so the far-behind headers are taken once every lane has shown
+    its header. In both cases the plurality rule gives the region of the jumped frames their number, which is
+    not E, so that region alone is bad with bit 36 and the next region has the new numbering. The five regions
+    after it carry every lane's candidates.
+    """
+
+    async def lead_in(self):
+        board = self.scoreboard
+        sources = self.bench.sources
+        await wait_until(self, lambda: all(source_done(source) for source in sources), "the sync frames leaving")
+        cycles = self.rng.randint(1, 3)
+        await self.reset(cycles=cycles, sync=False)
+        self.logger.info(f"rst_n low for {cycles} cycles")
+        self.start = len(board.results)
+        self.start_frames = len(board.output_frames[0])
+        first = self.rng.randrange(256)
+        discarded, number = self.one_word_frames(ALL_LANES)
+        self.lead.append((first, ALL_LANES))
+        return [discarded, self.step_frames(first)], [number, first]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ResetRestartBehind40(ResetRestart):
+    """The lanes jump to E - 40. Region E - 40 is bad with bit 36, and E - 39 to E - 35 are good."""
+
+    seed = 441
+    jump = -40
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ResetRestartBehind9(ResetRestart):
+    """The lanes jump to E - 9, one frame beyond the behind window at m = 0. Region E - 9 is bad with bit 36,
+    and E - 8 to E - 4 are good."""
+
+    seed = 442
+    jump = -BEHIND_MAX - 1
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ResetRestartBehind100(ResetRestart):
+    """The lanes jump to E - 100. Region E - 100 is bad with bit 36, and E - 99 to E - 95 are good."""
+
+    seed = 443
+    jump = -100
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ResetRestartAhead2(ResetRestart):
+    """The lanes jump to E + 2. Region E + 2 is bad with bit 36, and E + 3 to E + 7 are good."""
+
+    seed = 444
+    jump = 2
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class ResetRestartAhead40(ResetRestart):
+    """The lanes jump to E + 40. Region E + 40 is bad with bit 36, and E + 41 to E + 45 are good."""
+
+    seed = 445
+    jump = 40
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class StreamingResetRestart(ResetRestart):
+    """Streaming sources, and the lanes jump to E - 40. Every jumped header waits in its buffer until region X
+    completes, so all six are judged together. Region E - 40 is bad with bit 36, and E - 39 to E - 35 are
+    good."""
+
+    seed = 446
+    jump = -40
+    pacing = "streaming"
+
+
+class MaskEntryRestart(CommonJumpTest):
+    """LANE_MASK 0x01 is committed and lane 0 alone sends three frames with consecutive numbers, so the first
+    region is good with R invalid and the second aligns lane 0. LANE_MASK 0x3F is committed, and lanes 1 to 5
+    each send a one-word frame, which they discard at mask entry. R stays valid because lane 0 is aligned, and
+    every lane then jumps.
+
+    Lane 0 takes its jumped frame by the last row of the header table, because the jump is beyond both windows of
+    an aligned lane. On lanes 1 to 5 a jump ahead is taken by the loss window of an unaligned lane, and a jump
+    of more than BEHIND_MAX behind is far behind and taken once every lane has shown its header, since lane 0
+    took no frame at E. The region of the jumped frames alone is bad with bit 36, and the five regions after it
+    carry every lane's candidates.
+    """
+
+    async def lead_in(self):
+        board = self.scoreboard
+        self.start = len(board.results)
+        self.start_frames = len(board.output_frames[0])
+        await self.commit_mask(0x01)
+        first = self.rng.randrange(256)
+        numbers = [(first + step) % 256 for step in range(3)]
+        self.lead = [(number, (0,)) for number in numbers]
+        await self.play([self.step_frames(number, lanes=(0,)) for number in numbers], numbers)
+        await self.regions_from(self.start, len(numbers))
+        await self.commit_mask(0x3F)
+        discarded, number = self.one_word_frames(ENTERING)
+        return [discarded], [number]
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class MaskEntryRestartBehind40(MaskEntryRestart):
+    """The lanes jump to E - 40. Region E - 40 is bad with bit 36, and E - 39 to E - 35 are good."""
+
+    seed = 447
+    jump = -40
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class MaskEntryRestartAhead40(MaskEntryRestart):
+    """The lanes jump to E + 40. Region E + 40 is bad with bit 36, and E + 41 to E + 45 are good."""
+
+    seed = 448
+    jump = 40
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class RegionHeldMaskEntryRestart(MaskEntryRestart):
+    """Region-held sources, and the lanes jump to E - 40. Region E - 40 is bad with bit 36, and E - 39 to
+    E - 35 are good."""
+
+    seed = 449
+    jump = -40
+    pacing = "held"
