@@ -328,8 +328,9 @@ Test plan
        three regions align it, all lanes enter the mask, lanes 1 to 5 send a
        one-word frame, and every lane then jumps 40 behind or ahead
        (``MaskEntryRestart...``). The frames are sent in the slots of the
-       realignment tests, except in ``StreamingResetRestart`` and
-       ``RegionHeldMaskEntryRestart``, which use the sources of their names.
+       realignment tests, except in ``StreamingResetRestart``,
+       ``StreamingMaskEntryRestart`` and ``RegionHeldMaskEntryRestart``,
+       which use the sources of their names.
        From the Far behind headers and Recovery sections of the interface
        note, the region of the jumped frames is bad with bit 36 and the five
        after it are good and carry every lane's candidates. The tests also

@@ -1010,3 +1010,14 @@ class RegionHeldMaskEntryRestart(MaskEntryRestart):
     seed = 449
     jump = -40
     pacing = "held"
+
+
+@pyuvm.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+class StreamingMaskEntryRestart(MaskEntryRestart):
+    """Streaming sources, and the lanes jump to E - 40. Lane 0 takes its jumped header while lanes 1 to 5 are
+    still discarding their one-word frames, and theirs follow a cycle later. Region E - 40 is bad with bit 36,
+    and E - 39 to E - 35 are good."""
+
+    seed = 450
+    jump = -40
+    pacing = "streaming"
