@@ -814,9 +814,7 @@ class CommonJumpTest(UnalignedTest):
     pacing = "paced"  # or "streaming" and "held", the source kinds of the interface note
 
     async def body(self):
-        board = self.scoreboard
         self.bench.source_steady()
-        self.marks = {}
         self.traffic = Traffic([], [])
         self.lead = []  # (number, lanes) of the good regions before the jump
         steps, numbers = await self.lead_in()
