@@ -550,7 +550,7 @@ Each lane keeps four more pieces of state:
      - Confirmed ahead: the header is held by confirmation.
    * - d = 1, first judgement of this header
      - Ahead by one: the header is held once.
-   * - Any other d, or d = 1 when the header was already held once
+   * - Any other d, or d = 1 at a later judgement of the header
      - Taken. When d is in the loss window L the lane records a = d.
 
 The first row that matches a header gives its outcome, so a header at its
@@ -650,8 +650,9 @@ what the open region shows two cycles before. In cycle c it is:
   none is open, so that the watchdog runs.
 
 Only what happened in the open region counts: a take, a hold or a deferral
-in the T0 cycle of the previous region or before does not. A deferral is not
-a delivery, so a watchdog close raises the lateness count of a deferring
+in the T0 cycle of the previous region or before does not. The first
+deferral of a header is its first judgement, so it clears a, and a later
+judgement of the header at d = 1 takes it. A deferral is not a delivery, so a watchdog close raises the lateness count of a deferring
 lane, and its header is judged again after the close. A taken far-behind
 header gives the plurality rule its number, so the region that takes the
 lanes' frames is bad and the next region has their numbering.

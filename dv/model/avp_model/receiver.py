@@ -67,6 +67,7 @@ class LaneState:
         self.holding = None
         self.held_once = False
         self.confirmed = False
+        self.deferred = False  # the header at the head was deferred
         self.recorded = None
         self.lateness = 0
         self.delivered = False
@@ -104,6 +105,7 @@ class LaneState:
         self.taken += 1
         self.held_once = False
         self.confirmed = False
+        self.deferred = False
         return self.buffer.popleft()
 
 
@@ -313,6 +315,7 @@ class Receiver:
         if outcome == DEFER:
             # The header stays at the head of the buffer and the lane delivers nothing
             lane.mark(cycle, SHOWN, DEFERRED)
+            lane.deferred = True
             return
         if outcome in (HOLD_ONCE, HOLD_CONFIRMED):
             lane.holding = number
@@ -347,7 +350,8 @@ class Receiver:
         if self.reference is None:
             return TAKE, None
         step = distance(number, self.expected)
-        first = not (lane.held_once or lane.confirmed)
+        # A deferral is the header's first judgement, like a hold
+        first = not (lane.held_once or lane.confirmed or lane.deferred)
         if step == 0:
             return TAKE, step
         low, high = lane.behind_window

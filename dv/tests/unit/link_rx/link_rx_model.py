@@ -142,6 +142,7 @@ class LaneState:
     held: bool = False
     held_once: bool = False
     confirmed: bool = False
+    deferred: bool = False  # the header at the port was deferred
     recorded: int = None
     late: int = 0
     aligned: bool = False
@@ -204,7 +205,7 @@ class LinkRxModel:
             return TAKE, None
         step = (number - self.expected) % REGNUM_MOD
         step = step - REGNUM_MOD if step >= REGNUM_MOD // 2 else step
-        first = not (info.held_once or info.confirmed)
+        first = not (info.held_once or info.confirmed or info.deferred)
         if step == 0:
             return TAKE, step
         if -BEHIND_MAX - info.late <= step <= -1:
@@ -283,7 +284,7 @@ class LinkRxModel:
             if state == DISABLED:
                 info.late = 0
             if accept[lane]:
-                info.held_once = info.confirmed = False
+                info.held_once = info.confirmed = info.deferred = False
             if state == IDLE and (tvalid >> lane) & 1 and classes[lane] in HOLDS and interval_ok:
                 # Held: delivered to the open region, the header stays at the port
                 info.held = True
@@ -297,6 +298,7 @@ class LinkRxModel:
             if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == DEFER:
                 # Deferred: opens the region but delivers nothing and keeps m
                 info.recorded = None
+                info.deferred = True
                 self.deferred[lane] = opened = True
                 continue
             if not accept[lane]:
