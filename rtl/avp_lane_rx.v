@@ -23,8 +23,12 @@ module avp_lane_rx (
   ln_region_end,
   ln_region_end_s1,
   ln_watchdog_close,
+  ln_any_exp,
+  ln_all_shown,
   ln_first,
   ln_first_settled,
+  ln_defer,
+  ln_defer_settled,
   ln_done,
   ln_clean,
   ln_frame_crc_err,
@@ -32,6 +36,8 @@ module avp_lane_rx (
   ln_hdr_seen,
   ln_hdr_num,
   ln_hdr_exp,
+  ln_exp_seen,
+  ln_shown,
   ln_aligned,
   ln_cand_valid_s1,
   ln_cand_data_s1,
@@ -67,22 +73,20 @@ module avp_lane_rx (
   localparam [LATE_W-1:0] LATE_ONE = LATE_FIRST[LATE_W-1:0];
   localparam [REGNUM_W-1:0] BEHIND_ONE = BEHIND_FIRST[REGNUM_W-1:0];
   localparam integer WIDE_SPAN = (1 << (REGNUM_W - 1)) - 1;
-  localparam [REGNUM_W-1:0] BEHIND_WIDE = WIDE_SPAN[REGNUM_W-1:0];  // window start R - 127 of an unaligned lane
+  localparam [REGNUM_W-1:0] BEHIND_WIDE = WIDE_SPAN[REGNUM_W-1:0];  // start R - 127 of the far-behind test
   localparam integer WIDE_STEP = WIDE_SPAN + 1;
   localparam [REGNUM_W-1:0] WIDE_LAST = WIDE_STEP[REGNUM_W-1:0];  // n - R at d = 127
   localparam integer START_W = REGNUM_W + 1;  // borrow and window start
   localparam integer ITEM_W = 3 * REGNUM_W;
 
-  // Window start after a clock edge, one-hot, by the update of behind_q or
-  // the wide window of an unaligned lane
-  localparam integer BEHIND_WAYS = 5;
+  // Window start after a clock edge, one-hot, by the update of behind_q
+  localparam integer BEHIND_WAYS = 4;
   localparam integer WAY_KEEP = 0;
   localparam integer WAY_LATE = 1;  // one more close
   localparam integer WAY_BASE = 2;  // m = 0
   localparam integer WAY_ONE = 3;  // first word in a closing cycle
-  localparam integer WAY_WIDE = 4;  // unaligned
-  localparam integer WIDE_BIT = 1 << WAY_WIDE;
-  localparam [BEHIND_WAYS-1:0] WIDE_WAY = WIDE_BIT[BEHIND_WAYS-1:0];
+  localparam integer BASE_BIT = 1 << WAY_BASE;
+  localparam [BEHIND_WAYS-1:0] BASE_WAY = BASE_BIT[BEHIND_WAYS-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -109,9 +113,13 @@ module avp_lane_rx (
   input wire ln_region_end;  // T0 of the open region
   input wire ln_region_end_s1;  // cycle after the T0
   input wire ln_watchdog_close;  // the watchdog ends the region unless it completes
+  input wire ln_any_exp;  // a lane of the mask took a frame at E, two cycles before or earlier
+  input wire ln_all_shown;  // every lane of the mask took, held or deferred a header, two cycles before
 
   output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
   output wire ln_first_settled;  // ln_first against R from registers
+  output wire ln_defer;  // far-behind header deferred, which can open a region
+  output wire ln_defer_settled;  // ln_defer against R from registers
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
   output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
   output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
@@ -119,6 +127,8 @@ module avp_lane_rx (
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
   output reg [REGNUM_W-1:0] ln_hdr_num;  // number of the last header taken or held
   output reg ln_hdr_exp;  // that number was R + 1
+  output reg ln_exp_seen;  // header or one-word frame at E taken in the open region
+  output reg ln_shown;  // header taken, held or deferred in the open region
   output wire ln_aligned;
 
   output reg ln_cand_valid_s1;
@@ -170,17 +180,18 @@ module avp_lane_rx (
 
   // HEADER CLASS
   // Every rule on the header number sits here. A header is behind when its
-  // number lies in [R - m - BEHIND_MAX + 1, R], or in [R - 127, R] on an
-  // unaligned lane. When that window wraps past zero its complement is
-  // [E, start - 1], so the header is then behind below E or from the start
-  // up. Every bound is compared with the word directly.
+  // number lies in [R - m - BEHIND_MAX + 1, R]. On an unaligned lane the same
+  // test against [R - 127, R] finds the far-behind headers, those in that
+  // window but not in the behind one. When a window wraps past zero its
+  // complement is [E, start - 1], so the header is then in it below E or from
+  // the start up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
-  // feeds ln_done and ln_first_settled, which decide the region end. It
-  // differs from the other only in the cycle after T0, where the interval
-  // rule keeps every delivery and the region end low. In that cycle R is
-  // selected from several options, so the window start and E + a of each
-  // option are formed at T0 and registered.
+  // feeds ln_done, ln_first_settled and ln_defer_settled, which decide the
+  // region end. It differs from the other only in the cycle after T0, where
+  // the interval rule keeps every delivery and the region end low. In that
+  // cycle R is selected from several options, so the window starts and E + a
+  // of each option are formed at T0 and registered.
   function behind_test;
     input [REGNUM_W-1:0] number;
     input [REGNUM_W:0] start;  // borrow and window start
@@ -222,7 +233,9 @@ module avp_lane_rx (
 
   wire    [REGNUM_W-1:0] number;
   reg     [ START_W-1:0] settled_start_q;  // R - (m + BEHIND_MAX - 1) in force
+  reg     [ START_W-1:0] settled_wide_q;  // R - 127 in force
   wire                   behind;
+  wire                   wide;
   wire                   ahead;
   wire                   in_loss;
   wire                   confirm;
@@ -230,13 +243,14 @@ module avp_lane_rx (
   reg     [ OPTIONS-1:0] option_loss;
   wire                   confirmed_in_loss;
   wire                   settled_behind;
+  wire                   settled_wide;
   wire                   settled_ahead;
   integer                option;
 
   assign number = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
 
   // OPTION WINDOWS AT T0
-  // The window start, E + a and the loss window of every option are formed
+  // The window starts, E + a and the loss window of every option are formed
   // in the T0 cycle and registered, so that the cycle after T0 only selects
   // registers. The picked option keeps its value across the T0 edge. The
   // lane registers can change there, so every value behind_q and a + 1 can
@@ -306,11 +320,13 @@ module avp_lane_rx (
   // In the cycle after T0 the header is judged against every option from
   // registers, and the option vector selects the results
   reg     [ START_W-1:0] option_start;
+  reg     [ START_W-1:0] option_wide_start;
   reg     [REGNUM_W-1:0] option_confirm;
   reg     [REGNUM_W-1:0] option_ref;
   reg     [REGNUM_W-1:0] option_exp;
   reg     [REGNUM_W-1:0] option_hold;
   reg     [ OPTIONS-1:0] option_behind;
+  reg     [ OPTIONS-1:0] option_wide;
   reg     [ OPTIONS-1:0] option_ahead;
   reg     [ OPTIONS-1:0] option_confirmed;
   integer                selected;
@@ -321,14 +337,15 @@ module avp_lane_rx (
         ({START_W{behind_way_q[WAY_KEEP]}} & start_keep_q[selected*START_W+:START_W]) |
         ({START_W{behind_way_q[WAY_LATE]}} & start_late_q[selected*START_W+:START_W]) |
         ({START_W{behind_way_q[WAY_BASE]}} & start_base_q[selected*START_W+:START_W]) |
-        ({START_W{behind_way_q[WAY_ONE]}} & start_one_q[selected*START_W+:START_W]) |
-        ({START_W{behind_way_q[WAY_WIDE]}} & start_wide_q[selected*START_W+:START_W]);
+        ({START_W{behind_way_q[WAY_ONE]}} & start_one_q[selected*START_W+:START_W]);
+      option_wide_start = start_wide_q[selected*START_W+:START_W];
       option_confirm = recorded_q ? confirm_record_q[selected*REGNUM_W+:REGNUM_W] :
         confirm_keep_q[selected*REGNUM_W+:REGNUM_W];
       option_ref = ln_option_items[selected*ITEM_W+:REGNUM_W];
       option_exp = ln_option_items[selected*ITEM_W+REGNUM_W+:REGNUM_W];
       option_hold = ln_option_items[selected*ITEM_W+2*REGNUM_W+:REGNUM_W];
       option_behind[selected] = behind_test(number, option_start, option_ref, option_exp);
+      option_wide[selected] = behind_test(number, option_wide_start, option_ref, option_exp);
       option_ahead[selected] = ahead_test(number, option_hold, option_confirm, record_valid_q, !held_once_q,
                                           held_confirmed_q && option_loss_q[selected]);
       option_confirmed[selected] = (number == option_confirm);
@@ -346,6 +363,7 @@ module avp_lane_rx (
   assign step = number - ln_ref_num;
   assign in_loss = ln_ref_valid && loss_test(step, aligned_q);
   assign settled_behind = ln_settled_valid && behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
+  assign settled_wide = ln_settled_valid && behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
   assign settled_ahead = ln_settled_valid && ahead_test(
     number, ln_settled_hold, confirm_q, record_valid_q, !held_once_q, held_confirmed_q && confirmed_loss_q
   );
@@ -353,18 +371,41 @@ module avp_lane_rx (
   // Outside the cycle after T0 the values in force are the settled ones
   assign confirm = record_valid_q && (ln_region_end_s1 ? |(ln_option_pick & option_confirmed) : (number == confirm_q));
   assign behind = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_behind)) : settled_behind;
+  assign wide = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_wide)) : settled_wide;
   assign ahead = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_ahead)) : settled_ahead;
+
+  // FAR BEHIND
+  // A far-behind header is discarded once a lane of the mask has taken a
+  // frame at E, taken once every lane of the mask has shown a header, and
+  // deferred otherwise. The receiver registers both facts from the lanes'
+  // flags, so they come late by two cycles and are ready early in the cycle.
+  // In the cycle after T0 they still describe the closed region, which no
+  // longer counts, so they are ignored there.
+  wire far;
+  wire settled_far;
+  wire lanes_exp;
+  wire lanes_shown;
+  wire far_taken;
+  wire far_waits;
+
+  assign far         = !aligned_q && wide && !behind;
+  assign settled_far = !aligned_q && settled_wide && !settled_behind;
+  assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
+  assign lanes_shown = ln_all_shown && !ln_region_end_s1;
+  assign far_taken   = !lanes_exp && lanes_shown;
+  assign far_waits   = !lanes_exp && !lanes_shown;
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
   // waits, and a header that passes the ahead test waits in the buffer, held
-  // or not. The word kinds repeat the terms of tready per state, which keeps
-  // the header class off the trailer and candidate paths.
+  // or not, as does a deferred header. The word kinds repeat the terms of
+  // tready per state, which keeps the header class off the trailer and
+  // candidate paths.
   //
-  // Behind takes precedence over ahead in every term. The two never hold
-  // together for one header, but the loss window result of a header held by
-  // confirmation comes from the word of an earlier cycle, so the precedence
-  // keeps every term consistent without relying on that.
+  // Behind takes precedence over far behind, and both over ahead, in every
+  // term. They never hold together for one header, but the loss window result
+  // of a header held by confirmation comes from the word of an earlier cycle,
+  // so the precedence keeps every term consistent without relying on that.
   wire in_discard;
   wire in_idle;
   wire in_body;
@@ -374,23 +415,26 @@ module avp_lane_rx (
   wire stale_header;
   wire stale_single;
   wire hold;
+  wire defer;
   wire candidate;
   wire trailer;
   wire discard_last;
 
   assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
-    (idle_q && (behind || (!ahead && (!ln_tlast || ln_trailer_ok))));
+    (idle_q && (behind || (far ? (lanes_exp || (lanes_shown && (!ln_tlast || ln_trailer_ok))) :
+    (!ahead && (!ln_tlast || ln_trailer_ok)))));
 
   assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
   assign in_idle = ln_tvalid && (state == ST_IDLE);
   assign in_body = ln_tvalid && (state == ST_BODY);
 
-  assign judged = in_idle && !behind && !ahead;
+  assign judged = in_idle && !behind && (far ? far_taken : !ahead);
   assign header = judged && !ln_tlast;
   assign single_word = judged && ln_tlast && ln_trailer_ok;
-  assign stale_header = in_idle && behind && !ln_tlast;
-  assign stale_single = in_idle && behind && ln_tlast;
-  assign hold = in_idle && !behind && ahead && ln_trailer_ok;
+  assign stale_header = in_idle && (behind || (far && lanes_exp)) && !ln_tlast;
+  assign stale_single = in_idle && (behind || (far && lanes_exp)) && ln_tlast;
+  assign hold = in_idle && !behind && !far && ahead && ln_trailer_ok;
+  assign defer = in_idle && far && far_waits;
   assign candidate = in_body && !ln_tlast;
   assign trailer = in_body && ln_tlast && ln_trailer_ok;
   assign discard_last = in_discard && ln_tlast;
@@ -422,15 +466,20 @@ module avp_lane_rx (
 
   // The header class arrives last, so the outputs that reach the region
   // control are written with behind in the final term. They equal
-  // header || single_word || hold and the delivered or held states, and
-  // ln_done comes from the state registers alone, so that the receiver applies
-  // the lane mask after it. ln_done can take the settled judgement because a
-  // lane delivers only with ln_trailer_ok, which is low in the cycle after T0.
-  assign ln_first = in_idle && !behind && (ln_trailer_ok || (!ahead && !ln_tlast));
-  assign ln_first_settled = in_idle && !settled_behind && (ln_trailer_ok || (!settled_ahead && !ln_tlast));
+  // header || single_word || hold, defer and the delivered or held states,
+  // and ln_done comes from the state registers alone, so that the receiver
+  // applies the lane mask after it. ln_done can take the settled judgement
+  // because a lane delivers only with ln_trailer_ok, which is low in the cycle
+  // after T0.
+  assign ln_first = in_idle && !behind &&
+    (far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!ahead && !ln_tlast)));
+  assign ln_first_settled = in_idle && !settled_behind &&
+    (settled_far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!settled_ahead && !ln_tlast)));
+  assign ln_defer = defer;
+  assign ln_defer_settled = in_idle && settled_far && far_waits;
   assign deliver = single_word || trailer;
   assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
-    (idle_q && !settled_behind && (settled_ahead || ln_tlast))));
+    (idle_q && !settled_behind && (settled_far ? (far_taken && ln_tlast) : (settled_ahead || ln_tlast)))));
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 
@@ -525,16 +574,9 @@ module avp_lane_rx (
       behind_next          = behind_q;
       behind_way[WAY_KEEP] = 1'b1;
     end
-
-    // behind_q keeps m + BEHIND_MAX - 1 on an unaligned lane, so that the
-    // lane takes it up when it aligns. A lane aligns at a trailer, where
-    // m = 0, because a close cuts a frame in its body.
-    if (!aligned_next) begin
-      behind_way = WIDE_WAY;
-    end
   end
 
-  // The settled window start is registered from the R of the next cycle and
+  // The settled window starts are registered from the R of the next cycle and
   // every offset the edge can load, so that the settled judgement has no
   // subtract after its registers
   reg  [START_W-1:0] settled_start_next;
@@ -553,21 +595,23 @@ module avp_lane_rx (
   always @(*) begin
     settled_start_next = ({START_W{behind_way[WAY_KEEP]}} & next_start_keep) |
       ({START_W{behind_way[WAY_LATE]}} & next_start_late) | ({START_W{behind_way[WAY_BASE]}} & next_start_base) |
-      ({START_W{behind_way[WAY_ONE]}} & next_start_one) | ({START_W{behind_way[WAY_WIDE]}} & next_start_wide);
+      ({START_W{behind_way[WAY_ONE]}} & next_start_one);
   end
 
   // RECORDED DISTANCE
   // A frame taken in the loss window records a + 1 = n - R. The first
-  // judgement of the next header clears it, a hold included, so only that
-  // judgement can use it. The settled E + a is formed from the R in force one
-  // cycle late. It differs from the current value only in the cycle after a
-  // record, and the lane judges no header in that cycle, because it is then
-  // inside a frame or has delivered it.
+  // judgement of the next header clears it, a hold or deferral included, so
+  // only that judgement can use it. The settled E + a is formed from the R in
+  // force one cycle late. It differs from the current value only in the cycle
+  // after a record, and the lane judges no header in that cycle, because it
+  // is then inside a frame or has delivered it.
   wire record;
   wire judgement;
+  wire at_exp;
 
   assign record    = (header || single_word) && in_loss;
-  assign judgement = header || single_word || stale_header || stale_single || hold;
+  assign judgement = header || single_word || stale_header || stale_single || hold || defer;
+  assign at_exp    = ln_ref_valid && (number == ln_exp_num);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,8 +628,9 @@ module avp_lane_rx (
       held_confirmed_q <= 1'b0;
       late_q           <= {LATE_W{1'b0}};
       behind_q         <= BEHIND_BASE;
-      behind_way_q     <= WIDE_WAY;
-      settled_start_q  <= {START_W{1'b0}} - {1'b0, BEHIND_WIDE};
+      behind_way_q     <= BASE_WAY;
+      settled_start_q  <= {START_W{1'b0}} - {1'b0, BEHIND_BASE};
+      settled_wide_q   <= {START_W{1'b0}} - {1'b0, BEHIND_WIDE};
       recorded_q       <= 1'b0;
       record_valid_q   <= 1'b0;
       record_step_q    <= {REGNUM_W{1'b0}};
@@ -596,6 +641,8 @@ module avp_lane_rx (
       ln_hdr_seen      <= 1'b0;
       ln_hdr_num       <= {REGNUM_W{1'b0}};
       ln_hdr_exp       <= 1'b0;
+      ln_exp_seen      <= 1'b0;
+      ln_shown         <= 1'b0;
     end else begin
       running_q        <= 1'b1;
       state_q          <= state_next;
@@ -607,13 +654,14 @@ module avp_lane_rx (
       behind_q         <= behind_next;
       behind_way_q     <= behind_way;
       settled_start_q  <= settled_start_next;
+      settled_wide_q   <= next_start_wide;
       recorded_q       <= (state != ST_DISABLED) && record;
       confirm_q        <= ln_ref_num + record_step_q;
       confirmed_loss_q <= confirmed_in_loss;
       aligned_q        <= aligned_next;
-      frame_exp_q      <= (state_next == ST_BODY) && (header ? (ln_ref_valid && (number == ln_exp_num)) : frame_exp_q);
+      frame_exp_q      <= (state_next == ST_BODY) && (header ? at_exp : frame_exp_q);
 
-      // The frame results and header flag of a region are read by the receiver
+      // The frame results and header flags of a region are read by the receiver
       // in the cycle after T0 and cleared then, which keeps them off the T0
       // decision. A frame of the next region taken in that cycle sets them again.
       if (deliver) begin
@@ -632,6 +680,16 @@ module avp_lane_rx (
         ln_hdr_seen <= 1'b1;
       end else if (ln_region_end_s1) begin
         ln_hdr_seen <= 1'b0;
+      end
+      if ((header || single_word) && at_exp) begin
+        ln_exp_seen <= 1'b1;
+      end else if (ln_region_end_s1) begin
+        ln_exp_seen <= 1'b0;
+      end
+      if (ln_first || defer) begin
+        ln_shown <= 1'b1;
+      end else if (ln_region_end_s1) begin
+        ln_shown <= 1'b0;
       end
 
       // A held header stays at the head of the buffer until a later judgement

@@ -144,6 +144,8 @@ module avp_link_rx (
   // LANES
   wire [           LANES-1:0] first;
   wire [           LANES-1:0] first_settled;
+  wire [           LANES-1:0] defer;
+  wire [           LANES-1:0] defer_settled;
   wire [           LANES-1:0] done;
   wire [           LANES-1:0] clean;
   wire [           LANES-1:0] frame_crc_err;
@@ -151,8 +153,12 @@ module avp_link_rx (
   wire [           LANES-1:0] hdr_seen;
   wire [  LANES*REGNUM_W-1:0] hdr_num;
   wire [           LANES-1:0] hdr_exp;
+  wire [           LANES-1:0] exp_seen;
+  wire [           LANES-1:0] shown;
   wire [           LANES-1:0] aligned;
   wire [           LANES-1:0] lane_trailer_ok;  // copies of interval_ok_q
+  wire [           LANES-1:0] lane_any_exp;  // copies of any_exp_q
+  wire [           LANES-1:0] lane_all_shown;  // copies of all_shown_q
   wire [           LANES-1:0] cand_valid_s1;
   wire [    LANES*DATA_W-1:0] cand_data_s1;
 
@@ -190,8 +196,12 @@ module avp_link_rx (
         .ln_region_end    (region_end),
         .ln_region_end_s1 (end_s1),
         .ln_watchdog_close(watchdog_close),
+        .ln_any_exp       (lane_any_exp[lane]),
+        .ln_all_shown     (lane_all_shown[lane]),
         .ln_first         (first[lane]),
         .ln_first_settled (first_settled[lane]),
+        .ln_defer         (defer[lane]),
+        .ln_defer_settled (defer_settled[lane]),
         .ln_done          (done[lane]),
         .ln_clean         (clean[lane]),
         .ln_frame_crc_err (frame_crc_err[lane]),
@@ -199,6 +209,8 @@ module avp_link_rx (
         .ln_hdr_seen      (hdr_seen[lane]),
         .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_hdr_exp       (hdr_exp[lane]),
+        .ln_exp_seen      (exp_seen[lane]),
+        .ln_shown         (shown[lane]),
         .ln_aligned       (aligned[lane]),
         .ln_cand_valid_s1 (cand_valid_s1[lane]),
         .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
@@ -217,15 +229,17 @@ module avp_link_rx (
 
   // Outside an open region a lane is done only by delivering a frame or
   // holding a header, which opens the region too. So when every enabled lane
-  // is done and one lane is enabled, the region is open or opening.
-  assign opening        = !region_open_q && |first;
+  // is done and one lane is enabled, the region is open or opening. A
+  // deferred header opens the region without being done.
+  assign opening        = !region_open_q && (|first || |defer);
   assign live           = region_open_q || opening;
   assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
 
-  // The region end takes the first words judged against R from registers.
-  // They differ from first only in the cycle after T0, where interval_ok_q
-  // is low, so R selected in that cycle stays off the T0 paths.
-  assign live_settled   = region_open_q || |first_settled;
+  // The region end takes the first words and deferrals judged against R from
+  // registers. They differ from first and defer only in the cycle after T0,
+  // where interval_ok_q is low, so R selected in that cycle stays off the T0
+  // paths.
+  assign live_settled   = region_open_q || |first_settled || |defer_settled;
 
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
@@ -317,6 +331,40 @@ module avp_link_rx (
       end
 
       assign lane_trailer_ok[lane] = lane_ok_q;
+    end
+  endgenerate
+
+  // FAR BEHIND DECISION
+  // The lanes judge a far-behind header by what their flags showed two cycles
+  // before. The flags still hold the closed region in the cycle after T0, so
+  // the bits are cleared when loaded then, and the lanes ignore the bits of
+  // the cycle after T0 themselves. Each lane reads its own copy, as for the
+  // interval flag, because the bits enter every judgement term of the lane.
+  wire any_exp_next;
+  wire all_shown_next;
+
+  assign any_exp_next   = !end_s1 && |(exp_seen & cfg_lane_mask);
+  assign all_shown_next = !end_s1 && &(shown | ~cfg_lane_mask);
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_far
+      (* keep *)
+      reg any_exp_q;
+      (* keep *)
+      reg all_shown_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          any_exp_q   <= 1'b0;
+          all_shown_q <= 1'b0;
+        end else begin
+          any_exp_q   <= any_exp_next;
+          all_shown_q <= all_shown_next;
+        end
+      end
+
+      assign lane_any_exp[lane]   = any_exp_q;
+      assign lane_all_shown[lane] = all_shown_q;
     end
   endgenerate
 

@@ -20,19 +20,29 @@ module avp_lane_rx_chk #(
   input logic                ln_enable,
   input logic                ln_ref_valid,
   input logic [REGNUM_W-1:0] ln_ref_num,
+  input logic                ln_region_end_s1,
+  input logic                ln_any_exp,
+  input logic                ln_all_shown,
+  input logic                ln_first,
+  input logic                ln_done,
+  input logic                ln_exp_seen,
+  input logic                ln_shown,
+  input logic                in_idle,
   input logic                hold,
   input logic                header,
   input logic                single_word,
   input logic                stale_header,
   input logic                stale_single,
+  input logic                defer,
   input logic                held_once_q,
   input logic                held_confirmed_q,
   input logic                record_valid_q,
   input logic [REGNUM_W-1:0] record_step_q,
   input logic [  LATE_W-1:0] late_q,
   input logic [REGNUM_W-1:0] behind_q,
-  input logic [         4:0] behind_way_q,
+  input logic [         3:0] behind_way_q,
   input logic [  REGNUM_W:0] settled_start_q,
+  input logic [  REGNUM_W:0] settled_wide_q,
   input logic [REGNUM_W-1:0] ln_settled_num,
   input logic                body_q,
   input logic                delivered_q,
@@ -46,8 +56,7 @@ module avp_lane_rx_chk #(
   localparam int LATE_FIELD_MAX = (1 << LATE_W) - 1;
   localparam int LATE_ROOM = (1 << (REGNUM_W - 1)) - BEHIND_MAX;
   localparam int LATE_MAX = LATE_ROOM < LATE_FIELD_MAX ? LATE_ROOM : LATE_FIELD_MAX;
-  localparam int WIDE_MAX = (1 << (REGNUM_W - 1)) - 1;  // loss window end and behind offset of an unaligned lane
-  localparam int WAY_WIDE = 4;
+  localparam int WIDE_MAX = (1 << (REGNUM_W - 1)) - 1;  // loss window end of an unaligned lane, far test offset
 
   // RESET RELEASE
   // Counted here, so that only a release after two clocks in reset is checked
@@ -60,7 +69,7 @@ module avp_lane_rx_chk #(
   a_reset_frame :
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     !clean_q && !crc_err_q && !ln_hdr_seen && ln_hdr_num == '0 && late_q == '0 && !record_valid_q &&
-      !held_once_q && !held_confirmed_q && !aligned_q && !frame_exp_q)
+      !held_once_q && !held_confirmed_q && !aligned_q && !frame_exp_q && !ln_exp_seen && !ln_shown)
   else $error("lane frame state not reset (header number %0d)", ln_hdr_num);
 
   // DISTANCE FROM E
@@ -72,15 +81,26 @@ module avp_lane_rx_chk #(
   assign recorded = int'(record_step_q) - 1;
 
   // WINDOWS
-  // An unaligned lane has a behind window over every negative distance and a
-  // loss window up to the largest positive one
+  // Every lane has the behind window of its lateness count. A header further
+  // behind is far behind on an unaligned lane, whose loss window reaches the
+  // largest positive distance.
   logic in_behind;
+  logic in_far;
   logic in_loss;
   int   loss_end;
 
   assign loss_end  = aligned_q ? LOSS_MAX : WIDE_MAX;
-  assign in_behind = distance <= -1 && (!aligned_q || int'(distance) >= -BEHIND_MAX - int'(late_q));
+  assign in_behind = distance <= -1 && int'(distance) >= -BEHIND_MAX - int'(late_q);
+  assign in_far    = !aligned_q && int'(distance) < -BEHIND_MAX - int'(late_q);
   assign in_loss   = distance >= 1 && int'(distance) <= loss_end;
+
+  // The receiver's decision bits of the cycle after T0 describe the closed
+  // region, so no lane is counted there
+  logic lanes_exp;
+  logic lanes_shown;
+
+  assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
+  assign lanes_shown = ln_all_shown && !ln_region_end_s1;
 
   // CRC FIELD COPY
   // The CRC compare reads the CRC field from its copy
@@ -129,10 +149,63 @@ module avp_lane_rx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !ln_tready)
   else $error("held header taken from the lane");
 
-  // A frame is discarded as behind only in the behind window of the lane
+  // A frame is discarded as behind in the behind window of the lane, or far
+  // behind once a lane of the mask took a frame at E
   a_behind_window :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_header || stale_single |-> ln_ref_valid && in_behind)
+  assert property (@(posedge clk) disable iff (!rst_n) stale_header || stale_single |->
+    ln_ref_valid && (in_behind || (in_far && lanes_exp)))
   else $error("frame discarded at distance %0d from E with m = %0d, aligned %0d", distance, late_q, aligned_q);
+
+  // FAR BEHIND
+  a_far_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && lanes_exp |->
+    stale_header || stale_single)
+  else $error("far-behind header at distance %0d kept after a lane took a frame at E", distance);
+
+  a_far_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (header || single_word) && ln_ref_valid && in_far |->
+    lanes_shown && !lanes_exp)
+  else $error("far-behind header at distance %0d taken before every lane showed a header", distance);
+
+  a_far_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && !lanes_exp && !lanes_shown
+    |-> defer)
+  else $error("far-behind header at distance %0d not deferred", distance);
+
+  a_defer_far :
+  assert property (@(posedge clk) disable iff (!rst_n) defer |-> ln_ref_valid && in_far && !lanes_exp && !lanes_shown)
+  else $error("header deferred at distance %0d with m = %0d, aligned %0d", distance, late_q, aligned_q);
+
+  // A deferred header stays in the buffer and is not a delivery
+  a_defer_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) defer |-> !ln_tready && !ln_first && !ln_done && !hold)
+  else $error("deferred header taken, held or delivered");
+
+  a_defer_keeps_late :
+  assert property (@(posedge clk) disable iff (!rst_n) defer |=> int'(late_q) >= int'($past(late_q)))
+  else $error("lateness count fell to %0d at a deferral", late_q);
+
+  // REGION FLAGS
+  // The checker keeps its own account of the flags of the open region, which
+  // the cycle after T0 clears unless the lane acts in it
+  logic exp_seen;
+  logic shown;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_seen <= 1'b0;
+      shown    <= 1'b0;
+    end else begin
+      if ((header || single_word) && ln_ref_valid && distance == 0) exp_seen <= 1'b1;
+      else if (ln_region_end_s1) exp_seen <= 1'b0;
+      if (header || single_word || hold || defer) shown <= 1'b1;
+      else if (ln_region_end_s1) shown <= 1'b0;
+    end
+  end
+
+  a_region_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_exp_seen == exp_seen && ln_shown == shown)
+  else $error("region flags %0d %0d, expected %0d %0d", ln_exp_seen, ln_shown, exp_seen, shown);
 
   // A header taken as a frame is neither behind nor meant for a hold
   a_taken_outside :
@@ -156,12 +229,13 @@ module avp_lane_rx_chk #(
   else $error("recorded distance does not follow the frame taken at distance %0d", $past(distance));
 
   a_record_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) (stale_header || stale_single || hold) || !ln_enable |=> !record_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stale_header || stale_single || hold || defer) || !ln_enable |=> !record_valid_q)
   else $error("recorded distance kept past a judgement or a mask change");
 
   a_record_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ln_enable && !(header || single_word || stale_header || stale_single || hold) |=> $stable(
+    ln_enable && !(header || single_word || stale_header || stale_single || hold || defer) |=> $stable(
     record_valid_q
   ))
   else $error("recorded distance changed without a judgement");
@@ -175,16 +249,20 @@ module avp_lane_rx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(behind_q) == int'(late_q) + BEHIND_MAX - 1)
   else $error("window offset %0d for m = %0d", behind_q, late_q);
 
-  // The settled window start is R minus the offset of the lane, which is
-  // fixed on an unaligned lane
+  // The settled window starts are R minus the offset of the lane on every
+  // lane, and R - 127 for the far test
   a_window_way :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(behind_way_q) && behind_way_q[WAY_WIDE] == !aligned_q)
-  else $error("window update %b with aligned %0d", behind_way_q, aligned_q);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(behind_way_q))
+  else $error("window update %b", behind_way_q);
 
   a_settled_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    settled_start_q == {1'b0, ln_settled_num} - (aligned_q ? {1'b0, behind_q} : (REGNUM_W + 1)'(WIDE_MAX)))
+  assert property (@(posedge clk) disable iff (!rst_n) settled_start_q == {1'b0, ln_settled_num} - {1'b0, behind_q})
   else $error("settled window start %0d for R %0d and offset %0d", settled_start_q, ln_settled_num, behind_q);
+
+  a_settled_wide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled_wide_q == {1'b0, ln_settled_num} - (REGNUM_W + 1)'(WIDE_MAX))
+  else $error("settled far test start %0d for R %0d", settled_wide_q, ln_settled_num);
 
   // ALIGNMENT
   // The checker keeps its own account of the frame in flight: taken with R
