@@ -164,6 +164,7 @@ module avp_lane_rx (
   reg                 held_q;
   reg                 held_once_q;  // the header at the head was held, of either kind
   reg                 held_confirmed_q;  // the header at the head is held by confirmation
+  reg                 deferred_q;  // the header at the head was deferred
   reg  [  LATE_W-1:0] late_q;  // lateness count m
   reg  [REGNUM_W-1:0] behind_q;  // m + BEHIND_MAX - 1
   reg                 record_valid_q;  // recorded distance a
@@ -245,9 +246,14 @@ module avp_lane_rx (
   wire                   settled_behind;
   wire                   settled_wide;
   wire                   settled_ahead;
+  wire                   first_judgement;
   integer                option;
 
-  assign number = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+  assign number          = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+
+  // A deferral is a judgement too, so a header judged after it is not at its
+  // first judgement
+  assign first_judgement = !held_once_q && !deferred_q;
 
   // OPTION WINDOWS AT T0
   // The window starts, E + a and the loss window of every option are formed
@@ -346,8 +352,14 @@ module avp_lane_rx (
       option_hold = ln_option_items[selected*ITEM_W+2*REGNUM_W+:REGNUM_W];
       option_behind[selected] = behind_test(number, option_start, option_ref, option_exp);
       option_wide[selected] = behind_test(number, option_wide_start, option_ref, option_exp);
-      option_ahead[selected] = ahead_test(number, option_hold, option_confirm, record_valid_q, !held_once_q,
-                                          held_confirmed_q && option_loss_q[selected]);
+      option_ahead[selected] = ahead_test(
+        number,
+        option_hold,
+        option_confirm,
+        record_valid_q,
+        first_judgement,
+        held_confirmed_q && option_loss_q[selected]
+      );
       option_confirmed[selected] = (number == option_confirm);
     end
   end
@@ -365,7 +377,7 @@ module avp_lane_rx (
   assign settled_behind = ln_settled_valid && behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
   assign settled_wide = ln_settled_valid && behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
   assign settled_ahead = ln_settled_valid && ahead_test(
-    number, ln_settled_hold, confirm_q, record_valid_q, !held_once_q, held_confirmed_q && confirmed_loss_q
+    number, ln_settled_hold, confirm_q, record_valid_q, first_judgement, held_confirmed_q && confirmed_loss_q
   );
 
   // Outside the cycle after T0 the values in force are the settled ones
@@ -626,6 +638,7 @@ module avp_lane_rx (
       held_q           <= 1'b0;
       held_once_q      <= 1'b0;
       held_confirmed_q <= 1'b0;
+      deferred_q       <= 1'b0;
       late_q           <= {LATE_W{1'b0}};
       behind_q         <= BEHIND_BASE;
       behind_way_q     <= BASE_WAY;
@@ -701,6 +714,11 @@ module avp_lane_rx (
       end else if (ln_tvalid && ln_tready) begin
         held_once_q      <= 1'b0;
         held_confirmed_q <= 1'b0;
+      end
+      if (defer) begin
+        deferred_q <= 1'b1;
+      end else if (ln_tvalid && ln_tready) begin
+        deferred_q <= 1'b0;
       end
 
       if (state == ST_DISABLED) begin

@@ -36,6 +36,7 @@ module avp_lane_rx_chk #(
   input logic                defer,
   input logic                held_once_q,
   input logic                held_confirmed_q,
+  input logic                deferred_q,
   input logic                record_valid_q,
   input logic [REGNUM_W-1:0] record_step_q,
   input logic [  LATE_W-1:0] late_q,
@@ -69,7 +70,8 @@ module avp_lane_rx_chk #(
   a_reset_frame :
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     !clean_q && !crc_err_q && !ln_hdr_seen && ln_hdr_num == '0 && late_q == '0 && !record_valid_q &&
-      !held_once_q && !held_confirmed_q && !aligned_q && !frame_exp_q && !ln_exp_seen && !ln_shown)
+      !held_once_q && !held_confirmed_q && !deferred_q && !aligned_q && !frame_exp_q && !ln_exp_seen &&
+      !ln_shown)
   else $error("lane frame state not reset (header number %0d)", ln_hdr_num);
 
   // DISTANCE FROM E
@@ -129,6 +131,24 @@ module avp_lane_rx_chk #(
   a_hold_flags :
   assert property (@(posedge clk) disable iff (!rst_n) held_once_q == held_before && held_confirmed_q == held_sure)
   else $error("hold flags %b %b, expected %b %b", held_once_q, held_confirmed_q, held_before, held_sure);
+
+  // The deferral is the header's first judgement, so after it only a header
+  // already held by confirmation is held again
+  logic deferred_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) deferred_before <= 1'b0;
+    else if (defer) deferred_before <= 1'b1;
+    else if (ln_tvalid && ln_tready) deferred_before <= 1'b0;
+  end
+
+  a_deferred_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_q == deferred_before)
+  else $error("deferral flag %0d, expected %0d", deferred_q, deferred_before);
+
+  a_hold_after_deferral :
+  assert property (@(posedge clk) disable iff (!rst_n) hold && deferred_before |-> held_sure)
+  else $error("header held at distance %0d after it was deferred", distance);
 
   a_hold_in_loss_window :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> ln_ref_valid && in_loss)
@@ -211,7 +231,7 @@ module avp_lane_rx_chk #(
   a_taken_outside :
   assert property (@(posedge clk) disable iff (!rst_n) (header || single_word) && ln_ref_valid |->
     !in_behind && !(held_sure && in_loss) &&
-      !(!held_before && (distance == 1 || (record_valid_q && int'(distance) == recorded))))
+      !(!held_before && !deferred_before && (distance == 1 || (record_valid_q && int'(distance) == recorded))))
   else $error("header taken at distance %0d from E, aligned %0d", distance, aligned_q);
 
   // RECORDED DISTANCE
