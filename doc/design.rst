@@ -525,10 +525,12 @@ Header judgement
 A lane in its idle state judges the word at its input against R in the cycle
 the word arrives. Three tests are made, each written once as a function:
 
-- Behind, for d in [-BEHIND_MAX - m, -1], or [-128, -1] on an unaligned lane.
-  The number is compared with the window start R - (m + BEHIND_MAX - 1), or
-  R - 127, and with R. When the window wraps past zero the header is behind
-  when it lies below E or at the start and above.
+- Behind, for d in [-BEHIND_MAX - m, -1] on every lane. The number is
+  compared with the window start R - (m + BEHIND_MAX - 1) and with R. When
+  the window wraps past zero the header is behind when it lies below E or at
+  the start and above. The same test against R - 127 gives the wide window
+  [-128, -1], and on an unaligned lane a header that is in the wide window
+  and not behind is far behind (section Far-behind decision below).
 - Loss window, for d in [1, LOSS_MAX], or [1, 127] on an unaligned lane,
   which is a range test of n - R.
 - Ahead, which holds the header. At its first judgement a header is held at
@@ -588,9 +590,9 @@ copies equal the flag.
 
 The settled window start (``settled_start_q``) is loaded every cycle from the
 R of the next cycle minus each offset that ``behind_q`` can load at the same
-edge, and minus 127, selected with the update of ``behind_q`` and the aligned
-state after the edge. It always equals R - (m + BEHIND_MAX - 1) on an aligned
-lane and R - 127 on an unaligned one. The settled E + a (``confirm_q``) is
+edge, selected with the update of ``behind_q``. It always equals
+R - (m + BEHIND_MAX - 1). The wide start R - 127 has a register of its own
+(``settled_wide_q``), loaded every cycle from the R of the next cycle. The settled E + a (``confirm_q``) is
 loaded every cycle from the R in force plus a + 1, so it lags by one cycle.
 It is wrong only in the cycle after a frame records a, and the lane judges no
 header in that cycle because it is then inside the frame or has delivered it.
@@ -634,21 +636,15 @@ records whether R was valid and the number was E. It is kept while the frame
 is in its body, and the trailer sets ``aligned_q`` when its CRC matches. A
 one-word frame has no body and never aligns the lane.
 
-An unaligned lane judges with the wide windows. The loss window test has
+An unaligned lane judges with the wide loss window. The loss window test has
 both upper bounds, a step n - R of LOSS_MAX + 1 and of 128, and selects one
 with ``aligned_q``. It does so for the recorded distance and for the option
 loss registers formed at T0. Those registers take the aligned state of the
 T0 cycle, which also holds in the cycle after T0 for any lane that reads
 them, because a lane that holds a header takes no trailer.
 
-The wide behind window is a fifth update of the window start (``WAY_WIDE``
-in ``behind_way``), with its own option start registers (``start_wide_q``)
-and its own settled start term, R - 127. It is chosen at every edge after
-which the lane is unaligned, whatever the update of ``behind_q``. We keep
-m + BEHIND_MAX - 1 in ``behind_q`` on an unaligned lane, so the lane that
-aligns takes its window start from ``behind_q`` through the usual updates
-with no step of its own. m is 0 at that point, because the header set it to 0
-and a watchdog close that would raise it cuts the frame off.
+The behind window is the same on both kinds of lane, so ``behind_q`` and
+its window starts need no step when a lane aligns.
 
 The region number stages keep a copy of the lane mask of the previous cycle
 (``mask_q``). When the mask in force differs from the copy and no lane of
@@ -662,10 +658,54 @@ under the new mask. The gate puts a compare of the mask with ``mask_q`` in
 front of the header judgement. In the full design the mask comes from a
 register of the configuration unit.
 
+Far-behind decision
+~~~~~~~~~~~~~~~~~~~
+
+A far-behind header is judged from two facts about the open region, taken
+two cycles late so that both arrive from registers:
+
+- Some lane of the mask took a header or a one-word frame at E
+  (``ln_exp_seen``).
+- Every lane of the mask took, held or deferred a header (``ln_shown``).
+
+Each lane sets these flags in the cycle of its own take, hold or deferral,
+and clears them in the cycle after T0 unless it acts in that cycle, like
+``ln_hdr_seen``. The receiver registers the OR of ``ln_exp_seen`` and the AND
+of ``ln_shown`` over the lane mask in the next cycle, one copy per lane
+(``g_far``) for the same reason as the interval flag copies, and the lane
+reads them as ``ln_any_exp`` and ``ln_all_shown``. A fact from cycle c - 2
+therefore reaches the judgement in cycle c. In the cycle after T0 the flags
+still describe the closed region, so the receiver loads zeros then and the
+lanes ignore both bits in that cycle. A far-behind header judged in the
+first two cycles after T0 always defers.
+
+The far-behind test is the wide test without the behind test, on an
+unaligned lane (``far``, with the settled ``settled_far``). With
+``ln_any_exp`` the header is stale and the frame is discarded, as for a
+behind header. Otherwise with ``ln_all_shown`` it is judged as taken, and
+otherwise it defers: tready stays low, ``ln_first`` stays low, and
+``ln_defer`` opens the region in ``avp_link_rx`` (``opening``, and
+``live_settled`` through ``ln_defer_settled``). ``ln_first`` is kept for
+takes and holds because it resets the lateness count and loads
+``ln_hdr_num``, which a deferral must not do. A deferral is not a delivery,
+so ``ln_done`` stays low and a watchdog close raises m. The decision bits are
+registers, so they enter the judgement terms as late AND and OR terms beside
+the header class.
+
+A deferral counts as a judgement, so it clears the recorded distance.
+``deferred_q`` records it until the header leaves the buffer, and the ahead
+test takes its first-judgement input from ``held_once_q`` and ``deferred_q``,
+so a header judged after a deferral is never held once or at a recorded
+distance.
+
 The lane checker keeps its own account of the frame taken at d = 0 and
 asserts that the lane aligns exactly on that frame's CRC-clean trailer, that
 it stays aligned inside the mask, and that the window start and windows
-follow the aligned state. The region number checker asserts that R is
+follow the aligned state. It also keeps its own account of the region flags
+and asserts the outcome of every far-behind judgement against the decision
+bits, and the receiver checker asserts that each copy of the bits is the OR
+and AND of the flags of the cycle before, and that a deferral opens the
+region and never lets it complete. The region number checker asserts that R is
 invalid after a mask change that leaves no aligned lane, that the lanes do
 not see R in the cycle of that change, that an aligned lane in the mask
 always has a valid R, and that nothing else makes R invalid.
@@ -775,10 +815,10 @@ reach these registers in the T0 cycle, beside the pick.
    * - ``confirm_q`` per lane
      - 8
      - E + a from the R in force one cycle before
-   * - ``settled_start_q`` per lane
-     - 9
-     - Borrow and behind window start R - (m + BEHIND_MAX - 1), or R - 127
-       on an unaligned lane
+   * - ``settled_start_q``, ``settled_wide_q`` per lane
+     - 9 each
+     - Borrow and behind window start R - (m + BEHIND_MAX - 1), and the
+       wide window start R - 127
    * - ``start_keep_q``, ``start_late_q``, ``start_base_q``, ``start_one_q``,
        ``start_wide_q`` per lane
      - 7 x 9 each
@@ -793,15 +833,16 @@ reach these registers in the T0 cycle, beside the pick.
      - Loss window test of the word at the input against each option, loaded
        at T0
    * - ``behind_way_q``, ``recorded_q`` per lane
-     - 5, 1
-     - The update of the window start (one-hot, the wide window on an
-       unaligned lane) and of a + 1 at the last edge
+     - 4, 1
+     - The update of the window start (one-hot) and of a + 1 at the last
+       edge
    * - ``confirmed_loss_q`` per lane
      - 1
      - The header held by confirmation lies in the loss window of R
-   * - ``held_once_q``, ``held_confirmed_q`` per lane
+   * - ``held_once_q``, ``held_confirmed_q``, ``deferred_q`` per lane
      - 1 each
-     - The header at the lane input was held, and it is held by confirmation
+     - The header at the lane input was held, it is held by confirmation, and
+       it was deferred
    * - ``held_q``, ``ln_hdr_exp`` per lane
      - 1 each
      - The lane holds a header in this region, and its last header number was
@@ -810,6 +851,14 @@ reach these registers in the T0 cycle, beside the pick.
      - 1 each
      - The lane is aligned, and the frame in its body was taken with R valid
        at d = 0
+   * - ``ln_exp_seen``, ``ln_shown`` per lane
+     - 1 each
+     - The lane took a header or one-word frame at E in the open region, and
+       it took, held or deferred a header there
+   * - ``any_exp_q``, ``all_shown_q`` per lane copy
+     - 1 each
+     - The OR of ``ln_exp_seen`` and the AND of ``ln_shown`` over the lane
+       mask, one cycle later, zero when loaded in the cycle after T0
 
 The CRC of a lane folds each word into its state register in the cycle the
 word is taken, from the input buffer register, so the trailer compare starts

@@ -7,8 +7,8 @@ state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
 rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, DR-A5
 to DR-A10 the aligned state that realigns a lane after a reset or lane mask
-entry, DR-36
-the commit rule as read before the release, DR-M1 to DR-M4 the median
+entry, DR-A11 the far-behind headers that lanes jumping together share,
+DR-36 the commit rule as read before the release, DR-M1 to DR-M4 the median
 pileup estimate and its schedule, and DR-M5 to DR-M9 the timing mends
 of its closure (the split log stage, the registered read of the alpha
 delay buffer and the copy of the CRC field in the input buffers). A row
@@ -424,7 +424,8 @@ entry says what is missing.
        the loss window 1 to 127, so it discards any replay and holds by
        confirmation after any loss. The interface note states the costs:
        k + 2 bad regions after a reset and k + 1 after mask entry for a lane
-       k ahead, and one region for a lane behind.
+       k ahead, and one region for a lane behind. The behind window of this
+       fix is superseded by DR-A11.
      - Top-level tests ``UnalignedLostBurst``, ``UnalignedReplay`` and
        ``UnalignedRenumbering`` (reset after the fault, then the lane leaves
        and enters the mask), each failing on the receiver before the fix;
@@ -491,6 +492,33 @@ entry says what is missing.
        ``test_drop_at_t0_new_numbering`` and ``test_drop_without_region``,
        each failing on the receiver before the fix; region number checker
        ``a_drop_hides_ref`` and ``a_aligned_has_ref``
+   * - DR-A11
+     - With the DR-A5 rule an unaligned lane discarded every header behind E.
+       After a reset R comes from the plurality of the first region while no
+       lane is aligned, so a restart of every source 40 frames back was
+       discarded on every lane and no region opened. After a mask entry the
+       entering lanes discarded the same restart while the aligned lane took
+       it, and the watchdog closed every region. The wide behind window
+       assumed that R was right and the lane was off, which holds only for a
+       lane alone.
+     - High
+     - Every lane keeps the behind window -BEHIND_MAX - m to -1. A header
+       further behind on an unaligned lane is deferred and decided from the
+       lanes' registered state two cycles before: discarded once a lane of
+       the mask took a frame at E, taken once every lane of the mask took,
+       held or deferred a header with none at E. The interface note states
+       the rule once, in section Far behind headers, and the Recovery section
+       follows it.
+     - Top-level tests ``ResetRestartBehind40``, ``ResetRestartBehind9``,
+       ``ResetRestartBehind100``, ``StreamingResetRestart``,
+       ``MaskEntryRestartBehind40``, ``StreamingMaskEntryRestart`` and
+       ``RegionHeldMaskEntryRestart``, each failing on the receiver before the
+       fix, with ``ResetRestartAhead2``, ``ResetRestartAhead40``,
+       ``MaskEntryRestartAhead40`` and ``UnalignedFarReplay`` unchanged by it;
+       receiver unit tests ``test_far_behind_*`` (12); model tests of the
+       common jumps; lane checker ``a_far_discarded``, ``a_far_taken``,
+       ``a_far_deferred`` and ``a_defer_waits``, receiver checker
+       ``a_far_bits``
    * - DR-36
      - A COMMIT write completes in the cycle in which a pending commit takes
        effect, while the next region opens. The note gave no outcome. The
