@@ -78,7 +78,7 @@ def find_suites():
     for shard in range(1, TOP_SHARDS + 1):
         suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="directed"))
     for shard in range(1, RANDOM_SHARDS + 1):
-        suites.append(Suite(f"top_random/{shard}", top, f"{shard}/{RANDOM_SHARDS}", module="test_random",
+        suites.append(Suite(f"top_random/{shard}", top, f"{shard}/{RANDOM_SHARDS}", module="random",
                             random=True))
     return suites
 

@@ -12,8 +12,8 @@ import simrun  # noqa: E402
 
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
-# The random regression has suites of its own, every other module is directed
-RANDOM = "test_random"
+# The random regressions have suites of their own, every other module is directed
+RANDOM = ["test_random", "test_random_recovery"]
 
 
 def test_names(module):
@@ -26,10 +26,11 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "directed"),
-                        help="one test module, or directed for every module but the random regression")
+                        help="one test module, directed for every module but the random regressions, or random "
+                        "for those")
     args = parser.parse_args()
-    directed = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py") if path.stem != RANDOM)
-    modules = directed if args.module == "directed" else [args.module]
+    directed = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py") if path.stem not in RANDOM)
+    modules = {"directed": directed, "random": RANDOM}.get(args.module, [args.module])
 
     # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
