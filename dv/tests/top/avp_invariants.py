@@ -1,4 +1,4 @@
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 # REGISTERS
@@ -182,11 +182,14 @@ class Invariants:
         queue = self.queues[lane]
         number = word & 0xFF
         if (word >> LOST_BIT) & 1:
-            # At least one frame was lost on this lane since its last trailer
+            # At least one frame was lost on this lane since its last trailer. A jump behind can leave two regions
+            # of this number in the queue, so the frame goes to the first one whose inputs hold its candidates.
             if queue:
                 queue[0].settled[lane] = True
                 queue.popleft()
-            while queue and queue[0].number != number:
+            matching = [entry for entry in queue if entry.number == number]
+            chosen = next((entry for entry in matching if self._holds(entry, words)), matching[0] if matching else None)
+            while queue and queue[0] is not chosen:
                 queue[0].settled[lane] = True
                 queue.popleft()
         if not queue:
@@ -196,6 +199,11 @@ class Invariants:
         entry.frames[lane] = (words, word)
         entry.settled[lane] = True
         self._settle()
+
+    @staticmethod
+    def _holds(entry, words):
+        fields = Counter(word & FIXED_FIELDS for word in entry.inputs)
+        return not Counter(word & FIXED_FIELDS for word in words) - fields
 
     def _settle(self):
         while self.pending and all(self.pending[0].settled):
