@@ -34,6 +34,7 @@ JUMP_SIZES = {
     "behind_large": (-128, -BEHIND_MAX - 1),
 }
 JUMP_WEIGHTS = [20, 15, 20, 45]
+SKEWS = [0, 0, 1, 2, 3, 5, 10, 30]  # cycles
 
 
 class Throttle:
@@ -112,7 +113,7 @@ class RecoveryRegression(AvpTest):
             sink.set_pause_generator(iter(self.sink_throttle))
         for source in self.bench.sources:
             source.set_pause_generator(iter(self.source_throttle))
-        self.fresh = True  # the reset before the body was sent its one-word frames
+        self.fresh = True  # the reset before the body ends with one-word frames on every lane
         self.healthy = False
         self.episodes = Counter()
         self.jumps_checked = Counter()
@@ -191,9 +192,17 @@ class RecoveryRegression(AvpTest):
 
     def delayed(self, cycles):
         async def send(source, words):
-            await ClockCycles(self.dut.clk, cycles)
+            if cycles:
+                await ClockCycles(self.dut.clk, cycles)
             source.send_nowait(AxiStreamFrame(words))
         return send
+
+    def skew(self, traffic, step):
+        """Delay each lane's frame of the step by a few cycles, so that the lanes show their headers apart."""
+        for frames in traffic.lanes:
+            sent = next((sent for sent in frames if sent.step == step), None)
+            if sent is not None and sent.sender is None:
+                sent.sender = self.delayed(self.rng.choice(SKEWS))
 
     def after_entry(self, lane, returned, filler):
         number = self.rng.randrange(256)
@@ -213,18 +222,30 @@ class RecoveryRegression(AvpTest):
 
     async def stall_outputs(self, delay, cycles):
         await ClockCycles(self.dut.clk, delay)
+        self.logger.info(f"output stall of {cycles} cycles in cycle {self.scoreboard.cycle}")
         self.sink_throttle.stalled = True
         await ClockCycles(self.dut.clk, cycles)
         self.sink_throttle.stalled = False
 
     # RESET AND LANE MASK
     async def idle_reset(self, fillers=True):
+        # Frames still queued would arrive after the reset as part of the next episode, so they go first
+        for source in self.bench.sources:
+            source.clear()
+        since = self.scoreboard.cycle
         await self.reset(cycles=self.rng.randint(1, 3), sync=False)
         if fillers:
-            self.fillers(range(F.LANES))
-            await self.sources_done()
+            await self.end_discards(since)
         self.fresh = fillers
         self.healthy = False
+
+    async def end_discards(self, since):
+        """Send a one-word frame on every lane that has accepted no tlast since the cycle."""
+        board = self.scoreboard
+        await self.sources_done()
+        self.fillers([lane for lane in range(F.LANES)
+                      if not any(cycle > since for cycle in board.trailer_accepts[lane])])
+        await self.sources_done()
 
     async def mask_cycle(self):
         """Every lane leaves the lane mask and enters it again, which leaves R invalid as a reset does."""
@@ -301,7 +322,7 @@ class RecoveryRegression(AvpTest):
             await self.mask_cycle()
 
     def judge_end(self, traffic):
-        """Whether the last region at the ports is good and carries every lane's frame of the last step."""
+        """Note whether the last region at the ports is good and carries every lane's frame of the last step."""
         board = self.scoreboard
         self.fresh = False
         self.healthy = False
@@ -322,12 +343,7 @@ class RecoveryRegression(AvpTest):
         variant = rng.choices(["plain", "reset", "entry", "entry_all"], weights=[1, 2, 2, 1])[0]
         size = rng.choices(list(JUMP_SIZES), weights=JUMP_WEIGHTS)[0]
         shift = rng.randint(*JUMP_SIZES[size])
-        pacing = self.pace()
         tail = max(5, -shift + 4) if size == "behind_small" else 5
-        self.episodes[f"jump_{variant}"] += 1
-        self.logger.info(f"episode {self.episode} in cycle {self.scoreboard.cycle}: common jump {shift:+d} "
-                         f"({variant}), {pacing}")
-
         if variant == "plain":
             await self.make_healthy()
             lead = 3 if self.fresh else 2
@@ -342,11 +358,19 @@ class RecoveryRegression(AvpTest):
             await self.make_healthy()
             lead = rng.randint(2, 3) + (1 if self.fresh else 0)
         out = rng.sample(range(F.LANES), rng.randint(1, 3)) if variant == "entry" else []
+        pacing = self.pace()
 
         traffic = self.make_traffic(lead + tail)
         for lane in out:
             traffic.lanes[lane] = [sent for sent in traffic.lanes[lane] if sent.step >= lead]
         traffic.jump(traffic.numbers[lead], traffic.numbers[lead] + shift)
+        skewed = rng.random() < 0.5
+        if skewed:
+            self.skew(traffic, lead)
+        self.episodes[f"jump_{variant}"] += 1
+        self.logger.info(f"episode {self.episode} in cycle {self.scoreboard.cycle}: common jump {shift:+d} "
+                         f"({variant}" + (f", lanes {out} enter" if out else "") + (", skewed" if skewed else "")
+                         + f"), {pacing}")
         jump = Jump(f"{variant}_{size}", lead, lead - 1, tuple(lane for lane in range(F.LANES) if lane not in out),
                     shift)
         marks = self.marks()
@@ -442,7 +466,7 @@ class RecoveryRegression(AvpTest):
         pacing = self.pace()
         faults = ["lost", "replay", "repeat", "number", "header", "renumber", "silence", "crc", "one_word"]
         if unaligned:
-            faults = ["lost", "backlog", "backlog", "number", "renumber", "crc", "one_word"]
+            faults = ["lost", "backlog", "backlog", "number", "renumber", "silence", "crc", "one_word"]
         if pacing == "held":
             # A region-held source that numbers a lane apart gets a watchdog close in every region
             faults = [fault for fault in faults if fault not in ("replay", "renumber")]
@@ -485,6 +509,10 @@ class RecoveryRegression(AvpTest):
             detail = f"{shift:+d}"
         elif fault == "renumber":
             traffic.jump(number, number + shift, lanes=[lane])
+            if unaligned or 0 < shift <= LOSS_MAX:
+                # The lane holds by confirmation until the others reach its numbers, so its last frames would
+                # find no other lane
+                traffic.lanes[lane] = traffic.lanes[lane][:-shift]
             detail = f"{shift:+d}"
         elif fault == "silence":
             cycles = rng.choice([60, 300, 900, 1500, 2500])
@@ -498,6 +526,19 @@ class RecoveryRegression(AvpTest):
             sent = traffic.lanes[lane][traffic.position(lane, number)]
             sent.words = sent.words[:1]
             sent.clean = False
+        if unaligned:
+            if rng.random() < 0.5:
+                self.skew(traffic, step)
+            if rng.random() < 0.3:
+                # A second lane whose frame at E is a one-word frame or fails its CRC
+                other = rng.choice([candidate for candidate in range(F.LANES) if candidate != lane])
+                sent = traffic.lanes[other][traffic.position(other, number)]
+                if rng.random() < 0.5:
+                    sent.words = sent.words[:1]
+                else:
+                    sent.words[-1] ^= 1
+                sent.clean = False
+                detail += f", lane {other} {'one-word frame' if len(sent.words) == 1 else 'CRC error'}"
         self.episodes[f"lone_{fault}" + (f"_after_{unaligned}" if unaligned else "")] += 1
         self.logger.info(f"episode {self.episode} in cycle {self.scoreboard.cycle}: lane {lane} {fault} {detail} "
                          f"at region {number}" + (f" after its {unaligned}" if unaligned else "") + f", {pacing}")
