@@ -339,6 +339,9 @@ Test plan
        duty at 30 charged and 15 neutral per region
    * - Random regression
      - At least 1,275 regions on five fixed seeds, see below
+   * - Random recovery regression
+     - At least 1,200 regions of resets, lane mask changes, common jumps and
+       lone-lane faults on three fixed seeds, see below
 
 Random regression
 -----------------
@@ -426,6 +429,59 @@ gave the figures below. No figures are recorded for
 In the first four tests the mode of each commit is drawn from bypass,
 default, charged plus neutral and running estimate, so runs of running regions of random length, with and
 without bad regions inside them, fall between the other modes.
+
+Random recovery regression
+--------------------------
+
+Three tests (``RecoveryRegression1`` to ``3``, seeds 301 to 303) run episodes
+of 6 to 35 frames per lane until at least 400 regions have completed. The
+configuration keeps its reset values (bypass, K = 64 and a ``WATCHDOG`` of
+1,024 cycles) apart from the lane mask, and every frame carries one to three
+candidates. Each episode draws the pacing of its sources (streaming, paced on
+36-cycle slots, or region-held), the share of cycles with output backpressure
+(0, 10 or 30%) and with input gaps, and one of four kinds:
+
+- A common jump of every lane, ahead by 1 to 8 or 9 to 127, or behind by 1 to
+  8 or 9 to 128, with the far jumps behind drawn most often. It comes on
+  lanes that gave a good region, right after a reset in an idle cycle, right
+  after one to three lanes enter the mask again, or right after every lane
+  has left the mask and entered it again. In half of them each lane's first
+  frame of the jump is held back by 0 to 30 cycles, so that the lanes show
+  their headers apart.
+- A fault on one lane: a lost burst or a replay of 1 to 12 frames, a repeated
+  frame, a single wrong number with a clean or a failing CRC, a lone
+  renumbering, a frame delayed by 60 to 2,500 cycles, a corrupted CRC or a
+  one-word frame. A quarter of them come right after a reset and a quarter
+  right after the lane's own mask entry, where a backlog of 2 to 100 older
+  frames joins the draw. There the lanes' frames are held back apart as
+  above in half of the episodes, and in 30% of them a second lane's frame at
+  E is a one-word frame or fails its CRC.
+- A reset of one to three cycles in mid-traffic, half of them followed by a
+  common jump within three regions.
+- One or two lanes that leave the mask and return, silent while outside or
+  sending on their slots, with or without a one-word frame for the entry
+  discard, some with a common jump as they return. In some episodes the
+  lanes jump far behind right after a reset while one lane is silent, and
+  the lane mask drops that lane after one to three watchdog closes.
+
+Some episodes also stall both output lanes for 60 to 400 cycles. An episode
+ends when the block is idle, and the test resets the block when it is not
+idle three times ``WATCHDOG`` plus 3,000 cycles after the sources have
+finished. Before every episode other than a reset in mid-traffic, the block
+is reset, or every lane leaves the mask and enters it again, unless the last
+region of the episode before was good with every lane's candidates. Counters
+0, 1, 8, 9 and 18 to 29 are read after every episode.
+
+The scoreboard compares ``tready`` and every output word with the model, and
+the bound checkers and the latency monitor run as in every test. A common
+jump with no other fault in its episode is also checked at the ports alone.
+After the good region of the step before the jump, at most two regions may be
+bad before a good region that carries exactly the candidates that every lane
+sent for one step under the new numbering. A jump behind by at most
+BEHIND_MAX must give no bad region and lose exactly the steps up to E, and
+any other jump must lose no more steps than it has bad regions. The tests run
+with the random regression, in its shards and on its simulator (see the Tools
+note).
 
 Coverage
 --------
