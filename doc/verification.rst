@@ -439,7 +439,7 @@ configuration keeps its reset values (bypass, K = 64 and a ``WATCHDOG`` of
 1,024 cycles) apart from the lane mask, and every frame carries one to three
 candidates. Each episode draws the pacing of its sources (streaming, paced on
 36-cycle slots, or region-held), the share of cycles with output backpressure
-(0, 10 or 30%) and with input gaps, and one of four kinds:
+(0, 10 or 30%) and with input gaps, and one of five kinds:
 
 - A common jump of every lane, ahead by 1 to 8 or 9 to 127, or behind by 1 to
   8 or 9 to 128, with the far jumps behind drawn most often. It comes on
@@ -463,6 +463,10 @@ candidates. Each episode draws the pacing of its sources (streaming, paced on
   discard, some with a common jump as they return. In some episodes the
   lanes jump far behind right after a reset while one lane is silent, and
   the lane mask drops that lane after one to three watchdog closes.
+- Right after a reset, four lanes far behind, one lane 126 or 127 ahead
+  with a clean frame and one lane silent past the watchdog limit. The close
+  gives R the number of the lane ahead, so the four lanes judge their
+  deferred headers again at 0 to 3 from the new E, most often at 1.
 
 Some episodes also stall both output lanes for 60 to 400 cycles. An episode
 ends when the block is idle, and the test resets the block when it is not

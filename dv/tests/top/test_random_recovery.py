@@ -124,7 +124,7 @@ class RecoveryRegression(AvpTest):
         start = len(board.results)
         index = 0
         while len(board.results) - start < REGIONS_PER_TEST and index < EPISODES_MAX:
-            kind = self.rng.choices(["jump", "lone", "reset", "mask"], weights=[35, 30, 15, 20])[0]
+            kind = self.rng.choices(["jump", "lone", "reset", "mask", "moving"], weights=[35, 30, 15, 20, 6])[0]
             self.episode = index
             await getattr(self, f"episode_{kind}")()
             await self.registers.counters(COUNTERS)
@@ -650,6 +650,34 @@ class RecoveryRegression(AvpTest):
         if filler and variant == "live":
             self.fillers(out)
         await player
+        if await self.settle():
+            self.judge_end(traffic)
+        self.finish_traffic(traffic)
+
+    # DEFERRAL WHILE R MOVES
+    async def episode_moving(self):
+        """Far-behind headers wait for a silent lane while another lane takes a clean frame ahead of E.
+
+        The watchdog close then gives R that frame's number, and the deferred headers are judged again at a
+        distance of 0 to 3 from the new E.
+        """
+        rng = self.rng
+        await self.idle_reset()
+        pacing = self.pace(["streaming", "paced"])
+        lanes = rng.sample(range(F.LANES), F.LANES)
+        ahead, silent, deferring = lanes[0], lanes[1], lanes[2:]
+        shift = rng.choice([126, 127])
+        again = rng.choice([1, 1, 0, 2, 3]) if shift == 127 else rng.choice([1, 1, 2, 3])
+        traffic = self.make_traffic(8)
+        traffic.jump(traffic.numbers[1], traffic.numbers[1] + shift, lanes=[ahead, silent])
+        traffic.jump(traffic.numbers[1], traffic.numbers[1] + shift + 1 + again, lanes=deferring)
+        late = self.scoreboard.model.config.watchdog + rng.randint(100, 300)
+        next(sent for sent in traffic.lanes[silent] if sent.step == 1).sender = self.delayed(late)
+        self.episodes["moving"] += 1
+        self.logger.info(f"episode {self.episode} in cycle {self.scoreboard.cycle}: lane {ahead} {shift} ahead, "
+                         f"lanes {sorted(deferring)} far behind and {again} from E after the close of silent lane "
+                         f"{silent}, {pacing}")
+        await self.play(traffic, pacing)
         if await self.settle():
             self.judge_end(traffic)
         self.finish_traffic(traffic)
