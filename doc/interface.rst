@@ -251,7 +251,7 @@ this note that speak of a word being taken, discarded or held apply to words
 leaving the buffer.
 
 A region opens with the first word that is taken and not discarded, or with a
-held or deferred header (see Errors and recovery), and it completes when
+held header (see Errors and recovery), and it completes when
 every lane enabled in ``LANE_MASK`` has delivered its trailer or holds a
 header for a later region. A lane that has delivered its trailer is held until the region
 completes, so only one region fills at a time. Its buffer then fills with the
@@ -632,30 +632,31 @@ Far behind headers
 
 A far-behind header of an unaligned lane either belongs to a lane whose
 source is apart from the others, or to lanes that all moved back together,
-and only the other lanes can tell which. A lane that took a frame numbered E
-shows that R still describes the sources, and then the far-behind lane is
-apart from them. When every lane has shown its header and none is at E, the
-lanes have moved together. The header is judged in every cycle, against
-what the open region shows two cycles before. In cycle c it is:
+and only the other lanes can tell which. A lane that took a frame numbered
+E, or discarded a frame as behind, shows that R still describes its source,
+and then the far-behind lane is apart from it. When every lane has shown its
+header and none did either, the lanes have moved together. The header is
+judged in every cycle, against what the lanes did up to two cycles before.
+In cycle c it is:
 
 - Behind, and discarded as in the table above, when a lane of the mask took
-  a header or a one-word frame numbered E into the open region in cycle
-  c - 2 or before.
-- Otherwise taken, as by the last row of the table, when in cycle c - 2
-  every lane of the mask had taken a header or a one-word frame into the
-  open region, held a header, or deferred a header.
+  a header or a one-word frame numbered E, or discarded a header as behind,
+  in cycle c - 2 or before.
+- Otherwise taken, as by the last row of the table, when by cycle c - 2
+  every lane of the mask had taken a header or a one-word frame, held a
+  header, or deferred a header.
 - Otherwise deferred. The header stays at the head of the buffer and is
   judged again in the next cycle. The lane delivers nothing, so the region
-  cannot complete while a lane defers, but the header opens the region if
-  none is open, so that the watchdog runs.
+  cannot complete while a lane defers, and a deferral opens no region.
 
-Only what happened in the open region counts: a take, a hold or a deferral
-in the T0 cycle of the previous region or before does not. The first
-deferral of a header is its first judgement, so it clears a, and a later
-judgement of the header at d = 1 takes it. A deferral is not a delivery, so a watchdog close raises the lateness count of a deferring
-lane, and its header is judged again after the close. A taken far-behind
-header gives the plurality rule its number, so the region that takes the
-lanes' frames is bad and the next region has their numbering.
+Only what happened after the T0 of the previous region counts, or after
+reset when no region has completed since. A deferral is not limited by the
+36-cycle rule. The first deferral of a header is its first judgement, so it
+clears a, and a later judgement of the header at d = 1 takes it. A deferral
+is not a delivery, so a watchdog close raises the lateness count of a
+deferring lane, and its header is judged again after the close. A taken
+far-behind header gives the plurality rule its number, so the region that
+takes the lanes' frames is bad and the next region has their numbering.
 
 Sources
 ~~~~~~~
@@ -749,7 +750,9 @@ them, after a reset and after a lane mask entry: no lane is at E, so the
 far-behind headers of unaligned lanes are taken once every lane has shown
 its header. A common jump behind E by at most BEHIND_MAX + m looks like a
 replay on every lane: those frames are discarded until the numbers reach E,
-and no region is bad. Lanes that jump while another lane of the mask stays
+and no region is bad. Here m is each lane's own lateness count, and an
+unaligned lane whose window does not reach as far discards them too, from
+two cycles after another lane's first discard. Lanes that jump while another lane of the mask stays
 at E are apart from it: an unaligned lane among them recovers as below, and
 an aligned one as in the table above.
 
@@ -766,7 +769,8 @@ then on an unaligned lane recovers as follows.
   at E, discards its frames until it reaches E and costs no further bad
   region, provided the discards take less than ``WATCHDOG`` cycles of link
   time. With k > BEHIND_MAX + m its header waits in the buffer until another
-  lane has taken its frame at E, and the discards start then. A longer
+  lane has taken its frame at E or discarded a frame as behind, and the
+  discards start then. A longer
   discard is cut by watchdog closes, each a bad region with bit 37 that
   moves E on by one. With full frames of 26 words at one word per cycle it
   costs about j closes, the smallest j with 26 (k + j) < ``WATCHDOG``
@@ -788,9 +792,10 @@ well.
 
 A lane that stops sending is closed out by the watchdog in every region until
 ``LANE_MASK`` drops it. While it sends nothing, a far-behind header of an
-unaligned lane stays deferred unless another lane takes its frame at E, so
-lanes that jump back together while a lane of the mask is silent wait with
-it, one watchdog close per region, until that lane is masked. An aligned
+unaligned lane stays deferred unless another lane takes its frame at E or
+discards one, so lanes that jump back together while a lane of the mask is
+silent wait for it, with no region open and no watchdog close, until that
+lane sends or is masked. An aligned
 lane whose source alone renumbers beyond these windows, or that resumes with
 a backlog so old that its numbers alias, makes every region bad with bit 36
 until the block is reset or the lane leaves the mask. An aligned lane never takes a jump beyond LOSS_MAX as a silent
