@@ -27,9 +27,10 @@ UNALIGNED_LOSS = 127
 # HEADER OUTCOMES
 TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED, DEFER = "take", "behind", "hold once", "hold confirmed", "defer"
 
-# REGION MARKS, kept per lane with the first cycle of each in the open region
-# A lane has shown its header once it took a header or one-word frame, or held or deferred a header.
-SHOWN, TOOK_EXPECTED, DEFERRED = "shown", "took E", "deferred"
+# REGION MARKS, kept per lane with the first cycle of each since the last T0
+# A lane has shown its header once it took a header or one-word frame, or held or deferred a header. It
+# vouches for R once it took a header or one-word frame at E or discarded a header as behind.
+SHOWN, VOUCHED, DEFERRED = "shown", "vouched", "deferred"
 
 
 def ahead(number, reference):
@@ -154,6 +155,7 @@ class Receiver:
         self.open_cycle = None
         self.record = None
         self.mask = None
+        self.mask_now = self.mask_before = self.config.lane_mask
         self.tag = 0
         self.last_t0 = None
         self.reference = None
@@ -221,6 +223,8 @@ class Receiver:
     def step(self, cycle, accepted):
         """Accepted holds (word, last) or None per lane. Returns a ClosedRegion or None."""
         self.opened_now = False
+        # The far-behind decision reads the lane mask of the cycle before
+        self.mask_before, self.mask_now = self.mask_now, self.config.lane_mask
 
         # PORT BUFFERS
         for index, item in enumerate(accepted):
@@ -303,6 +307,7 @@ class Receiver:
                 return
         lane.recorded = None
         if outcome == BEHIND:
+            lane.mark(cycle, VOUCHED)
             lane.pop()
             self.discarded_frames += 1
             if last:
@@ -310,13 +315,13 @@ class Receiver:
             else:
                 lane.discarding = True
             return
-        if not self.open:
-            self._open(cycle)
         if outcome == DEFER:
-            # The header stays at the head of the buffer and the lane delivers nothing
+            # The header stays at the head of the buffer, and the lane delivers nothing and opens no region
             lane.mark(cycle, SHOWN, DEFERRED)
             lane.deferred = True
             return
+        if not self.open:
+            self._open(cycle)
         if outcome in (HOLD_ONCE, HOLD_CONFIRMED):
             lane.holding = number
             lane.held_once = outcome == HOLD_ONCE
@@ -330,7 +335,7 @@ class Receiver:
         lane.at_expected = step == 0
         lane.mark(cycle, SHOWN)
         if step == 0:
-            lane.mark(cycle, TOOK_EXPECTED)
+            lane.mark(cycle, VOUCHED)
         if last:
             # A one-word frame counts as the lane's trailer, with a CRC error
             lane.pop()
@@ -366,12 +371,10 @@ class Receiver:
         return TAKE, step
 
     def _far_behind(self, cycle):
-        """Behind once a lane took E, taken once every lane showed its header, deferred until then."""
-        if not self.open:
-            return DEFER
+        """Behind once a lane vouched for R, taken once every lane showed its header, deferred until then."""
         seen = cycle - FAR_BEHIND_DELAY
-        lanes = [lane for index, lane in enumerate(self.lanes) if (self.mask >> index) & 1]
-        if any(lane.marked(TOOK_EXPECTED, seen) for lane in lanes):
+        lanes = [lane for index, lane in enumerate(self.lanes) if (self.mask_before >> index) & 1]
+        if any(lane.marked(VOUCHED, seen) for lane in lanes):
             return BEHIND
         if all(lane.marked(SHOWN, seen) for lane in lanes):
             return TAKE

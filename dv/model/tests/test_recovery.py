@@ -2,7 +2,7 @@ import pytest
 
 from avp_model import config as C
 from avp_model import fields as F
-from avp_model.receiver import DEFERRED, SHOWN, TOOK_EXPECTED
+from avp_model.receiver import DEFERRED, SHOWN, VOUCHED
 from helpers import fresh_runner
 from workload import frame
 
@@ -747,15 +747,15 @@ def test_far_behind_header_is_discarded_two_cycles_after_a_take_at_e(late):
         runner.send(lane, frame(101, [charged_word(10 + lane)]))
     runner.run(20)
 
-    # The deferrals open the region and keep the headers in the buffers
-    assert receiver.open and receiver.open_cycle == sent
+    # The deferrals open no region and keep the headers in the buffers
+    assert not receiver.open
     assert all(receiver.lanes[lane].marks[DEFERRED] == sent for lane in others)
     assert not any(receiver.lanes[lane].delivered for lane in others)
 
     taken_at_e = runner.cycle
     runner.send(late, frame(101, [charged_word(10 + late)]))
     pops, marks = step_noting_pops(runner, 10)
-    assert marks[late][TOOK_EXPECTED] == taken_at_e
+    assert marks[late][VOUCHED] == taken_at_e
     assert all(pops[lane][0] == taken_at_e + 2 for lane in others)
 
     runner.run_until_idle()
@@ -803,9 +803,9 @@ def test_held_header_shows_its_lane():
     assert runner.model.regions[1].closed.regnum_lanes == [0]
 
 
-def test_deferral_opens_the_region_and_a_silent_lane_keeps_it_waiting():
-    # Lane 5 stays silent, so lanes 0 to 4 defer until the watchdog closes each region. Once lane 5 leaves the
-    # mask no aligned lane is left, R is dropped and the lanes' frames are taken as after a reset.
+def test_deferral_opens_no_region_and_waits_for_a_silent_lane():
+    # Lane 5 stays silent, so lanes 0 to 4 defer with no region open and no watchdog close. Once lane 5 leaves
+    # the mask no aligned lane is left, R is dropped and the lanes' frames are taken as after a reset.
     runner = fresh_runner()
     runner.write(C.WATCHDOG, 100)
     runner.write(C.COMMIT, 1)
@@ -815,29 +815,40 @@ def test_deferral_opens_the_region_and_a_silent_lane_keeps_it_waiting():
     for lane in range(5):
         for words in lane_frames(range(61, 64), 10 + lane):
             runner.send(lane, words)
-    runner.step()
-    assert receiver.open and receiver.open_cycle == sent
+    runner.run(500)
+    assert not receiver.open
+    assert len(runner.model.regions) == 1
     assert all(receiver.lanes[lane].marks[DEFERRED] == sent for lane in range(5))
-
-    for closes in (1, 2):
-        opened = receiver.open_cycle
-        while len(runner.model.regions) == closes:
-            runner.step()
-        closed = runner.model.regions[-1]
-        assert closed.t0 == opened + 99
-        assert [lane.lateness for lane in receiver.lanes] == [closes] * F.LANES
-        assert all(receiver.lanes[lane].buffer[0][0] == F.header_word(61) for lane in range(5))
-        runner.step()
-        assert receiver.open and receiver.open_cycle == closed.t0 + 1
-        assert all(receiver.lanes[lane].marks[DEFERRED] == closed.t0 + 1 for lane in range(5))
+    assert all(receiver.lanes[lane].buffer[0][0] == F.header_word(61) for lane in range(5))
+    assert [lane.lateness for lane in receiver.lanes] == [0] * F.LANES
 
     runner.write(C.LANE_MASK, 0x1F)
     runner.write(C.COMMIT, 1)
     runner.run_until_idle()
-    assert summary(runner) == [(100, []), (101, TIMEOUT), (102, TIMEOUT), (103, TIMEOUT), (61, []), (62, []),
-                               (63, [])]
-    assert runner.model.config.counters[C.CNT_WATCHDOG] == 3
-    assert runner.model.config.counters[C.CNT_DISCARD] == 6
+    assert summary(runner) == [(100, []), (61, []), (62, []), (63, [])]
+    assert runner.model.config.counters[C.CNT_WATCHDOG] == 0
+
+
+def test_far_behind_header_is_discarded_two_cycles_after_a_discard_behind():
+    # Lane 0 replays three frames inside its behind window while lanes 1 to 5 come back 40 behind. The first
+    # replayed frame that lane 0 discards vouches for R, so the far-behind headers are discarded two cycles later
+    # instead of waiting for lane 0 to reach E.
+    runner = fresh_runner()
+    first_region_after_reset(runner)
+    for number in (98, 99, 100, 101):
+        runner.send(0, frame(number, [charged_word(10)] * 3))
+    for lane in range(1, F.LANES):
+        runner.send(lane, frame(61, [charged_word(10 + lane)]))
+        runner.send(lane, frame(101, [charged_word(20 + lane)]))
+    pops, marks = step_noting_pops(runner, 12)
+    discarded = marks[0][VOUCHED]
+    assert pops[0][0] == discarded
+    assert all(marks[lane][DEFERRED] < discarded + 2 for lane in range(1, F.LANES))
+    assert all(pops[lane][0] == discarded + 2 for lane in range(1, F.LANES))
+
+    runner.run_until_idle()
+    assert summary(runner) == [(100, []), (101, [])]
+    assert sorted(set(candidate_lanes(runner.model.regions[1]))) == list(range(F.LANES))
 
 
 @pytest.mark.parametrize("aligned", [False, True])

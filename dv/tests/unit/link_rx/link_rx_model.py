@@ -180,9 +180,9 @@ class LinkRxModel:
         self.last_t0 = None
         self.reference = None
         self.last_mask = None
-        self.expected_taken = None  # first cycle of the open region with a take at E
-        self.deferred = [False] * LANES  # lane deferred a header in the open region
-        self.accounted = {}  # cycle: every lane of the mask had taken, held or deferred
+        self.vouched = [None] * LANES  # first cycle since the last T0 with a take at E or a discard behind
+        self.deferred = [False] * LANES  # lane deferred a header since the last T0
+        self.accounted = {}  # cycle: lanes that had taken, held or deferred a header
 
     def _effective(self, lane, mask):
         if not (mask >> lane) & 1:
@@ -218,14 +218,19 @@ class LinkRxModel:
             return HOLD_ONCE, step
         return TAKE, step
 
-    def far_outcome(self, cycle):
-        """Outcome of a far-behind header in this cycle, from what the open region showed two cycles before."""
+    def far_outcome(self, cycle, mask):
+        """Outcome of a far-behind header in this cycle, from what the lanes did two cycles before.
+
+        The receiver combines the lanes' flags over the lane mask of the cycle before.
+        """
         seen = cycle - 2
         if self.last_t0 is not None and seen <= self.last_t0:
             return DEFER
-        if self.expected_taken is not None and self.expected_taken <= seen:
+        lanes = [lane for lane in range(LANES) if (mask >> lane) & 1]
+        if any(self.vouched[lane] is not None and self.vouched[lane] <= seen for lane in lanes):
             return BEHIND
-        if self.accounted.get(seen, False):
+        accounted = self.accounted.get(seen)
+        if accounted is not None and all(accounted[lane] for lane in lanes):
             return TAKE
         return DEFER
 
@@ -247,12 +252,13 @@ class LinkRxModel:
                     self.lanes[lane].aligned = False
             if not any(self.lanes[lane].aligned for lane in range(LANES) if (mask >> lane) & 1):
                 self.reference = None
+        mask_before = mask if self.last_mask is None else self.last_mask
         self.last_mask = mask
 
         states = [self._effective(lane, mask) for lane in range(LANES)]
         interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
         judged = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
-        far = self.far_outcome(cycle)
+        far = self.far_outcome(cycle, mask_before)
         classes = [far if outcome == FAR else outcome for outcome, _ in judged]
         tready = []
         for lane in range(LANES):
@@ -296,10 +302,10 @@ class LinkRxModel:
                 next_states[lane] = HOLD
                 continue
             if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == DEFER:
-                # Deferred: opens the region but delivers nothing and keeps m
+                # Deferred: delivers nothing, opens no region and keeps m
                 info.recorded = None
                 info.deferred = True
-                self.deferred[lane] = opened = True
+                self.deferred[lane] = True
                 continue
             if not accept[lane]:
                 continue
@@ -313,6 +319,8 @@ class LinkRxModel:
                 info.recorded = step if taken and self.in_loss_window(info, step) else None
                 info.on_time = taken and step == 0
                 if classes[lane] == BEHIND:
+                    if self.vouched[lane] is None:
+                        self.vouched[lane] = cycle
                     if last:
                         result.ev_discard |= 1 << lane
                     else:
@@ -320,8 +328,8 @@ class LinkRxModel:
                     continue
                 info.number = word & 0xFF
                 first_now[lane] = opened = True
-                if step == 0 and self.expected_taken is None:
-                    self.expected_taken = cycle
+                if step == 0 and self.vouched[lane] is None:
+                    self.vouched[lane] = cycle
                 if last:
                     delivered_now[lane] = True
                     info.clean, info.crc_err = False, True
@@ -345,11 +353,9 @@ class LinkRxModel:
         # Lanes accounted for by far-behind headers
         # A lane that deferred stays accounted for when its header, a one-word
         # frame, is taken but then waits for the 36-cycle rule.
-        self.accounted[cycle] = all(
-            next_states[lane] in (BODY, DONE, HOLD) or self.deferred[lane]
-            for lane in range(LANES)
-            if (mask >> lane) & 1
-        )
+        self.accounted[cycle] = [
+            next_states[lane] in (BODY, DONE, HOLD) or self.deferred[lane] for lane in range(LANES)
+        ]
         self.accounted.pop(cycle - 3, None)
 
         for lane in range(LANES):
@@ -444,7 +450,7 @@ class LinkRxModel:
         self.regions.append(region)
         self.region = None
         self.last_t0 = cycle
-        self.expected_taken = None
+        self.vouched = [None] * LANES
         self.deferred = [False] * LANES
         for info in lanes:
             info.seen = info.delivered = info.clean = info.crc_err = info.held = False
