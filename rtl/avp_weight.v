@@ -288,10 +288,20 @@ module avp_weight (
       reg     [               IVAR_W-1:0] ivar_s2;
       reg     [                THR_W-1:0] thr_s2;
 
-      wire    [              ALPHA_W-1:0] mean_use;
+      wire    [              ALPHA_W-1:0] mean_median;
+      wire    [               DIFF_W-1:0] diff_pos_median;
+      wire    [                MAG_W-1:0] diff_neg_median;
+      (* keep *)
+      wire    [                MAG_W-1:0] mag_median;
+      (* keep *)
+      wire                                neg_median;
+      wire    [               DIFF_W-1:0] diff_pos_held;  // against mean_s2
+      wire    [                MAG_W-1:0] diff_neg_held;
+      (* keep *)
+      wire    [                MAG_W-1:0] mag_held;
+      (* keep *)
+      wire                                neg_held;
       wire    [               IVAR_W-1:0] ivar_use;
-      wire    [               DIFF_W-1:0] diff_pos;
-      wire    [                MAG_W-1:0] diff_neg;
       reg     [                MAG_W-1:0] mag_s3;
       reg                                 neg_s3;
       reg     [               IVAR_W-1:0] ivar_s3;
@@ -445,15 +455,27 @@ module avp_weight (
       // The median constants are valid only from H + 124, one cycle after the
       // stage 2 select of the first pair, so they replace its result here.
       // Both differences are formed and the sign of one picks, which keeps the
-      // negation off the path.
-      assign mean_use = md_run ? md_mean[zone_s2*ALPHA_W+:ALPHA_W] : mean_s2;
-      assign ivar_use = md_run ? md_ivar[zone_s2*IVAR_W+:IVAR_W] : ivar_s2;
-      assign diff_pos = {alpha_s2[ALPHA_W-1], alpha_s2} - {mean_use[ALPHA_W-1], mean_use};
-      assign diff_neg = mean_use - alpha_s2;
+      // negation off the path. md_run selects between the results against the
+      // two means only after the subtracts, because its buffer tree to every
+      // lane leaves no time for a subtract behind it. The two results carry
+      // the keep attribute, because synthesis otherwise shares one subtract
+      // behind the select and the long path returns.
+      assign mean_median     = md_mean[zone_s2*ALPHA_W+:ALPHA_W];
+      assign diff_pos_median = {alpha_s2[ALPHA_W-1], alpha_s2} - {mean_median[ALPHA_W-1], mean_median};
+      assign diff_neg_median = mean_median - alpha_s2;
+      assign mag_median      = diff_pos_median[DIFF_W-1] ? diff_neg_median : diff_pos_median[MAG_W-1:0];
+      assign neg_median      = diff_pos_median[DIFF_W-1];
+
+      assign diff_pos_held   = {alpha_s2[ALPHA_W-1], alpha_s2} - {mean_s2[ALPHA_W-1], mean_s2};
+      assign diff_neg_held   = mean_s2 - alpha_s2;
+      assign mag_held        = diff_pos_held[DIFF_W-1] ? diff_neg_held : diff_pos_held[MAG_W-1:0];
+      assign neg_held        = diff_pos_held[DIFF_W-1];
+
+      assign ivar_use        = md_run ? md_ivar[zone_s2*IVAR_W+:IVAR_W] : ivar_s2;
 
       always @(posedge lane_gclk[3]) begin
-        mag_s3  <= diff_pos[DIFF_W-1] ? diff_neg : diff_pos[MAG_W-1:0];
-        neg_s3  <= diff_pos[DIFF_W-1];
+        mag_s3  <= md_run ? mag_median : mag_held;
+        neg_s3  <= md_run ? neg_median : neg_held;
         ivar_s3 <= ivar_use;
         thr_s3  <= thr_s2;
       end
