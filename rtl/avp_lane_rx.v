@@ -26,10 +26,13 @@ module avp_lane_rx (
   ln_any_exp,
   ln_all_shown,
   ln_first,
-  ln_first_settled,
+  ln_first_settled_ref,
+  ln_first_no_ref,
   ln_defer,
-  ln_defer_settled,
+  ln_defer_settled_ref,
   ln_done,
+  ln_done_ref,
+  ln_done_no_ref,
   ln_clean,
   ln_frame_crc_err,
   ln_frame_held,
@@ -117,10 +120,13 @@ module avp_lane_rx (
   input wire ln_all_shown;  // every lane of the mask took, held or deferred a header, two cycles before
 
   output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
-  output wire ln_first_settled;  // ln_first against R from registers
+  output wire ln_first_settled_ref;  // ln_first against R from registers, R valid
+  output wire ln_first_no_ref;  // ln_first without R
   output wire ln_defer;  // far-behind header deferred, which can open a region
-  output wire ln_defer_settled;  // ln_defer against R from registers
+  output wire ln_defer_settled_ref;  // ln_defer against R from registers, R valid
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
+  output wire ln_done_ref;  // ln_done with R valid
+  output wire ln_done_no_ref;  // ln_done without R
   output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
   output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
   output wire ln_frame_held;  // header held in the region, registered
@@ -188,11 +194,11 @@ module avp_lane_rx (
   // the start up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
-  // feeds ln_done, ln_first_settled and ln_defer_settled, which decide the
-  // region end. It differs from the other only in the cycle after T0, where
-  // the interval rule keeps every delivery and the region end low. In that
-  // cycle R is selected from several options, so the window starts and E + a
-  // of each option are formed at T0 and registered.
+  // feeds ln_done and the first word and deferral terms of the region end. It
+  // differs from the other only in the cycle after T0, where the interval
+  // rule keeps every delivery and the region end low. In that cycle R is
+  // selected from several options, so the window starts and E + a of each
+  // option are formed at T0 and registered.
   function behind_test;
     input [REGNUM_W-1:0] number;
     input [REGNUM_W:0] start;  // borrow and window start
@@ -374,17 +380,24 @@ module avp_lane_rx (
 
   assign step = number - ln_ref_num;
   assign in_loss = ln_ref_valid && loss_test(step, aligned_q);
-  assign settled_behind = ln_settled_valid && behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
-  assign settled_wide = ln_settled_valid && behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
-  assign settled_ahead = ln_settled_valid && ahead_test(
+
+  // The valid of R comes late, from the lane mask compare of the region
+  // number stages, so the settled tests leave it out and the terms that use
+  // them apply it last
+  assign settled_behind = behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
+  assign settled_wide = behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
+  assign settled_ahead = ahead_test(
     number, ln_settled_hold, confirm_q, record_valid_q, first_judgement, held_confirmed_q && confirmed_loss_q
   );
 
   // Outside the cycle after T0 the values in force are the settled ones
   assign confirm = record_valid_q && (ln_region_end_s1 ? |(ln_option_pick & option_confirmed) : (number == confirm_q));
-  assign behind = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_behind)) : settled_behind;
-  assign wide = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_wide)) : settled_wide;
-  assign ahead = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_ahead)) : settled_ahead;
+  assign behind = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_behind)) :
+    (ln_settled_valid && settled_behind);
+  assign wide = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_wide)) :
+    (ln_settled_valid && settled_wide);
+  assign ahead = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_ahead)) :
+    (ln_settled_valid && settled_ahead);
 
   // FAR BEHIND
   // A far-behind header is discarded once a lane of the mask has taken a
@@ -401,7 +414,7 @@ module avp_lane_rx (
   wire far_waits;
 
   assign far         = !aligned_q && wide && !behind;
-  assign settled_far = !aligned_q && settled_wide && !settled_behind;
+  assign settled_far = !aligned_q && settled_wide && !settled_behind;  // R taken as valid
   assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
   assign lanes_shown = ln_all_shown && !ln_region_end_s1;
   assign far_taken   = !lanes_exp && lanes_shown;
@@ -476,22 +489,29 @@ module avp_lane_rx (
   wire deliver;
   wire crc_err;
 
-  // The header class arrives last, so the outputs that reach the region
+  // The header class arrives late, so the outputs that reach the region
   // control are written with behind in the final term. They equal
   // header || single_word || hold, defer and the delivered or held states,
   // and ln_done comes from the state registers alone, so that the receiver
   // applies the lane mask after it. ln_done can take the settled judgement
   // because a lane delivers only with ln_trailer_ok, which is low in the cycle
   // after T0.
+  //
+  // The settled terms are given with R valid and without R, where every
+  // header is taken, and the receiver selects them with the valid of R at
+  // the region end. The lane selects ln_done itself for its lateness count.
   assign ln_first = in_idle && !behind &&
     (far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!ahead && !ln_tlast)));
-  assign ln_first_settled = in_idle && !settled_behind &&
+  assign ln_first_settled_ref = in_idle && !settled_behind &&
     (settled_far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!settled_ahead && !ln_tlast)));
+  assign ln_first_no_ref = in_idle && (ln_trailer_ok || !ln_tlast);
   assign ln_defer = defer;
-  assign ln_defer_settled = in_idle && settled_far && far_waits;
+  assign ln_defer_settled_ref = in_idle && settled_far && far_waits;
   assign deliver = single_word || trailer;
-  assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
+  assign ln_done_ref = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
     (idle_q && !settled_behind && (settled_far ? (far_taken && ln_tlast) : (settled_ahead || ln_tlast)))));
+  assign ln_done_no_ref = delivered_q || (ln_tvalid && ln_trailer_ok && ln_tlast && (body_q || idle_q));
+  assign ln_done = ln_settled_valid ? ln_done_ref : ln_done_no_ref;
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 

@@ -144,9 +144,14 @@ module avp_link_rx (
   // LANES
   wire [           LANES-1:0] first;
   wire [           LANES-1:0] first_settled;
+  wire [           LANES-1:0] first_settled_ref;  // R valid
+  wire [           LANES-1:0] first_no_ref;  // without R
   wire [           LANES-1:0] defer;
   wire [           LANES-1:0] defer_settled;
+  wire [           LANES-1:0] defer_settled_ref;  // R valid
   wire [           LANES-1:0] done;
+  wire [           LANES-1:0] done_ref;  // R valid
+  wire [           LANES-1:0] done_no_ref;  // without R
   wire [           LANES-1:0] clean;
   wire [           LANES-1:0] frame_crc_err;
   wire [           LANES-1:0] frame_held;
@@ -173,48 +178,51 @@ module avp_link_rx (
         .LOSS_MAX  (LOSS_MAX),
         .OPTIONS   (OPTIONS)
       ) u_lane (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .ln_test_en       (rx_test_en),
-        .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tcrc          (rx_tcrc[lane*CRC_W+:CRC_W]),
-        .ln_tvalid        (rx_tvalid[lane]),
-        .ln_tlast         (rx_tlast[lane]),
-        .ln_tready        (rx_tready[lane]),
-        .ln_enable        (cfg_lane_mask[lane]),
-        .ln_trailer_ok    (lane_trailer_ok[lane]),
-        .ln_ref_valid     (ref_valid),
-        .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_settled_valid (settled_valid),
-        .ln_settled_num   (settled_num),
-        .ln_settled_exp   (settled_exp),
-        .ln_settled_hold  (settled_hold),
-        .ln_option_num    (option_num),
-        .ln_option_items  (option_items),
-        .ln_option_pick   (lane_options[lane*OPTIONS+:OPTIONS]),
-        .ln_region_end    (region_end),
-        .ln_region_end_s1 (end_s1),
-        .ln_watchdog_close(watchdog_close),
-        .ln_any_exp       (lane_any_exp[lane]),
-        .ln_all_shown     (lane_all_shown[lane]),
-        .ln_first         (first[lane]),
-        .ln_first_settled (first_settled[lane]),
-        .ln_defer         (defer[lane]),
-        .ln_defer_settled (defer_settled[lane]),
-        .ln_done          (done[lane]),
-        .ln_clean         (clean[lane]),
-        .ln_frame_crc_err (frame_crc_err[lane]),
-        .ln_frame_held    (frame_held[lane]),
-        .ln_hdr_seen      (hdr_seen[lane]),
-        .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hdr_exp       (hdr_exp[lane]),
-        .ln_exp_seen      (exp_seen[lane]),
-        .ln_shown         (shown[lane]),
-        .ln_aligned       (aligned[lane]),
-        .ln_cand_valid_s1 (cand_valid_s1[lane]),
-        .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_discard    (rx_ev_discard[lane])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ln_test_en          (rx_test_en),
+        .ln_tdata            (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tcrc             (rx_tcrc[lane*CRC_W+:CRC_W]),
+        .ln_tvalid           (rx_tvalid[lane]),
+        .ln_tlast            (rx_tlast[lane]),
+        .ln_tready           (rx_tready[lane]),
+        .ln_enable           (cfg_lane_mask[lane]),
+        .ln_trailer_ok       (lane_trailer_ok[lane]),
+        .ln_ref_valid        (ref_valid),
+        .ln_ref_num          (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_exp_num          (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_settled_valid    (settled_valid),
+        .ln_settled_num      (settled_num),
+        .ln_settled_exp      (settled_exp),
+        .ln_settled_hold     (settled_hold),
+        .ln_option_num       (option_num),
+        .ln_option_items     (option_items),
+        .ln_option_pick      (lane_options[lane*OPTIONS+:OPTIONS]),
+        .ln_region_end       (region_end),
+        .ln_region_end_s1    (end_s1),
+        .ln_watchdog_close   (watchdog_close),
+        .ln_any_exp          (lane_any_exp[lane]),
+        .ln_all_shown        (lane_all_shown[lane]),
+        .ln_first            (first[lane]),
+        .ln_first_settled_ref(first_settled_ref[lane]),
+        .ln_first_no_ref     (first_no_ref[lane]),
+        .ln_defer            (defer[lane]),
+        .ln_defer_settled_ref(defer_settled_ref[lane]),
+        .ln_done             (done[lane]),
+        .ln_done_ref         (done_ref[lane]),
+        .ln_done_no_ref      (done_no_ref[lane]),
+        .ln_clean            (clean[lane]),
+        .ln_frame_crc_err    (frame_crc_err[lane]),
+        .ln_frame_held       (frame_held[lane]),
+        .ln_hdr_seen         (hdr_seen[lane]),
+        .ln_hdr_num          (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp          (hdr_exp[lane]),
+        .ln_exp_seen         (exp_seen[lane]),
+        .ln_shown            (shown[lane]),
+        .ln_aligned          (aligned[lane]),
+        .ln_cand_valid_s1    (cand_valid_s1[lane]),
+        .ln_cand_data_s1     (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_discard       (rx_ev_discard[lane])
       );
     end
   endgenerate
@@ -239,6 +247,8 @@ module avp_link_rx (
   // registers. They differ from first and defer only in the cycle after T0,
   // where interval_ok_q is low, so R selected in that cycle stays off the T0
   // paths.
+  assign first_settled  = settled_valid ? first_settled_ref : first_no_ref;
+  assign defer_settled  = settled_valid ? defer_settled_ref : {LANES{1'b0}};
   assign live_settled   = region_open_q || |first_settled || |defer_settled;
 
   // A limit of 0 acts as 1
@@ -246,7 +256,6 @@ module avp_link_rx (
   assign wd_expired     = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
 
   assign watchdog_close = live_settled && wd_expired && interval_ok_q;
-  assign region_end     = complete || watchdog_close;
   assign timeout        = region_end && !complete;
 
   assign rx_open        = opening;
@@ -254,6 +263,22 @@ module avp_link_rx (
   assign rx_region_open = live;
   assign rx_t0          = region_end;
   assign rx_t0_tag      = region_open_q ? region_tag_q : next_tag_q;
+
+  // REGION END
+  // The valid of R is the last input of the region end, because the mask
+  // compare of the region number stages makes it late. The completion and the
+  // watchdog close are formed from the lanes' settled terms with R valid and
+  // without R, and the valid selects between them.
+  wire complete_ref;
+  wire complete_no_ref;
+  wire close_ref;
+  wire close_no_ref;
+
+  assign complete_ref    = &(done_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
+  assign complete_no_ref = &(done_no_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
+  assign close_ref       = (region_open_q || |first_settled_ref || |defer_settled_ref) && wd_expired && interval_ok_q;
+  assign close_no_ref    = (region_open_q || |first_no_ref) && wd_expired && interval_ok_q;
+  assign region_end      = settled_valid ? (complete_ref || close_ref) : (complete_no_ref || close_no_ref);
 
   // REGION AND WATCHDOG REGISTERS
   always @(posedge clk or negedge rst_n) begin
