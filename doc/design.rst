@@ -574,8 +574,9 @@ the lane mask is applied after ``ln_done``.
 
 Each lane makes two judgements of the same word with the same functions. The
 settled one uses R, E, R + 2, E + a and the window start from registers, and
-the kept loss window result. It drives ``ln_done`` and a copy of the first-word term, and
-through them the completion, the watchdog close and ``rx_t0``. The other one
+the kept loss window result. It drives ``ln_done`` and the first-word and
+deferral terms of the region end, and through them the completion, the
+watchdog close and ``rx_t0``. The other one
 uses these values as selected in the cycle after T0 and drives ``ln_first``,
 tready, the frame state, the lateness count, the recorded distance, the hold
 flags and the header registers. The two differ only in the cycle after T0. In
@@ -587,6 +588,29 @@ bound checker asserts both facts. Each lane reads its own copy of
 flag for the trailer, hold, delivery and alignment terms of every lane had
 more than 50 loads and slowed the T0 vote path. The checker asserts that the
 copies equal the flag.
+
+The valid of R arrives last, because the drop of R compares the lane mask
+with its copy (section Alignment), so we keep it out of the settled tests:
+
+- Each lane gives its settled terms twice, with R valid (``ln_done_ref``,
+  ``ln_first_settled_ref``, ``ln_defer_settled_ref``) and without R
+  (``ln_done_no_ref``, ``ln_first_no_ref``). Without R no header is behind,
+  far behind or ahead, so every header is judged as taken and none defers.
+- The receiver forms the completion and the watchdog close from each set, and
+  ``rn_settled_valid`` selects the region end between them. The valid then
+  passes one multiplexer on its way to ``rx_t0`` and the option vectors
+  registered at T0.
+- The lane selects its own ``ln_done`` for the lateness count, and the
+  receiver selects the per-lane terms (``first_settled``, ``defer_settled``)
+  for the watchdog close that the lanes read.
+
+With the valid at the head of the settled tests, a full synthesis missed the
+clock in seed 1 by 4.8 ps on the path from the lane mask through the drop of
+R, the number compares and ``ln_done`` to the option registers. The other
+judgement still gates its tests with the valid. Moving the valid to the end
+of ``ln_first``, tready and the word kinds as well took slack from the lanes'
+CRC state registers when the receiver front was synthesized alone, and those
+outputs are not on a tight path.
 
 The settled window start (``settled_start_q``) is loaded every cycle from the
 R of the next cycle minus each offset that ``behind_q`` can load at the same
@@ -655,8 +679,8 @@ wins over the load of R. The same term gates ``rn_ref_valid`` and
 ``rn_settled_valid`` in that first cycle of the new mask, so a header judged
 there is judged without R, as the interface note asks for every word taken
 under the new mask. The gate puts a compare of the mask with ``mask_q`` in
-front of the header judgement. In the full design the mask comes from a
-register of the configuration unit.
+front of the header judgement and of the last multiplexer of the region end.
+In the full design the mask comes from a register of the configuration unit.
 
 Far-behind decision
 ~~~~~~~~~~~~~~~~~~~
@@ -685,7 +709,7 @@ unaligned lane (``far``, with the settled ``settled_far``). With
 behind header. Otherwise with ``ln_all_shown`` it is judged as taken, and
 otherwise it defers: tready stays low, ``ln_first`` stays low, and
 ``ln_defer`` opens the region in ``avp_link_rx`` (``opening``, and
-``live_settled`` through ``ln_defer_settled``). ``ln_first`` is kept for
+``live_settled`` through ``ln_defer_settled_ref``). ``ln_first`` is kept for
 takes and holds because it resets the lateness count and loads
 ``ln_hdr_num``, which a deferral must not do. A deferral is not a delivery,
 so ``ln_done`` stays low and a watchdog close raises m. The decision bits are
