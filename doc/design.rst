@@ -574,10 +574,9 @@ the lane mask is applied after ``ln_done``.
 
 Each lane makes two judgements of the same word with the same functions. The
 settled one uses R, E, R + 2, E + a and the window start from registers, and
-the kept loss window result. It drives ``ln_done`` and the first-word and
-deferral terms of the region end, and through them the completion, the
-watchdog close and ``rx_t0``. The other one
-uses these values as selected in the cycle after T0 and drives ``ln_first``,
+the kept loss window result. It drives ``ln_done`` and the first-word terms
+of the region end, and through them the completion, the watchdog close and
+``rx_t0``. The other one uses these values as selected in the cycle after T0 and drives ``ln_first``,
 tready, the frame state, the lateness count, the recorded distance, the hold
 flags and the header registers. The two differ only in the cycle after T0. In
 that cycle the interval rule holds ``interval_ok_q`` low, because INTERVAL is
@@ -593,24 +592,20 @@ The valid of R arrives last, because the drop of R compares the lane mask
 with its copy (section Alignment), so we keep it out of the settled tests:
 
 - Each lane gives its settled terms twice, with R valid (``ln_done_ref``,
-  ``ln_first_settled_ref``, ``ln_defer_settled_ref``) and without R
-  (``ln_done_no_ref``, ``ln_first_no_ref``). Without R no header is behind,
-  far behind or ahead, so every header is judged as taken and none defers.
+  ``ln_first_settled_ref``) and without R (``ln_done_no_ref``,
+  ``ln_first_no_ref``). Without R no header is behind, far behind or ahead,
+  so every header is judged as taken.
 - The receiver forms the completion and the watchdog close from each set, and
   ``rn_settled_valid`` selects the region end between them. The valid then
   passes one multiplexer on its way to ``rx_t0`` and the option vectors
   registered at T0.
 - The lane selects its own ``ln_done`` for the lateness count, and the
-  receiver selects the per-lane terms (``first_settled``, ``defer_settled``)
-  for the watchdog close that the lanes read.
+  receiver selects the per-lane term ``first_settled`` for the watchdog close
+  that the lanes read.
 
-With the valid at the head of the settled tests, a full synthesis missed the
-clock in seed 1 by 4.8 ps on the path from the lane mask through the drop of
-R, the number compares and ``ln_done`` to the option registers. The other
-judgement still gates its tests with the valid. Moving the valid to the end
-of ``ln_first``, tready and the word kinds as well took slack from the lanes'
-CRC state registers when the receiver front was synthesized alone, and those
-outputs are not on a tight path.
+The other judgement still gates its tests with the valid, because ``ln_first``,
+tready and the word kinds are not on a tight path, and moving the valid to
+their end took slack from the lanes' CRC state registers.
 
 The settled window start (``settled_start_q``) is loaded every cycle from the
 R of the next cycle minus each offset that ``behind_q`` can load at the same
@@ -685,36 +680,36 @@ In the full design the mask comes from a register of the configuration unit.
 Far-behind decision
 ~~~~~~~~~~~~~~~~~~~
 
-A far-behind header is judged from two facts about the open region, taken
-two cycles late so that both arrive from registers:
+A far-behind header is judged from two facts about the lanes since the last
+T0, taken two cycles late so that both arrive from registers:
 
-- Some lane of the mask took a header or a one-word frame at E
-  (``ln_exp_seen``).
+- Some lane of the mask took a header or a one-word frame at E, or
+  discarded a frame as behind (``ln_vouched``).
 - Every lane of the mask took, held or deferred a header (``ln_shown``).
 
-Each lane sets these flags in the cycle of its own take, hold or deferral,
-and clears them in the cycle after T0 unless it acts in that cycle, like
-``ln_hdr_seen``. The receiver registers the OR of ``ln_exp_seen`` and the AND
-of ``ln_shown`` over the lane mask in the next cycle, one copy per lane
-(``g_far``) for the same reason as the interval flag copies, and the lane
-reads them as ``ln_any_exp`` and ``ln_all_shown``. A fact from cycle c - 2
-therefore reaches the judgement in cycle c. In the cycle after T0 the flags
-still describe the closed region, so the receiver loads zeros then and the
-lanes ignore both bits in that cycle. A far-behind header judged in the
-first two cycles after T0 always defers.
+Each lane sets these flags in the cycle of its own take, discard, hold or
+deferral, and clears them in the cycle after T0 unless it acts in that
+cycle, like ``ln_hdr_seen``. The flags do not depend on an open region. The
+receiver registers the OR of ``ln_vouched`` and the AND of ``ln_shown`` over
+the lane mask in the next cycle, one copy per lane (``g_far``) for the same
+reason as the interval flag copies, and the lane reads them as
+``ln_any_vouched`` and ``ln_all_shown``. A fact from cycle c - 2 therefore
+reaches the judgement in cycle c. In the cycle after T0 the flags still
+describe the closed region, so the receiver loads zeros then and the lanes
+ignore both bits in that cycle. A far-behind header judged in the first two
+cycles after T0 always defers.
 
 The far-behind test is the wide test without the behind test, on an
 unaligned lane (``far``, with the settled ``settled_far``). With
-``ln_any_exp`` the header is stale and the frame is discarded, as for a
+``ln_any_vouched`` the header is stale and the frame is discarded, as for a
 behind header. Otherwise with ``ln_all_shown`` it is judged as taken, and
-otherwise it defers: tready stays low, ``ln_first`` stays low, and
-``ln_defer`` opens the region in ``avp_link_rx`` (``opening``, and
-``live_settled`` through ``ln_defer_settled_ref``). ``ln_first`` is kept for
-takes and holds because it resets the lateness count and loads
-``ln_hdr_num``, which a deferral must not do. A deferral is not a delivery,
-so ``ln_done`` stays low and a watchdog close raises m. The decision bits are
-registers, so they enter the judgement terms as late AND and OR terms beside
-the header class.
+otherwise it defers: tready stays low and ``ln_first`` stays low, so the
+deferral opens no region and keeps no region from opening later.
+``ln_first`` is kept for takes and holds because it resets the lateness
+count and loads ``ln_hdr_num``, which a deferral must not do. A deferral is
+not a delivery, so ``ln_done`` stays low, the region cannot complete, and a
+watchdog close raises m. The decision bits are registers, so they enter the
+judgement terms as late AND and OR terms beside the header class.
 
 A deferral counts as a judgement, so it clears the recorded distance.
 ``deferred_q`` records it until the header leaves the buffer, and the ahead
@@ -727,9 +722,9 @@ asserts that the lane aligns exactly on that frame's CRC-clean trailer, that
 it stays aligned inside the mask, and that the window start and windows
 follow the aligned state. It also keeps its own account of the region flags
 and asserts the outcome of every far-behind judgement against the decision
-bits, and the receiver checker asserts that each copy of the bits is the OR
-and AND of the flags of the cycle before, and that a deferral opens the
-region and never lets it complete. The region number checker asserts that R is
+bits, including that a far-behind header is taken once the bits allow it.
+The receiver checker asserts that each copy of the bits is the OR and AND of
+the flags of the cycle before. The region number checker asserts that R is
 invalid after a mask change that leaves no aligned lane, that the lanes do
 not see R in the cycle of that change, that an aligned lane in the mask
 always has a valid R, and that nothing else makes R invalid.
@@ -875,13 +870,13 @@ reach these registers in the T0 cycle, beside the pick.
      - 1 each
      - The lane is aligned, and the frame in its body was taken with R valid
        at d = 0
-   * - ``ln_exp_seen``, ``ln_shown`` per lane
+   * - ``ln_vouched``, ``ln_shown`` per lane
      - 1 each
-     - The lane took a header or one-word frame at E in the open region, and
-       it took, held or deferred a header there
-   * - ``any_exp_q``, ``all_shown_q`` per lane copy
+     - Since the last T0 the lane took a header or one-word frame at E or
+       discarded a frame as behind, and it took, held or deferred a header
+   * - ``any_vouched_q``, ``all_shown_q`` per lane copy
      - 1 each
-     - The OR of ``ln_exp_seen`` and the AND of ``ln_shown`` over the lane
+     - The OR of ``ln_vouched`` and the AND of ``ln_shown`` over the lane
        mask, one cycle later, zero when loaded in the cycle after T0
 
 The CRC of a lane folds each word into its state register in the cycle the

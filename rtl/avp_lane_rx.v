@@ -23,13 +23,11 @@ module avp_lane_rx (
   ln_region_end,
   ln_region_end_s1,
   ln_watchdog_close,
-  ln_any_exp,
+  ln_any_vouched,
   ln_all_shown,
   ln_first,
   ln_first_settled_ref,
   ln_first_no_ref,
-  ln_defer,
-  ln_defer_settled_ref,
   ln_done,
   ln_done_ref,
   ln_done_no_ref,
@@ -39,7 +37,7 @@ module avp_lane_rx (
   ln_hdr_seen,
   ln_hdr_num,
   ln_hdr_exp,
-  ln_exp_seen,
+  ln_vouched,
   ln_shown,
   ln_aligned,
   ln_cand_valid_s1,
@@ -116,14 +114,12 @@ module avp_lane_rx (
   input wire ln_region_end;  // T0 of the open region
   input wire ln_region_end_s1;  // cycle after the T0
   input wire ln_watchdog_close;  // the watchdog ends the region unless it completes
-  input wire ln_any_exp;  // a lane of the mask took a frame at E, two cycles before or earlier
+  input wire ln_any_vouched;  // a lane of the mask took a frame at E or discarded one behind, two cycles before
   input wire ln_all_shown;  // every lane of the mask took, held or deferred a header, two cycles before
 
   output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
   output wire ln_first_settled_ref;  // ln_first against R from registers, R valid
   output wire ln_first_no_ref;  // ln_first without R
-  output wire ln_defer;  // far-behind header deferred, which can open a region
-  output wire ln_defer_settled_ref;  // ln_defer against R from registers, R valid
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
   output wire ln_done_ref;  // ln_done with R valid
   output wire ln_done_no_ref;  // ln_done without R
@@ -133,8 +129,8 @@ module avp_lane_rx (
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
   output reg [REGNUM_W-1:0] ln_hdr_num;  // number of the last header taken or held
   output reg ln_hdr_exp;  // that number was R + 1
-  output reg ln_exp_seen;  // header or one-word frame at E taken in the open region
-  output reg ln_shown;  // header taken, held or deferred in the open region
+  output reg ln_vouched;  // header or one-word frame at E taken, or a frame discarded behind, since T0
+  output reg ln_shown;  // header taken, held or deferred since T0
   output wire ln_aligned;
 
   output reg ln_cand_valid_s1;
@@ -194,7 +190,7 @@ module avp_lane_rx (
   // the start up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
-  // feeds ln_done and the first word and deferral terms of the region end. It
+  // feeds ln_done and the first word terms of the region end. It
   // differs from the other only in the cycle after T0, where the interval
   // rule keeps every delivery and the region end low. In that cycle R is
   // selected from several options, so the window starts and E + a of each
@@ -401,24 +397,24 @@ module avp_lane_rx (
 
   // FAR BEHIND
   // A far-behind header is discarded once a lane of the mask has taken a
-  // frame at E, taken once every lane of the mask has shown a header, and
-  // deferred otherwise. The receiver registers both facts from the lanes'
+  // frame at E or discarded one behind, taken once every lane of the mask has
+  // shown a header, and deferred otherwise. The receiver registers both facts from the lanes'
   // flags, so they come late by two cycles and are ready early in the cycle.
   // In the cycle after T0 they still describe the closed region, which no
   // longer counts, so they are ignored there.
   wire far;
   wire settled_far;
-  wire lanes_exp;
+  wire lanes_vouched;
   wire lanes_shown;
   wire far_taken;
   wire far_waits;
 
-  assign far         = !aligned_q && wide && !behind;
-  assign settled_far = !aligned_q && settled_wide && !settled_behind;  // R taken as valid
-  assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
-  assign lanes_shown = ln_all_shown && !ln_region_end_s1;
-  assign far_taken   = !lanes_exp && lanes_shown;
-  assign far_waits   = !lanes_exp && !lanes_shown;
+  assign far           = !aligned_q && wide && !behind;
+  assign settled_far   = !aligned_q && settled_wide && !settled_behind;  // R taken as valid
+  assign lanes_vouched = ln_any_vouched && !ln_region_end_s1;
+  assign lanes_shown   = ln_all_shown && !ln_region_end_s1;
+  assign far_taken     = !lanes_vouched && lanes_shown;
+  assign far_waits     = !lanes_vouched && !lanes_shown;
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
@@ -446,7 +442,7 @@ module avp_lane_rx (
   wire discard_last;
 
   assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
-    (idle_q && (behind || (far ? (lanes_exp || (lanes_shown && (!ln_tlast || ln_trailer_ok))) :
+    (idle_q && (behind || (far ? (lanes_vouched || (lanes_shown && (!ln_tlast || ln_trailer_ok))) :
     (!ahead && (!ln_tlast || ln_trailer_ok)))));
 
   assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
@@ -456,8 +452,8 @@ module avp_lane_rx (
   assign judged = in_idle && !behind && (far ? far_taken : !ahead);
   assign header = judged && !ln_tlast;
   assign single_word = judged && ln_tlast && ln_trailer_ok;
-  assign stale_header = in_idle && (behind || (far && lanes_exp)) && !ln_tlast;
-  assign stale_single = in_idle && (behind || (far && lanes_exp)) && ln_tlast;
+  assign stale_header = in_idle && (behind || (far && lanes_vouched)) && !ln_tlast;
+  assign stale_single = in_idle && (behind || (far && lanes_vouched)) && ln_tlast;
   assign hold = in_idle && !behind && !far && ahead && ln_trailer_ok;
   assign defer = in_idle && far && far_waits;
   assign candidate = in_body && !ln_tlast;
@@ -491,11 +487,12 @@ module avp_lane_rx (
 
   // The header class arrives late, so the outputs that reach the region
   // control are written with behind in the final term. They equal
-  // header || single_word || hold, defer and the delivered or held states,
-  // and ln_done comes from the state registers alone, so that the receiver
-  // applies the lane mask after it. ln_done can take the settled judgement
-  // because a lane delivers only with ln_trailer_ok, which is low in the cycle
-  // after T0.
+  // header || single_word || hold and the delivered or held states, and
+  // ln_done comes from the state registers alone, so that the receiver
+  // applies the lane mask after it. A deferral is in none of them, because
+  // it opens no region and delivers nothing. ln_done can take the settled
+  // judgement because a lane delivers only with ln_trailer_ok, which is low in
+  // the cycle after T0.
   //
   // The settled terms are given with R valid and without R, where every
   // header is taken, and the receiver selects them with the valid of R at
@@ -505,8 +502,6 @@ module avp_lane_rx (
   assign ln_first_settled_ref = in_idle && !settled_behind &&
     (settled_far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!settled_ahead && !ln_tlast)));
   assign ln_first_no_ref = in_idle && (ln_trailer_ok || !ln_tlast);
-  assign ln_defer = defer;
-  assign ln_defer_settled_ref = in_idle && settled_far && far_waits;
   assign deliver = single_word || trailer;
   assign ln_done_ref = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
     (idle_q && !settled_behind && (settled_far ? (far_taken && ln_tlast) : (settled_ahead || ln_tlast)))));
@@ -674,7 +669,7 @@ module avp_lane_rx (
       ln_hdr_seen      <= 1'b0;
       ln_hdr_num       <= {REGNUM_W{1'b0}};
       ln_hdr_exp       <= 1'b0;
-      ln_exp_seen      <= 1'b0;
+      ln_vouched       <= 1'b0;
       ln_shown         <= 1'b0;
     end else begin
       running_q        <= 1'b1;
@@ -714,10 +709,10 @@ module avp_lane_rx (
       end else if (ln_region_end_s1) begin
         ln_hdr_seen <= 1'b0;
       end
-      if ((header || single_word) && at_exp) begin
-        ln_exp_seen <= 1'b1;
+      if (((header || single_word) && at_exp) || stale_header || stale_single) begin
+        ln_vouched <= 1'b1;
       end else if (ln_region_end_s1) begin
-        ln_exp_seen <= 1'b0;
+        ln_vouched <= 1'b0;
       end
       if (ln_first || defer) begin
         ln_shown <= 1'b1;

@@ -146,9 +146,6 @@ module avp_link_rx (
   wire [           LANES-1:0] first_settled;
   wire [           LANES-1:0] first_settled_ref;  // R valid
   wire [           LANES-1:0] first_no_ref;  // without R
-  wire [           LANES-1:0] defer;
-  wire [           LANES-1:0] defer_settled;
-  wire [           LANES-1:0] defer_settled_ref;  // R valid
   wire [           LANES-1:0] done;
   wire [           LANES-1:0] done_ref;  // R valid
   wire [           LANES-1:0] done_no_ref;  // without R
@@ -158,11 +155,11 @@ module avp_link_rx (
   wire [           LANES-1:0] hdr_seen;
   wire [  LANES*REGNUM_W-1:0] hdr_num;
   wire [           LANES-1:0] hdr_exp;
-  wire [           LANES-1:0] exp_seen;
+  wire [           LANES-1:0] vouched;
   wire [           LANES-1:0] shown;
   wire [           LANES-1:0] aligned;
   wire [           LANES-1:0] lane_trailer_ok;  // copies of interval_ok_q
-  wire [           LANES-1:0] lane_any_exp;  // copies of any_exp_q
+  wire [           LANES-1:0] lane_any_vouched;  // copies of any_vouched_q
   wire [           LANES-1:0] lane_all_shown;  // copies of all_shown_q
   wire [           LANES-1:0] cand_valid_s1;
   wire [    LANES*DATA_W-1:0] cand_data_s1;
@@ -201,13 +198,11 @@ module avp_link_rx (
         .ln_region_end       (region_end),
         .ln_region_end_s1    (end_s1),
         .ln_watchdog_close   (watchdog_close),
-        .ln_any_exp          (lane_any_exp[lane]),
+        .ln_any_vouched      (lane_any_vouched[lane]),
         .ln_all_shown        (lane_all_shown[lane]),
         .ln_first            (first[lane]),
         .ln_first_settled_ref(first_settled_ref[lane]),
         .ln_first_no_ref     (first_no_ref[lane]),
-        .ln_defer            (defer[lane]),
-        .ln_defer_settled_ref(defer_settled_ref[lane]),
         .ln_done             (done[lane]),
         .ln_done_ref         (done_ref[lane]),
         .ln_done_no_ref      (done_no_ref[lane]),
@@ -217,7 +212,7 @@ module avp_link_rx (
         .ln_hdr_seen         (hdr_seen[lane]),
         .ln_hdr_num          (hdr_num[lane*REGNUM_W+:REGNUM_W]),
         .ln_hdr_exp          (hdr_exp[lane]),
-        .ln_exp_seen         (exp_seen[lane]),
+        .ln_vouched          (vouched[lane]),
         .ln_shown            (shown[lane]),
         .ln_aligned          (aligned[lane]),
         .ln_cand_valid_s1    (cand_valid_s1[lane]),
@@ -238,18 +233,16 @@ module avp_link_rx (
   // Outside an open region a lane is done only by delivering a frame or
   // holding a header, which opens the region too. So when every enabled lane
   // is done and one lane is enabled, the region is open or opening. A
-  // deferred header opens the region without being done.
-  assign opening        = !region_open_q && (|first || |defer);
+  // deferred header opens no region.
+  assign opening        = !region_open_q && |first;
   assign live           = region_open_q || opening;
   assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
 
-  // The region end takes the first words and deferrals judged against R from
-  // registers. They differ from first and defer only in the cycle after T0,
-  // where interval_ok_q is low, so R selected in that cycle stays off the T0
-  // paths.
+  // The region end takes the first words judged against R from registers.
+  // They differ from first only in the cycle after T0, where interval_ok_q is
+  // low, so R selected in that cycle stays off the T0 paths.
   assign first_settled  = settled_valid ? first_settled_ref : first_no_ref;
-  assign defer_settled  = settled_valid ? defer_settled_ref : {LANES{1'b0}};
-  assign live_settled   = region_open_q || |first_settled || |defer_settled;
+  assign live_settled   = region_open_q || |first_settled;
 
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
@@ -276,7 +269,7 @@ module avp_link_rx (
 
   assign complete_ref    = &(done_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
   assign complete_no_ref = &(done_no_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
-  assign close_ref       = (region_open_q || |first_settled_ref || |defer_settled_ref) && wd_expired && interval_ok_q;
+  assign close_ref       = (region_open_q || |first_settled_ref) && wd_expired && interval_ok_q;
   assign close_no_ref    = (region_open_q || |first_no_ref) && wd_expired && interval_ok_q;
   assign region_end      = settled_valid ? (complete_ref || close_ref) : (complete_no_ref || close_no_ref);
 
@@ -365,31 +358,31 @@ module avp_link_rx (
   // the bits are cleared when loaded then, and the lanes ignore the bits of
   // the cycle after T0 themselves. Each lane reads its own copy, as for the
   // interval flag, because the bits enter every judgement term of the lane.
-  wire any_exp_next;
+  wire any_vouched_next;
   wire all_shown_next;
 
-  assign any_exp_next   = !end_s1 && |(exp_seen & cfg_lane_mask);
-  assign all_shown_next = !end_s1 && &(shown | ~cfg_lane_mask);
+  assign any_vouched_next = !end_s1 && |(vouched & cfg_lane_mask);
+  assign all_shown_next   = !end_s1 && &(shown | ~cfg_lane_mask);
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_far
       (* keep *)
-      reg any_exp_q;
+      reg any_vouched_q;
       (* keep *)
       reg all_shown_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          any_exp_q   <= 1'b0;
-          all_shown_q <= 1'b0;
+          any_vouched_q <= 1'b0;
+          all_shown_q   <= 1'b0;
         end else begin
-          any_exp_q   <= any_exp_next;
-          all_shown_q <= all_shown_next;
+          any_vouched_q <= any_vouched_next;
+          all_shown_q   <= all_shown_next;
         end
       end
 
-      assign lane_any_exp[lane]   = any_exp_q;
-      assign lane_all_shown[lane] = all_shown_q;
+      assign lane_any_vouched[lane] = any_vouched_q;
+      assign lane_all_shown[lane]   = all_shown_q;
     end
   endgenerate
 

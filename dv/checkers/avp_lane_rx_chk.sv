@@ -1,57 +1,60 @@
 // Lane frame registers in reset and the local recovery rules
 module avp_lane_rx_chk #(
-  parameter int REGNUM_W   = 14,
-  parameter int WORD_W     = 64,
-  parameter int CRC_W      = 32,
-  parameter int LATE_W     = 7,
-  parameter int BEHIND_MAX = 8,
-  parameter int LOSS_MAX   = 8
+  parameter int REGNUM_W    = 14,
+  parameter int WORD_W      = 64,
+  parameter int CRC_W       = 32,
+  parameter int LATE_W      = 7,
+  parameter int BEHIND_MAX  = 8,
+  parameter int LOSS_MAX    = 8,
+  parameter int BEHIND_WAYS = 4
 ) (
-  input logic                clk,
-  input logic                rst_n,
-  input logic                clean_q,
-  input logic                crc_err_q,
-  input logic                ln_hdr_seen,
-  input logic [REGNUM_W-1:0] ln_hdr_num,
-  input logic [  WORD_W-1:0] ln_tdata,
-  input logic [   CRC_W-1:0] ln_tcrc,
-  input logic                ln_tvalid,
-  input logic                ln_tready,
-  input logic                ln_enable,
-  input logic                ln_ref_valid,
-  input logic [REGNUM_W-1:0] ln_ref_num,
-  input logic                ln_region_end_s1,
-  input logic                ln_any_exp,
-  input logic                ln_all_shown,
-  input logic                ln_first,
-  input logic                ln_done,
-  input logic                ln_exp_seen,
-  input logic                ln_shown,
-  input logic                in_idle,
-  input logic                hold,
-  input logic                header,
-  input logic                single_word,
-  input logic                stale_header,
-  input logic                stale_single,
-  input logic                defer,
-  input logic                held_once_q,
-  input logic                held_confirmed_q,
-  input logic                deferred_q,
-  input logic                record_valid_q,
-  input logic [REGNUM_W-1:0] record_step_q,
-  input logic [  LATE_W-1:0] late_q,
-  input logic [REGNUM_W-1:0] behind_q,
-  input logic [         3:0] behind_way_q,
-  input logic [  REGNUM_W:0] settled_start_q,
-  input logic [  REGNUM_W:0] settled_wide_q,
-  input logic [REGNUM_W-1:0] ln_settled_num,
-  input logic                body_q,
-  input logic                delivered_q,
-  input logic                trailer,
-  input logic                crc_match,
-  input logic                aligned_q,
-  input logic                frame_exp_q,
-  input logic                ln_aligned
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   clean_q,
+  input logic                   crc_err_q,
+  input logic                   ln_hdr_seen,
+  input logic [   REGNUM_W-1:0] ln_hdr_num,
+  input logic [     WORD_W-1:0] ln_tdata,
+  input logic [      CRC_W-1:0] ln_tcrc,
+  input logic                   ln_tvalid,
+  input logic                   ln_tlast,
+  input logic                   ln_tready,
+  input logic                   ln_enable,
+  input logic                   ln_ref_valid,
+  input logic [   REGNUM_W-1:0] ln_ref_num,
+  input logic                   ln_trailer_ok,
+  input logic                   ln_region_end_s1,
+  input logic                   ln_any_vouched,
+  input logic                   ln_all_shown,
+  input logic                   ln_first,
+  input logic                   ln_done,
+  input logic                   ln_vouched,
+  input logic                   ln_shown,
+  input logic                   in_idle,
+  input logic                   hold,
+  input logic                   header,
+  input logic                   single_word,
+  input logic                   stale_header,
+  input logic                   stale_single,
+  input logic                   defer,
+  input logic                   held_once_q,
+  input logic                   held_confirmed_q,
+  input logic                   deferred_q,
+  input logic                   record_valid_q,
+  input logic [   REGNUM_W-1:0] record_step_q,
+  input logic [     LATE_W-1:0] late_q,
+  input logic [   REGNUM_W-1:0] behind_q,
+  input logic [BEHIND_WAYS-1:0] behind_way_q,
+  input logic [     REGNUM_W:0] settled_start_q,
+  input logic [     REGNUM_W:0] settled_wide_q,
+  input logic [   REGNUM_W-1:0] ln_settled_num,
+  input logic                   body_q,
+  input logic                   delivered_q,
+  input logic                   trailer,
+  input logic                   crc_match,
+  input logic                   aligned_q,
+  input logic                   frame_exp_q,
+  input logic                   ln_aligned
 );
 
   localparam int LATE_FIELD_MAX = (1 << LATE_W) - 1;
@@ -70,7 +73,7 @@ module avp_lane_rx_chk #(
   a_reset_frame :
   assert property (@(posedge clk) rst_n && reset_edges >= 2 |->
     !clean_q && !crc_err_q && !ln_hdr_seen && ln_hdr_num == '0 && late_q == '0 && !record_valid_q &&
-      !held_once_q && !held_confirmed_q && !deferred_q && !aligned_q && !frame_exp_q && !ln_exp_seen &&
+      !held_once_q && !held_confirmed_q && !deferred_q && !aligned_q && !frame_exp_q && !ln_vouched &&
       !ln_shown)
   else $error("lane frame state not reset (header number %0d)", ln_hdr_num);
 
@@ -98,11 +101,11 @@ module avp_lane_rx_chk #(
 
   // The receiver's decision bits of the cycle after T0 describe the closed
   // region, so no lane is counted there
-  logic lanes_exp;
+  logic lanes_vouched;
   logic lanes_shown;
 
-  assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
-  assign lanes_shown = ln_all_shown && !ln_region_end_s1;
+  assign lanes_vouched = ln_any_vouched && !ln_region_end_s1;
+  assign lanes_shown   = ln_all_shown && !ln_region_end_s1;
 
   // CRC FIELD COPY
   // The CRC compare reads the CRC field from its copy
@@ -170,30 +173,36 @@ module avp_lane_rx_chk #(
   else $error("held header taken from the lane");
 
   // A frame is discarded as behind in the behind window of the lane, or far
-  // behind once a lane of the mask took a frame at E
+  // behind once a lane of the mask took a frame at E or discarded one behind
   a_behind_window :
   assert property (@(posedge clk) disable iff (!rst_n) stale_header || stale_single |->
-    ln_ref_valid && (in_behind || (in_far && lanes_exp)))
+    ln_ref_valid && (in_behind || (in_far && lanes_vouched)))
   else $error("frame discarded at distance %0d from E with m = %0d, aligned %0d", distance, late_q, aligned_q);
 
   // FAR BEHIND
   a_far_discarded :
-  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && lanes_exp |->
+  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && lanes_vouched |->
     stale_header || stale_single)
-  else $error("far-behind header at distance %0d kept after a lane took a frame at E", distance);
+  else $error("far-behind header at distance %0d kept after a lane vouched for R", distance);
 
   a_far_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (header || single_word) && ln_ref_valid && in_far |->
-    lanes_shown && !lanes_exp)
+    lanes_shown && !lanes_vouched)
   else $error("far-behind header at distance %0d taken before every lane showed a header", distance);
 
+  a_far_take_when_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_idle && ln_ref_valid && in_far && lanes_shown && !lanes_vouched && (!ln_tlast || ln_trailer_ok) |->
+    header || single_word)
+  else $error("far-behind header at distance %0d not taken after every lane showed a header", distance);
+
   a_far_deferred :
-  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && !lanes_exp && !lanes_shown
+  assert property (@(posedge clk) disable iff (!rst_n) in_idle && ln_ref_valid && in_far && !lanes_vouched && !lanes_shown
     |-> defer)
   else $error("far-behind header at distance %0d not deferred", distance);
 
   a_defer_far :
-  assert property (@(posedge clk) disable iff (!rst_n) defer |-> ln_ref_valid && in_far && !lanes_exp && !lanes_shown)
+  assert property (@(posedge clk) disable iff (!rst_n) defer |-> ln_ref_valid && in_far && !lanes_vouched && !lanes_shown)
   else $error("header deferred at distance %0d with m = %0d, aligned %0d", distance, late_q, aligned_q);
 
   // A deferred header stays in the buffer and is not a delivery
@@ -206,26 +215,26 @@ module avp_lane_rx_chk #(
   else $error("lateness count fell to %0d at a deferral", late_q);
 
   // REGION FLAGS
-  // The checker keeps its own account of the flags of the open region, which
-  // the cycle after T0 clears unless the lane acts in it
-  logic exp_seen;
+  // The checker keeps its own account of the flags since T0, which the cycle
+  // after T0 clears unless the lane acts in it
+  logic vouched;
   logic shown;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exp_seen <= 1'b0;
-      shown    <= 1'b0;
+      vouched <= 1'b0;
+      shown   <= 1'b0;
     end else begin
-      if ((header || single_word) && ln_ref_valid && distance == 0) exp_seen <= 1'b1;
-      else if (ln_region_end_s1) exp_seen <= 1'b0;
+      if (((header || single_word) && ln_ref_valid && distance == 0) || stale_header || stale_single) vouched <= 1'b1;
+      else if (ln_region_end_s1) vouched <= 1'b0;
       if (header || single_word || hold || defer) shown <= 1'b1;
       else if (ln_region_end_s1) shown <= 1'b0;
     end
   end
 
   a_region_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) ln_exp_seen == exp_seen && ln_shown == shown)
-  else $error("region flags %0d %0d, expected %0d %0d", ln_exp_seen, ln_shown, exp_seen, shown);
+  assert property (@(posedge clk) disable iff (!rst_n) ln_vouched == vouched && ln_shown == shown)
+  else $error("region flags %0d %0d, expected %0d %0d", ln_vouched, ln_shown, vouched, shown);
 
   // A header taken as a frame is neither behind nor meant for a hold
   a_taken_outside :
@@ -339,10 +348,11 @@ module avp_lane_rx_chk #(
 endmodule
 
 bind avp_lane_rx avp_lane_rx_chk #(
-  .REGNUM_W  (REGNUM_W),
-  .WORD_W    (WORD_W),
-  .CRC_W     (CRC_W),
-  .LATE_W    (LATE_W),
-  .BEHIND_MAX(BEHIND_MAX),
-  .LOSS_MAX  (LOSS_MAX)
+  .REGNUM_W   (REGNUM_W),
+  .WORD_W     (WORD_W),
+  .CRC_W      (CRC_W),
+  .LATE_W     (LATE_W),
+  .BEHIND_MAX (BEHIND_MAX),
+  .LOSS_MAX   (LOSS_MAX),
+  .BEHIND_WAYS(BEHIND_WAYS)
 ) u_chk (.*);

@@ -30,14 +30,11 @@ module avp_link_rx_chk (
   settled_num,
   interval_ok_q,
   lane_trailer_ok,
-  timeout,
   first,
   first_settled,
-  defer,
-  defer_settled,
-  exp_seen,
+  vouched,
   shown,
-  lane_any_exp,
+  lane_any_vouched,
   lane_all_shown,
   cfg_lane_mask,
   cfg_wd_limit,
@@ -96,14 +93,11 @@ module avp_link_rx_chk (
   input logic [REGNUM_W-1:0] settled_num;
   input logic interval_ok_q;  // interval since the last T0 is over
   input logic [LANES-1:0] lane_trailer_ok;  // the lanes' copies of it
-  input logic timeout;  // the watchdog ends the region
   input logic [LANES-1:0] first;  // first words judged against R in force
   input logic [LANES-1:0] first_settled;  // the same against R from registers
-  input logic [LANES-1:0] defer;  // far-behind headers deferred against R in force
-  input logic [LANES-1:0] defer_settled;  // the same against R from registers
-  input logic [LANES-1:0] exp_seen;  // lanes that took a frame at E in the open region
-  input logic [LANES-1:0] shown;  // lanes that took, held or deferred a header in it
-  input logic [LANES-1:0] lane_any_exp;  // the lanes' copies of the decision bits
+  input logic [LANES-1:0] vouched;  // lanes that took a frame at E or discarded one behind since T0
+  input logic [LANES-1:0] shown;  // lanes that took, held or deferred a header since T0
+  input logic [LANES-1:0] lane_any_vouched;  // the lanes' copies of the decision bits
   input logic [LANES-1:0] lane_all_shown;
   input logic [LANES-1:0] cfg_lane_mask;
   input logic [WD_W-1:0] cfg_wd_limit;
@@ -290,7 +284,7 @@ module avp_link_rx_chk (
   else $error("frame results %b and held headers %b outside an open region", frame_crc_err, frame_held);
 
   // SETTLED JUDGEMENT
-  // The region end reads the first words and deferrals judged against R from
+  // The region end reads the first words judged against R from
   // registers, which is exact only if no lane can deliver in the cycle after T0
   a_interval_closed_after_t0 :
   assert property (@(posedge clk) disable iff (!rst_n) end_s1 |-> !interval_ok_q && !rx_t0)
@@ -300,41 +294,31 @@ module avp_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !end_s1 |-> first_settled == first)
   else $error("first words %b judged against R from registers, %b against R in force", first_settled, first);
 
-  a_settled_defer :
-  assert property (@(posedge clk) disable iff (!rst_n) !end_s1 |-> defer_settled == defer)
-  else $error("deferrals %b judged against R from registers, %b against R in force", defer_settled, defer);
-
   // FAR BEHIND DECISION
   // Each lane's copy of the decision bits is the OR of the lanes of the mask
-  // that took a frame at E and the AND of those that showed a header, one
-  // cycle before. The bits loaded in the cycle after T0 are clear, because
+  // that took a frame at E or discarded one behind and the AND of those that
+  // showed a header, one cycle before. The bits loaded in the cycle after T0 are clear, because
   // the flags still hold the closed region there.
-  logic any_exp;
+  logic any_vouched;
   logic all_shown;
-  logic any_exp_before;
+  logic any_vouched_before;
   logic all_shown_before;
 
-  assign any_exp   = !end_s1 && (exp_seen & cfg_lane_mask) != '0;
-  assign all_shown = !end_s1 && (shown | ~cfg_lane_mask) == '1;
+  assign any_vouched = !end_s1 && (vouched & cfg_lane_mask) != '0;
+  assign all_shown   = !end_s1 && (shown | ~cfg_lane_mask) == '1;
 
   always @(posedge clk) begin
-    any_exp_before   <= any_exp;
-    all_shown_before <= all_shown;
+    any_vouched_before <= any_vouched;
+    all_shown_before   <= all_shown;
   end
 
   a_far_bits :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset >= 2 |->
-    lane_any_exp == {LANES{any_exp_before}} && lane_all_shown == {LANES{all_shown_before}})
-  else $error("decision bits %b %b, expected %0d %0d", lane_any_exp, lane_all_shown, any_exp_before, all_shown_before);
-
-  // A deferred header opens the region and keeps it from completing
-  a_defer_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) (defer & cfg_lane_mask) != '0 |-> rx_region_open)
-  else $error("deferral on lanes %b outside an open region", defer);
-
-  a_defer_not_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) (defer & cfg_lane_mask) != '0 && rx_t0 |-> timeout)
-  else $error("region completed while lanes %b defer", defer);
+    lane_any_vouched == {LANES{any_vouched_before}} && lane_all_shown == {LANES{all_shown_before}})
+  else
+    $error(
+      "decision bits %b %b, expected %0d %0d", lane_any_vouched, lane_all_shown, any_vouched_before, all_shown_before
+    );
 
   // INTERVAL BETWEEN T0
   int unsigned since_t0;
