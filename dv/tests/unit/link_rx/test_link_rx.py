@@ -2025,10 +2025,10 @@ async def test_far_behind_reset_common_jump(dut):
     assert bench.dut_events["regnum"] == [0] * LANES
     assert bench.dut_events["discard"] == [0] * LANES
 
-    # Every lane defers from T0 + 1, and the deferrals count from T0 + 3 on
+    # Every lane defers from T0 + 1, the deferrals count from T0 + 3 on, and the takes open the region
     t0 = bench.t0_cycles[0]
     assert [word_cycles(bench, lane, headers[lane]) for lane in range(LANES)] == [(t0 + 1, t0 + 3)] * LANES
-    assert bench.open_cycles[1] == t0 + 1
+    assert bench.open_cycles[1] == t0 + 3
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -2096,7 +2096,7 @@ async def test_far_behind_waits_for_take_at_expected(dut):
     taken = word_cycles(bench, 1, first)[1]
     assert taken >= shown + 10
     assert discarded == taken + 2
-    assert bench.open_cycles[1] == shown
+    assert bench.open_cycles[1] == taken
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -2149,53 +2149,59 @@ async def test_far_behind_discard_wins(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_far_behind_watchdog_silent_lane(dut):
-    """A deferral opens the region, lane 1 is silent through two watchdog closes, and the header waits after each."""
+    """With lane 1 silent a deferral opens no region, so no watchdog close comes, m stays 0 and the header waits."""
     bench = Bench(dut, seed=87, mask=0b000011, wd_limit=60)
     await bench.start()
     await first_region(bench, 100)
 
     far = push_frame(bench, 0, 61)
-    push_frame(bench, 0, 103)
-    push_frame(bench, 0, 104)
-    for _ in range(OPEN_LIMIT):
-        if len(bench.t0_cycles) == 3:
-            break
-        await bench.step()
-    else:
-        raise AssertionError(f"no second watchdog close within {OPEN_LIMIT} cycles")
+    push_numbers(bench, {0: [93, 94]}, charged=1, neutral=0)
+    await bench.run(4 * bench.wd_limit)
+    assert len(bench.open_cycles) == 1 and len(bench.t0_cycles) == 1
+    assert bench.dut_events["watchdog"] == 0
+    assert bench.sources[0].current[0] == far
+    shown = bench.sources[0].shown_at
 
-    # Two closes give lane 1 m = 2, so 93 at d = -10 is behind and not far behind
-    late = push_frame(bench, 1, 93)
-    expected = push_frame(bench, 1, 103)
-    push_frame(bench, 1, 104)
+    # With m still 0, lane 1's 92 at d = -9 is far behind and not behind, so
+    # the two far-behind headers are taken together
+    stale = push_frame(bench, 1, 92)
+    push_numbers(bench, {1: [93, 94]}, charged=1, neutral=0)
     await bench.drain()
-    bench.finish(compared=("watchdog", "discard"), raised=("watchdog", "discard"))
+    bench.finish(compared=("regnum", "watchdog"), raised=("regnum",))
 
     statuses = bench.region_results()
-    assert regions_of(bench) == [(100, False), (101, True), (102, True), (103, False), (104, False)]
-    assert [status.timeout for status in statuses] == [False, True, True, False, False]
-    assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+    assert regions_of(bench) == [(100, False), (92, True), (93, False), (94, False)]
+    assert not any(status.timeout for status in statuses)
+    assert statuses[1].regnum_err and not statuses[1].crc
+    assert bench.dut_events["watchdog"] == 0
+    assert bench.dut_events["discard"] == [0] * LANES
+    assert bench.dut_events["regnum"] == [1, 0, 0, 0, 0, 0]
+    resumed = word_cycles(bench, 1, stale)[0]
+    assert word_cycles(bench, 1, stale)[1] == resumed + 2
+    assert word_cycles(bench, 0, far) == (shown, resumed + 2)
+    assert bench.open_cycles[1] == resumed + 2
 
-    shown = word_cycles(bench, 0, far)[0]
-    t0 = bench.t0_cycles
-    assert bench.open_cycles[1:4] == [shown, t0[1] + 1, t0[2] + 1]
-    assert [t0[index + 1] - bench.open_cycles[index + 1] + 1 for index in (0, 1)] == [60, 60]
-    shown, discarded = word_cycles(bench, 1, late)
-    assert discarded == shown
-    assert word_cycles(bench, 0, far)[1] == word_cycles(bench, 1, expected)[1] + 2
 
+async def close_with_far_header(bench, opener):
+    """Fill region 100, defer 61 on lane 0, and open region 101 by a take on the opener lane that vouches for nothing.
 
-async def close_with_far_header(bench):
-    """Fill region 100, defer 61 on lane 0 while lane 2 stays silent, and return the closing cycle of region 101."""
+    The opener takes 103 at d = 2 and fails its CRC, so region 101 keeps E as
+    its number. Returns lane 0's header and the closing cycle of region 101.
+    """
     await first_region(bench, 100)
     opened = len(bench.open_cycles)
     far = push_frame(bench, 0, 61)
+    start = bench.cycle + 5
+    words = frame(bench.rng, 103, candidates(bench.rng, 1, 0), bad_crc=True)
+    bench.sources[opener].push(words, start)
     for _ in range(OPEN_LIMIT):
         if len(bench.open_cycles) > opened:
             break
         await bench.step()
     else:
-        raise AssertionError(f"the deferral opened no region within {OPEN_LIMIT} cycles")
+        raise AssertionError(f"region 101 did not open within {OPEN_LIMIT} cycles")
+    assert bench.open_cycles[-1] == word_cycles(bench, opener, words[0][0])[1]
+    assert bench.sources[0].current[0] == far and bench.sources[0].shown_at < start
     return far, bench.open_cycles[-1] + bench.wd_limit - 1
 
 
@@ -2206,18 +2212,19 @@ async def test_far_behind_previous_region(dut):
     await bench.start()
 
     # Lane 1 takes 101 at E in the closing cycle and discards that frame
-    far, closing = await close_with_far_header(bench)
+    far, closing = await close_with_far_header(bench, 2)
     push_frame(bench, 0, 102)
     push_frame(bench, 1, 101, earliest=closing)
     expected = push_frame(bench, 1, 102, earliest=closing + 10)
     push_frame(bench, 2, 102, earliest=closing + 10)
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("crc",), raised=("crc",))
 
     assert bench.t0_cycles[1] == closing
     assert regions_of(bench) == [(100, False), (101, True), (102, False)]
     assert bench.region_results()[1].timeout
     assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+    assert bench.dut_events["crc"] == [0, 0, 1, 0, 0, 0]
     taken = word_cycles(bench, 1, expected)[1]
     assert taken >= closing + 10
     assert word_cycles(bench, 0, far)[1] == taken + 2
@@ -2225,7 +2232,7 @@ async def test_far_behind_previous_region(dut):
     # Lane 2 defers 61 in the closing cycle, so every lane is accounted for from there
     await bench.restart()
     first = len(bench.statuses)
-    far, closing = await close_with_far_header(bench)
+    far, closing = await close_with_far_header(bench, 1)
     headers = {0: far, 1: push_frame(bench, 1, 61), 2: push_frame(bench, 2, 61, earliest=closing)}
     push_numbers(bench, {lane: [62] for lane in range(3)}, charged=1, neutral=0)
     await bench.drain()
@@ -2279,26 +2286,32 @@ async def test_far_behind_one_word_frame(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_far_behind_mask_drops_silent_lane(dut):
-    """Lanes 0 and 1 defer a common jump until a commit at a watchdog close drops silent lane 2, and R with it."""
+    """Lanes 0 and 1 defer a common jump with no region open until a commit drops silent lane 2, and R with it."""
     bench = Bench(dut, seed=90, mask=0b000111, wd_limit=60)
     await bench.start()
     await first_region(bench, 100)
 
     headers = {lane: push_frame(bench, lane, 61) for lane in (0, 1)}
     push_numbers(bench, {lane: [62] for lane in (0, 1)}, charged=1, neutral=0)
-    await bench.run(2)
+    await bench.run(2 * bench.wd_limit)
+    assert len(bench.open_cycles) == 1 and len(bench.t0_cycles) == 1
+
+    # No region is open, so the commit takes effect at the end of this cycle
     bench.request_mask(0b000011)
+    await bench.step()
+    assert bench.mask == 0b000011
+    first = bench.cycle
     await bench.drain()
-    bench.finish()
+    bench.finish(compared=("watchdog",))
 
     # No lane of the new mask is aligned, so 61 is taken with R invalid and its region is good
-    statuses = bench.region_results()
-    assert regions_of(bench) == [(100, False), (101, True), (61, False), (62, False)]
-    assert statuses[1].timeout
-    assert bench.mask == 0b000011
-    close = bench.t0_cycles[1]
-    assert [word_cycles(bench, lane, headers[lane])[1] for lane in (0, 1)] == [close + 1] * 2
+    assert regions_of(bench) == [(100, False), (61, False), (62, False)]
+    assert bench.dut_events["watchdog"] == 0
     assert bench.dut_events["discard"] == [0] * LANES
+    cycles = [word_cycles(bench, lane, headers[lane]) for lane in (0, 1)]
+    assert all(shown < first - bench.wd_limit for shown, _ in cycles)
+    assert [accepted for _, accepted in cycles] == [first] * 2
+    assert bench.open_cycles[1] == first
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -2308,23 +2321,22 @@ async def test_far_behind_wrap(dut):
     await bench.start()
     await first_region(bench, 2)
 
-    # E = 3: 251 is discarded at once and opens nothing, 250 defers and opens the region
+    # E = 3: lane 0 defers 250 until lane 1 discards 251 at once, and lane 1's take of 3 opens the region
     start = bench.cycle + 1
-    edge = push_frame(bench, 0, 251, earliest=start)
-    far = push_frame(bench, 0, 250)
-    push_numbers(bench, {0: [3, 4]}, charged=1, neutral=0)
-    expected = push_frame(bench, 1, 3, earliest=start + 12)
+    far = push_frame(bench, 0, 250, earliest=start)
+    edge = push_frame(bench, 1, 251, earliest=start + 6)
+    expected = push_frame(bench, 1, 3)
+    push_frame(bench, 0, 3)
     push_frame(bench, 2, 3, earliest=start + 12)
-    push_numbers(bench, {lane: [4] for lane in (1, 2)}, charged=1, neutral=0)
+    push_numbers(bench, {lane: [4] for lane in range(3)}, charged=1, neutral=0)
     await bench.drain()
     bench.finish()
 
     assert regions_of(bench) == [(2, False), (3, False), (4, False)]
-    assert bench.dut_events["discard"] == [2, 0, 0, 0, 0, 0]
-    assert word_cycles(bench, 0, edge) == (start, start)
-    shown, discarded = word_cycles(bench, 0, far)
-    assert bench.open_cycles[1] == shown
-    assert discarded == word_cycles(bench, 1, expected)[1] + 2
+    assert bench.dut_events["discard"] == [1, 1, 0, 0, 0, 0]
+    assert word_cycles(bench, 1, edge) == (start + 6, start + 6)
+    assert word_cycles(bench, 0, far) == (start, start + 8)
+    assert bench.open_cycles[1] == word_cycles(bench, 1, expected)[1] == start + 9
 
     await bench.restart()
     first = len(bench.statuses)
@@ -2352,7 +2364,8 @@ async def test_far_behind_one_word_interval(dut):
     else:
         raise AssertionError(f"region 100 had no T0 within {OPEN_LIMIT} cycles")
 
-    # Decided from T0 + 5, the frames stay accounted for while the rule holds them
+    # Decided from T0 + 5, the frames stay accounted for while the rule holds
+    # them, and their takes open and complete the region in one cycle
     t0 = bench.t0_cycles[0]
     headers = {lane: push_frame(bench, lane, 61, earliest=t0 + 3, one_word=True) for lane in (0, 1)}
     push_numbers(bench, {lane: [62, 63] for lane in (0, 1)}, charged=1, neutral=0)
@@ -2366,5 +2379,115 @@ async def test_far_behind_one_word_interval(dut):
     assert statuses[2].regnum_err and not statuses[2].crc
     assert bench.dut_events["crc"] == [1, 1, 0, 0, 0, 0]
     assert [word_cycles(bench, lane, headers[lane]) for lane in (0, 1)] == [(t0 + 3, t0 + INTERVAL)] * 2
-    assert bench.open_cycles[1] == t0 + 3
+    assert bench.open_cycles[1] == t0 + INTERVAL
     assert bench.t0_cycles[1] == t0 + INTERVAL
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_discard_vouches(dut):
+    """A replay discarded inside one lane's behind window decides the others' far-behind headers two cycles later."""
+    bench = Bench(dut, seed=93, mask=0b000111)
+    await bench.start()
+    await first_region(bench, 100)
+
+    # Lane 2 is unaligned and replays from d = -3. Lanes 0 and 1 fail their
+    # CRC at E, so only lane 2 is aligned afterwards.
+    start = bench.cycle + 1
+    far = {lane: push_frame(bench, lane, 61, earliest=start) for lane in (0, 1)}
+    for lane in (0, 1):
+        bench.sources[lane].push(frame(bench.rng, 101, candidates(bench.rng, 1, 0), bad_crc=True))
+    replay = push_frame(bench, 2, 98, earliest=start + 4)
+    push_numbers(bench, {2: [99, 100]}, charged=1, neutral=0)
+    expected = push_frame(bench, 2, 101)
+    await bench.drain()
+    bench.finish(compared=("discard",), raised=("discard",))
+
+    assert regions_of(bench) == [(100, False), (101, True)]
+    assert bench.region_results()[1].crc
+    assert bench.dut_events["discard"] == [1, 1, 3, 0, 0, 0]
+    assert word_cycles(bench, 2, replay) == (start + 4, start + 4)
+    assert [word_cycles(bench, lane, far[lane]) for lane in (0, 1)] == [(start, start + 6)] * 2
+    assert word_cycles(bench, 2, expected)[1] == start + 13
+
+    # Lane 2 is aligned now and replays from d = -3 again
+    start = bench.cycle + 1
+    far = {lane: push_frame(bench, lane, 62, earliest=start) for lane in (0, 1)}
+    push_numbers(bench, {lane: [102, 103] for lane in (0, 1)}, charged=1, neutral=0)
+    replay = push_frame(bench, 2, 99, earliest=start + 4)
+    push_numbers(bench, {2: [100, 101, 102, 103]}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish()
+
+    assert regions_of(bench)[2:] == [(102, False), (103, False)]
+    assert bench.dut_events["discard"] == [2, 2, 6, 0, 0, 0]
+    assert word_cycles(bench, 2, replay) == (start + 4, start + 4)
+    assert [word_cycles(bench, lane, far[lane]) for lane in (0, 1)] == [(start, start + 6)] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_late_lane_common_jump(dut):
+    """A common jump 12 back is a replay for a lane with m = 4, and an unaligned lane with m = 0 discards it too."""
+    bench = Bench(dut, seed=94, mask=0b000011, wd_limit=60)
+    await bench.start()
+    await first_region(bench, 100)
+
+    # Lane 1 is silent through four closes. Lane 0 fails its CRC in each, so it stays unaligned with m = 0.
+    for number in range(101, 105):
+        bench.sources[0].push(frame(bench.rng, number, candidates(bench.rng, 1, 0), bad_crc=True))
+    for _ in range(OPEN_LIMIT):
+        if len(bench.t0_cycles) == 5:
+            break
+        await bench.step()
+    else:
+        raise AssertionError(f"no fourth watchdog close within {OPEN_LIMIT} cycles")
+
+    # E = 105, and both sources restart from 93
+    start = bench.cycle + 1
+    headers = {lane: [push_frame(bench, lane, number, earliest=start) for number in range(93, 107)] for lane in (0, 1)}
+    await bench.drain()
+    bench.finish(compared=("discard", "watchdog"), raised=("discard", "watchdog"))
+
+    statuses = bench.region_results()
+    assert regions_of(bench) == [(100, False)] + [(number, True) for number in range(101, 105)] + [
+        (105, False),
+        (106, False),
+    ]
+    assert [status.timeout for status in statuses] == [False, True, True, True, True, False, False]
+    assert bench.dut_events["watchdog"] == 4
+    assert bench.dut_events["discard"] == [12, 12, 0, 0, 0, 0]
+    assert bench.dut_events["crc"] == [4, 0, 0, 0, 0, 0]
+
+    # Lane 1 discards from its first header on, and lane 0 follows two cycles behind up to its take of 105
+    late = [word_cycles(bench, 1, header)[1] for header in headers[1]]
+    unaligned = [word_cycles(bench, 0, header)[1] for header in headers[0]]
+    assert late[0] == start
+    assert unaligned[:13] == [cycle + 2 for cycle in late[:13]]
+    assert bench.open_cycles[-2] == late[12]
+    assert bench.t0_cycles[-2] == unaligned[12] + 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_behind_stray_frame_in_pause(dut):
+    """A stray far-behind frame in a pause opens no region, and it is discarded once the sources resume at E."""
+    bench = Bench(dut, seed=95, mask=0b000111, wd_limit=60)
+    await bench.start()
+    await first_region(bench, 100)
+
+    stray = push_frame(bench, 1, 61)
+    await bench.run(5 * bench.wd_limit)
+    assert len(bench.open_cycles) == 1 and len(bench.t0_cycles) == 1
+    assert bench.dut_events["watchdog"] == 0
+    assert bench.sources[1].current[0] == stray
+
+    start = bench.cycle + 1
+    expected = {lane: push_frame(bench, lane, 101, earliest=start) for lane in range(3)}
+    push_numbers(bench, {lane: [102, 103, 104] for lane in range(3)}, charged=1, neutral=0)
+    await bench.drain()
+    bench.finish(compared=("discard", "watchdog"), raised=("discard",))
+
+    assert regions_of(bench) == [(number, False) for number in range(100, 105)]
+    assert bench.dut_events["watchdog"] == 0
+    assert bench.dut_events["discard"] == [0, 1, 0, 0, 0, 0]
+    assert [word_cycles(bench, lane, expected[lane])[1] for lane in (0, 2)] == [start] * 2
+    assert word_cycles(bench, 1, stray)[1] == start + 2
+    assert bench.open_cycles[1] == start
