@@ -53,8 +53,9 @@ adds the event-by-event median pileup mode to release 1.0.
   and 48 neutral, a watchdog, and recovery by an expected region number that
   discards a replay of up to 8 frames, holds a header one ahead for a lost
   frame, realigns a lane after up to 8 lost frames by a confirmed hold,
-  realigns a lane at any distance after a reset or lane mask entry, and takes
-  the region number by plurality
+  realigns a lane at any distance after a reset or lane mask entry, takes a
+  restart of every source at any distance also while the lanes are
+  unaligned, and takes the region number by plurality
 - Vertex finder with six banked 256-bin pT-weighted z0 histograms, a
   three-bin window and an argmax tree
 - Charged classification with a z0 window per eta zone
@@ -142,22 +143,31 @@ delay buffer holds no register that no logic reads, and elaboration stops
 outside the delays for which it is correct. The latency is still exactly
 180 cycles in every mode, and no value at the ports changed.
 
-This revision realigns an input lane whose source is further from the other
-lanes than the recovery windows reach. Before it, such a lane (for example
-one that lost nine frames) made every region bad until it was masked for
-good, because neither a reset nor lane mask entry realigned it. A lane is
-now unaligned after a reset and after it enters the lane mask, and it judges
-headers with windows over every distance until a frame that it took at the
-expected number passes its CRC. R is dropped when a mask change leaves no
-aligned lane in the mask. Each lane reads its own copy of the interval flag,
-and the median calculator's stage 3 multiplies a registered copy of the
-median, both for timing. The register map and the latency did not change.
-Commit 4562fdd holds the RTL of this revision, and the RTL did not change
-after it.
+The revision before this one realigns an input lane whose source is further
+from the other lanes than the recovery windows reach. A lane is unaligned
+after a reset and after it enters the lane mask, until a frame that it took
+at the expected number passes its CRC, and an unaligned lane takes a jump
+ahead at any distance by a confirmed hold. R is dropped when a mask change
+leaves no aligned lane in the mask. Commit 4562fdd holds its RTL.
+
+This revision mends how an unaligned lane judges a header behind the
+expected number. The revision before discarded it at any distance, so lanes
+that jumped back together after a reset or a lane mask entry (a restart of
+their sources) were all discarded, and no region formed, or the watchdog
+closed every region. Every lane now discards only within the behind window
+of its lateness count, and a header further behind on an unaligned lane
+waits in its buffer, opening no region, until the other lanes show whether
+R still describes them: it is discarded once a lane of the mask took a frame
+at the expected number or discarded one as behind, and taken once every
+lane has shown its header with neither (interface note, section Far behind
+headers). The weight unit selects the median constants after its stage 3
+subtract, and the receiver's settled judgement applies R's valid last, both
+for timing. The register map and the latency did not change. Commit XXXXXXX
+holds the RTL of this revision.
 
 Each figure of the results table names its make target and the commit whose
 RTL it ran on. Commit d2d2aee holds the RTL of the median closure revision
-before this one. Commit ddff3cd has the same RTL. Commit f54b88e
+before the realignment one. Commit ddff3cd has the same RTL. Commit f54b88e
 differs from it only in the alpha delay buffer (two unread registers that
 synthesis removed, a second test of the read enable, no range guard) and in
 comments. A figure marked "release" comes from commit 0606b99, one marked
@@ -182,11 +192,11 @@ The targets are the block's specified targets, given in the Target column.
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d81170f |
 | Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.94 mW against 44.24 mW) on the seed 0 netlist, 106,005 and 97,522 nets unknown for part of the window. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 4562fdd |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
-| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 4562fdd |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +120.4 ps in seed 0 (median calculator stage 3, from its copy of the median) and +66.6 ps in seed 1 (weight stage 3 from `md_run`), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. A synthesis before the lanes' copies of the interval flag missed by 36.7 ps in seed 1 (Synthesis and layout, section Receiver realignment measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 4562fdd |
-| Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +347.4 ps (seed 0) and +347.5 ps (seed 1), receiver option registers +169.0 ps and +231.1 ps | `make synth`, 4562fdd |
-| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 4562fdd |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the median unit. The other units did not change, and their layouts of the median closure (ddff3cd, f54b88e) and earlier stand | `make pnr` (`PNR_UNITS`), 4562fdd |
+| Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 30f7eb1 |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +153.5 ps in seed 0 (estimator fold stage) and +113.1 ps in seed 1 (median calculator stage 3, from its copy of the median), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. The first synthesis of this revision's change missed by 35.1 ps in seed 0 (weight stage 3 from `md_run`) and 4.8 ps in seed 1 (receiver option vector from the lane mask), which the two timing mends close (Synthesis and layout, section Far-behind header measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 30f7eb1 |
+| Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +422.3 ps (seed 0) and +337.0 ps (seed 1), receiver option registers +236.0 ps and +200.9 ps | `make synth`, 30f7eb1 |
+| Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 30f7eb1 |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the weight unit. The median unit's layout of the realignment revision (4562fdd), and those of the median closure (ddff3cd, f54b88e) and earlier for the other units, stand, because their RTL did not change | `make pnr` (`PNR_UNITS`), 30f7eb1 |
 | Line and branch coverage of the RTL | 90% | 98.8% of lines (3,351 of 3,393) and 98.3% of branches (1,478 of 1,503) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d81170f |
 | Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d81170f |
 | Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and wide windows of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, d81170f |
@@ -194,8 +204,9 @@ The targets are the block's specified targets, given in the Target column.
 | CI time | within 60 minutes on 4 cores | 19 minutes (1,132 s) for `.ci/run` on a clean clone on 8 cores, while a power timer ran beside it: 869 tests passed, 32 formal tasks, 49 mutant rows. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, d81170f |
 
 The synthesis and layout runs of this revision are listed in Synthesis and
-layout (section Median closure measurements), the earlier ones in its
-sections Register map 1.1 measurements and Release measurements, the proofs
+layout (section Far-behind header measurements), the earlier ones in its
+sections Receiver realignment measurements, Median closure measurements,
+Register map 1.1 measurements and Release measurements, the proofs
 in Formal proofs (section Results) and the mutants in Mutants. The full
 design has about 1.12 million cells, far past the 40,000 up to which a block
 is laid out whole, so it is synthesized and timed whole (`make synth`) and
@@ -236,22 +247,20 @@ source's numbering.
   at H + 75. Elaboration stops if the schedule include moves the samples
   later, so a change there needs a new stage layout of the median front.
 - The median calculator's stage 3 (the byte products of the median) is the
-  worst register endpoint of the full design in seed 0, with +120.4 ps, and
-  has +94.6 ps in seed 1 (`make synth`, 4562fdd). Its margin from the select register
-  had moved between +17.5 ps and +184.7 ps over earlier draws, and to
-  -10.3 ps in one draw of an earlier version of the receiver change, so stage
-  3 now multiplies a copy of the median registered in stage 2. Its products
-  were not split further.
-- Alone, the weight unit's stage 3 reads `md_run` at the 889 ps input
-  budget and misses by 210.7 ps (`make synth-units`, ddff3cd), and the
-  receiver's option registers miss by 174.2 ps from the lane mask (receiver
-  front) and 216.7 ps (receiver alone, `make synth-units`, 4562fdd). The
-  mask path grew from -119.0 ps because the drop of R compares the mask
-  with its copy in front of the header judgement. In the full design these
-  paths start at registers and have at least +66.6 ps, the worst register
-  endpoint of seed 1 (weight stage 3 from `md_run`, +220.7 ps on ddff3cd). The receiver alone
-  also has input-to-output paths down to -165.9 ps, which it never has in
-  the top, where it is laid out with its buffers.
+  worst register endpoint of the full design in seed 1, with +113.1 ps, and
+  has +157.6 ps in seed 0 (`make synth`, 30f7eb1). Its margin from the select
+  register had moved between +17.5 ps and +184.7 ps over earlier draws, and
+  to -10.3 ps in one draw of an earlier version of the realignment change,
+  so stage 3 multiplies a copy of the median registered in stage 2. Its
+  products were not split further.
+- Alone, the weight unit's stage 3 reads `md_mean` at the 889 ps input
+  budget and misses by 62.2 ps, and the receiver's option registers miss by
+  105.9 ps from the lane mask (receiver front) and 248.1 ps from `rx_tcrc`
+  (receiver alone, `make synth-units`, 30f7eb1). In the full design these
+  paths start at registers and have at least +200.9 ps (the receiver option
+  registers in seed 1). The receiver alone also has input-to-output paths
+  down to -162.3 ps, which it never has in the top, where it is laid out
+  with its buffers.
 - A fresh reading of the median RTL found clock gate enables with logic in
   front of the latch (in the median unit, the alpha delay buffer, whose new
   read gate adds one more, the sample tap, the weight unit, the scheduler
@@ -322,6 +331,24 @@ source's numbering.
   reset after the sources turn good are outside that proof and checked in
   simulation only, because the proof is kept to a size that closes within
   CI time.
+- Lanes that jump back together, far behind R, while a lane of the mask
+  sends nothing, wait with no region open and no watchdog close until that
+  lane sends or is masked, so the block then shows no output and no
+  watchdog count. A deferral opens no region, because the watchdog closes it
+  would bring move R and m together and leave the headers as far behind as
+  before, and they cost the frames that follow a stray far-behind frame
+  during a pause of the sources. The interface note states the outcome
+  (section Recovery), and the receiver unit test
+  `test_far_behind_mask_drops_silent_lane` checks it.
+- The receiver unit testbench compares `tready` with its model only on lanes
+  whose `tvalid` is high. The lane's pop signal follows whatever word sits on
+  an idle lane, and a stale word that reads far behind would make the result
+  depend on the other lanes, which says nothing about the receiver. The
+  top-level tests compare `tready` at the ports in every cycle.
+- The far-behind checker assertions restate the receiver's own structure
+  (lane flags, one register stage, the lane's judgement) instead of the
+  port-cycle rule of the interface note, which only the model comparison of
+  the unit and top-level tests checks.
 - A source that breaks the source rule of the interface note (for example
   lock-step lanes after one lane fell two frames behind) has every region it
   blocks closed by the watchdog as bad, because the two-word input buffer
@@ -357,6 +384,12 @@ source's numbering.
   within CI time. Its proof now takes about 19 minutes of `make formal`.
 - Mutant rows 40 and 42 are waived with reasons judged by reading, not
   proved, because neither was closed by an equivalence proof.
+- An equivalence run of the weight unit's stage 3 mend, made during this
+  revision with the equivalence strategy of the mutant jobs (SAT, depth 5),
+  was reported to pass a version with the arms of a select swapped, which
+  the SMT strategy caught. Two small designs with swapped arms failed under
+  the SAT strategy when tried again, so the report was not reproduced, and
+  mutant rows 21, 39 and 41 were not run again with the SMT strategy.
 - A mutant that drops a reset value is caught only when the register's
   random start value differs from it, and the reset rows were judged on one
   fixed seed each.
