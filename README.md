@@ -162,7 +162,7 @@ at the expected number or discarded one as behind, and taken once every
 lane has shown its header with neither (interface note, section Far behind
 headers). The weight unit selects the median constants after its stage 3
 subtract, and the receiver's settled judgement applies R's valid last, both
-for timing. The register map and the latency did not change. Commit XXXXXXX
+for timing. The register map and the latency did not change. Commit 30f7eb1
 holds the RTL of this revision.
 
 Each figure of the results table names its make target and the commit whose
@@ -190,7 +190,7 @@ The targets are the block's specified targets, given in the Target column.
 | Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d81170f |
 | Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d81170f |
 | Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d81170f |
-| Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.94 mW against 44.24 mW) on the seed 0 netlist, 106,005 and 97,522 nets unknown for part of the window. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 4562fdd |
+| Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.98 mW against 44.27 mW) on the seed 0 netlist, 106,204 and 97,727 nets unknown for part of the window. Realignment revision (4562fdd): 29.3%. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 30f7eb1 |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 30f7eb1 |
 | Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +153.5 ps in seed 0 (estimator fold stage) and +113.1 ps in seed 1 (median calculator stage 3, from its copy of the median), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. The first synthesis of this revision's change missed by 35.1 ps in seed 0 (weight stage 3 from `md_run`) and 4.8 ps in seed 1 (receiver option vector from the lane mask), which the two timing mends close (Synthesis and layout, section Far-behind header measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 30f7eb1 |
@@ -235,9 +235,9 @@ source's numbering.
   part of the difference, and the rest is the median's own work. The fixed
   configuration meets the target (29.2%).
 - The median-mode power run was made on the netlist of commit f54b88e and
-  not repeated on this revision's RTL (4562fdd), because a pair of timer runs
+  not repeated on this revision's RTL (30f7eb1), because a pair of timer runs
   takes about 40 minutes and 13 GB. The default-mode pair was repeated on
-  4562fdd (29.3%).
+  30f7eb1 (29.3%).
 - In the median-mode power run every zone of the full-occupancy regions
   falls back, because full regions fill every row slot with neutrals and
   leave no pileup charged to sample. The median unit therefore works only in
@@ -302,12 +302,11 @@ source's numbering.
   cells (`make synth`) it is far past the layout size limit. Paths between
   units, the reset tree and hold at the unit borders under one clock tree are
   therefore not checked.
-- `make power` on commit 4562fdd counts 106,005 nets at quarter occupancy
-  and 97,522 at full as quiet while they are unknown for part of the window
-  (105,784 and 97,305 on f54b88e, 78,650 and 70,332 at the release), most of
-  them in the vertex finder, the median unit (22,267) and the estimator
-  (12,312). By reading the RTL they
-  are registers behind clock gates that no region has opened since reset,
+- `make power` on commit 30f7eb1 counts 106,204 nets at quarter occupancy
+  and 97,727 at full as quiet while they are unknown for part of the window
+  (106,005 and 97,522 on 4562fdd, 78,650 and 70,332 at the release), most of
+  them in the vertex finder, the median unit (22,248) and the estimator
+  (12,341). By reading the RTL they are registers behind clock gates that no region has opened since reset,
   and the logic they drive. The median unit's share is the sum sets and
   results that a default-mode run never opens. They were not traced net by
   net.
