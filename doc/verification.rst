@@ -335,7 +335,13 @@ Test plan
        note, the region of the jumped frames is bad with bit 36 and the five
        after it are good and carry every lane's candidates. The tests also
        check that at most two regions are bad and that the ports equal the
-       model.
+       model. The receiver unit tests ``test_far_behind_*`` check the
+       decision cycle by cycle against the unit model: the discard two cycles
+       after another lane's take at E or discard behind, the take two cycles
+       after the last lane shows its header, no region opened by a deferral,
+       a silent lane, a lane late by several watchdog closes, a stray frame
+       during a pause, one-word frames under the 36-cycle rule, events in the
+       T0 cycle, a mask commit and number wrap.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the
