@@ -650,7 +650,8 @@ In cycle c it is:
   cannot complete while a lane defers, and a deferral opens no region.
 
 Only what happened after the T0 of the previous region counts, or after
-reset when no region has completed since. A deferral is not limited by the
+reset when no region has completed since, and the lanes of the mask are
+those of the mask in force in cycle c - 1. A deferral is not limited by the
 36-cycle rule. The first deferral of a header is its first judgement, so it
 clears a, and a later judgement of the header at d = 1 takes it. A deferral
 is not a delivery, so a watchdog close raises the lateness count of a
