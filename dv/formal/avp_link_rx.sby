@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -I include avp_clock_gate_fv.v avp_axis_buf.v avp_crc32_64.v avp_lane_rx.v avp_link_rx.v avp_rx_regnum.v avp_link_rx_front.v avp_link_rx_fv.sv --top avp_link_rx_fv

@@ -311,20 +311,105 @@ module avp_link_rx_fv #(
     end
   end
 
-  // WIDE WINDOWS
-  // An unaligned lane discards a header more than BEHIND_MAX behind E, and it
-  // holds one by confirmation more than LOSS_MAX ahead of E
-  logic [LANES-1:0] far_discard;
+  // FAR BEHIND HEADERS
+  // An unaligned lane decides a header beyond its behind window by what the
+  // lanes of the mask did in the open region up to two cycles before. A take,
+  // hold or deferral in a T0 cycle belongs to the closed region.
+  localparam integer LATE_MAX = 128 - AVP_BEHIND_MAX;
+
+  logic [LANES-1:0] far;         // far-behind header at the head
+  logic [LANES-1:0] take;        // header or one-word frame taken
+  logic [LANES-1:0] take_exp;
+  logic [LANES-1:0] discard;
+  logic [LANES-1:0] hold;
+  logic [LANES-1:0] defer;
+  logic [LANES-1:0] shown;       // took, held or deferred, this cycle or before
+  logic [LANES-1:0] shown_q;
+  logic             exp_seen;    // a lane of the mask took E, this cycle or before
+  logic             exp_q;
+  logic             exp_late_q;  // E taken two cycles before or earlier
+  logic [1:0]       shown_pipe;
+  logic [1:0]       all_defer_pipe;
+  logic             close_q;
   logic [LANES-1:0] far_hold;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_wide
-    wire       unaligned = !dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
-    wire [7:0] d = dut.u_link_rx.g_lane[lane].u_lane.number - dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
+  initial shown_q = '0;
+  initial exp_q = 1'b0;
+  initial exp_late_q = 1'b0;
+  initial shown_pipe = '0;
+  initial all_defer_pipe = '0;
+  initial close_q = 1'b0;
 
-    assign far_discard[lane] = dut.u_link_rx.ref_valid && unaligned && d[7] && d < 8'(-AVP_BEHIND_MAX) &&
-      (dut.u_link_rx.g_lane[lane].u_lane.stale_header || dut.u_link_rx.g_lane[lane].u_lane.stale_single);
-    assign far_hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold && unaligned && !d[7] && d > AVP_LOSS_MAX &&
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_far
+    wire [2:0] state = dut.u_link_rx.g_lane[lane].u_lane.state_q;
+    wire       aligned = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
+    wire [7:0] number = dut.u_link_rx.g_lane[lane].u_lane.number;
+    wire [7:0] expected = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
+    wire [7:0] d = number - expected;
+    wire [8:0] back = 9'd256 - {1'b0, d};  // -d of a header behind E
+    wire [6:0] late = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    wire [8:0] reach = {2'b00, late} + 9'(AVP_BEHIND_MAX);
+    logic      defer_q;
+    logic [6:0] late_q;
+
+    initial defer_q = 1'b0;
+
+    assign far[lane] = dut.u_link_rx.ref_valid && dut.u_link_rx.g_lane[lane].u_lane.in_idle && !aligned &&
+                       d[7] && back > reach;
+    assign take[lane] = dut.u_link_rx.g_lane[lane].u_lane.header || dut.u_link_rx.g_lane[lane].u_lane.single_word;
+    assign take_exp[lane] = take[lane] && dut.u_link_rx.ref_valid && number == expected;
+    assign discard[lane] = dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
+                           dut.u_link_rx.g_lane[lane].u_lane.stale_single;
+    assign hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold;
+    assign defer[lane] = far[lane] && !exp_late_q && !shown_pipe[1];
+    assign shown[lane] = !cfg_lane_mask[lane] || shown_q[lane] || take[lane] || hold[lane] || defer[lane];
+    assign far_hold[lane] = hold[lane] && !aligned && !d[7] && d > AVP_LOSS_MAX &&
       (dut.u_link_rx.g_lane[lane].u_lane.confirm || dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q);
+
+    // A deferral keeps m, and a watchdog close raises it
+    always @(posedge clk) begin
+      defer_q <= rst_n && defer[lane];
+      late_q  <= late;
+    end
+
+    always @(*) begin
+      if (rst_n && defer_q) assert (late == late_q + 7'(close_q && late_q != LATE_MAX));
+    end
+  end
+
+  assign exp_seen = exp_q || |(take_exp & cfg_lane_mask);
+
+  always @(posedge clk) begin
+    shown_q        <= (rst_n && !rx_t0) ? shown_q | (cfg_lane_mask & (take | hold | defer)) : '0;
+    exp_q          <= rst_n && !rx_t0 && exp_seen;
+    exp_late_q     <= rst_n && !rx_t0 && exp_q;
+    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && &shown && cfg_lane_mask != '0};
+    all_defer_pipe <= {all_defer_pipe[0] && !rx_t0,
+                       rst_n && !rx_t0 && (defer | ~cfg_lane_mask) == '1 && cfg_lane_mask != '0};
+    close_q        <= rst_n && rx_t0;
+  end
+
+  // Decision two cycles after the events
+  always @(*) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (far[lane]) begin
+          assert (discard[lane] == exp_late_q);
+          assert (take[lane] == (!exp_late_q && shown_pipe[1] && (!dut.rx_tlast[lane] || dut.u_link_rx.interval_ok_q)));
+          assert (!hold[lane]);
+        end
+        if (defer[lane]) begin
+          assert (!rx_tready[lane]);
+          if (!dut.u_link_rx.region_open_q) assert (rx_open);
+          if (rx_t0) assert (dut.u_link_rx.timeout);
+        end
+
+        // Every lane of the mask deferred two cycles before
+        if (all_defer_pipe[1] && far[lane]) begin
+          assert (take[lane] || (dut.rx_tlast[lane] && !dut.u_link_rx.interval_ok_q));
+        end
+      end
+    end
   end
 
   // REACHABILITY
@@ -338,7 +423,12 @@ module avp_link_rx_fv #(
       cover (watching && age == 2 && |rx_st_we);
       cover (word_pipe[1] && rx_st_we[watch_lane] && rx_hist_we[watch_lane]);
       cover (word_pipe[1] && !rx_st_we[watch_lane]);
-      cover (|far_discard);
+      cover (|(far & discard));
+      cover (|(far & take));
+      cover (far[0] && far[1] && take[0] && take[1]);
+      cover (|(defer & {LANES{exp_q}}));
+      cover (|(defer & {LANES{shown_pipe[0]}}));
+      cover (all_defer_pipe[1]);
       cover (|far_hold);
     end
   end
@@ -367,8 +457,11 @@ module avp_link_rx_fv #(
   logic [LANES-1:0]   buf_last;
   logic [LANES-1:0]   lane_aligned;
   logic [LANES-1:0]   lane_frame_exp;
-  logic [LANES*5-1:0] lane_way;
+  logic [LANES*4-1:0] lane_way;
   logic [LANES*9-1:0] lane_start;
+  logic [LANES*9-1:0] lane_wide_start;
+  logic [LANES-1:0]   lane_exp_seen;
+  logic [LANES-1:0]   lane_shown;
 
   initial settled = 1'b0;
 
@@ -398,11 +491,20 @@ module avp_link_rx_fv #(
     assign buf_last[lane]          = dut.g_in_buf[lane].u_in_buf.out_last;
     assign lane_aligned[lane]      = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
     assign lane_frame_exp[lane]    = dut.u_link_rx.g_lane[lane].u_lane.frame_exp_q;
-    assign lane_way[lane*5+:5]     = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+    assign lane_way[lane*4+:4]     = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
     assign lane_start[lane*9+:9]   = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
+    assign lane_wide_start[lane*9+:9] = dut.u_link_rx.g_lane[lane].u_lane.settled_wide_q;
+    assign lane_exp_seen[lane]     = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_seen;
+    assign lane_shown[lane]        = dut.u_link_rx.g_lane[lane].u_lane.ln_shown;
 
     always @(*) begin
-      if (rst_n) assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+      if (rst_n) begin
+        assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+        if (!dut.u_link_rx.end_s1) begin
+          assert (dut.u_link_rx.g_far[lane].any_exp_q == exp_late_q);
+          if (mask_q != '0) assert (dut.u_link_rx.g_far[lane].all_shown_q == shown_pipe[1]);
+        end
+      end
     end
   end
 
@@ -465,12 +567,17 @@ module avp_link_rx_fv #(
         if (lane_aligned[lane]) assert (mask_q[lane]);
         if (lane_frame_exp[lane]) assert (lane_state[lane*3+:3] == 3'd3 && !lane_recorded[lane]);
         if (lane_state[lane*3+:3] >= 3'd3) assert (lane_late[lane*7+:7] == '0);
-        assert ((lane_way[lane*5+:5] & (lane_way[lane*5+:5] - 1'b1)) == '0 && lane_way[lane*5+:5] != '0);
-        assert (lane_way[lane*5+4] == !lane_aligned[lane]);
-        assert (lane_start[lane*9+:9] == {1'b0, dut.u_link_rx.u_regnum.ref_q} -
-                                         {1'b0, lane_aligned[lane] ? lane_behind[lane*8+:8] : 8'd127});
+        assert ((lane_way[lane*4+:4] & (lane_way[lane*4+:4] - 1'b1)) == '0 && lane_way[lane*4+:4] != '0);
+        assert (lane_start[lane*9+:9] == {1'b0, dut.u_link_rx.u_regnum.ref_q} - {1'b0, lane_behind[lane*8+:8]});
+        assert (lane_wide_start[lane*9+:9] == {1'b0, dut.u_link_rx.u_regnum.ref_q} - 9'd127);
+
+        // Far-behind flags of the open region
+        if (!dut.u_link_rx.end_s1) assert (shown_q[lane] == lane_shown[lane]);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (shown_q[lane]);
       end
       if (settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
+      if (!dut.u_link_rx.end_s1) assert (exp_q == |lane_exp_seen && (lane_exp_seen & ~cfg_lane_mask) == '0);
+      if (!dut.u_link_rx.region_open_q) assert (shown_q == '0 && !exp_q && !exp_late_q && shown_pipe == '0);
       if (word_pipe[0]) begin
         assert (dut.u_link_rx.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
         assert (dut.u_link_rx.bank_s1 == word_tag_q1[0]);

@@ -9,7 +9,8 @@ module avp_rx_progress_fv #(
   parameter integer FRAME_MAX  = 0,   // candidates in a frame
   parameter integer STALL      = 1,   // cycles a source may leave tvalid low inside a frame
   parameter integer GAPS       = 0,   // 1 lets a source stall between frames too
-  parameter integer BOUND      = 37,  // cycles to a completion without the watchdog
+  parameter integer BOUND      = 49,  // cycles to a completion without the watchdog
+  parameter integer PROGRESS   = 1,   // 0 leaves the progress bound out of a proof
   parameter integer REGNUM_W   = 3,
   parameter integer BEHIND_MAX = 2,
   parameter integer LOSS_MAX   = 2,
@@ -275,24 +276,25 @@ module avp_rx_progress_fv #(
   end
 
   always @(*) begin
-    if (good) assert (waiting < BOUND);
+    if (PROGRESS && good) assert (waiting < BOUND);
     cover (good && waiting == BOUND - 1);
   end
 
   // ALIGNMENT AND WINDOWS
   // A lane becomes aligned when it delivers a CRC-clean trailer of a frame
   // whose header it took with R valid at d = 0, and every cycle outside the
-  // mask leaves it unaligned. An aligned lane judges with the behind window
-  // -BEHIND_MAX - m <= d <= -1 and the loss window 1 <= d <= LOSS_MAX, an
-  // unaligned one with every negative and every positive d, which at three-bit
-  // numbers are -4 <= d <= -1 and 1 <= d <= 3. R is invalid for the words
-  // taken under a new mask that leaves no aligned lane in the mask, and from
-  // the cycle after the change on.
+  // mask leaves it unaligned. Every lane judges with the behind window
+  // -BEHIND_MAX - m <= d <= -1. The loss window is 1 <= d <= LOSS_MAX on an
+  // aligned lane and every positive d on an unaligned one, which at three-bit
+  // numbers is 1 <= d <= 3. An unaligned lane decides a header below its
+  // behind window with the other lanes (FAR BEHIND HEADERS). R is invalid for
+  // the words taken under a new mask that leaves no aligned lane in the mask,
+  // and from the cycle after the change on.
   logic [LANES-1:0]          taken_exp;  // frame in flight taken with R valid at d = 0
   logic [LANES-1:0]          aligned;
   logic [LANES-1:0]          in_behind;
   logic [LANES-1:0]          in_loss;
-  logic [LANES-1:0]          far_discard;
+  logic [LANES-1:0]          far;        // far-behind header at the head
   logic [LANES-1:0]          far_hold;
   logic [LANES-1:0]          taken_q;
   logic [LANES-1:0]          loss_q;
@@ -300,10 +302,17 @@ module avp_rx_progress_fv #(
   logic                      ref_valid;
   logic                      mask_drop;  // new mask without an aligned lane
   logic                      drop_q;
+  logic [LANES-1:0]          entered;    // lane entered the mask beside an aligned lane
+  logic [LANES-1:0]          take;       // header or one-word frame taken
+  logic [LANES-1:0]          take_exp;
+  logic [LANES-1:0]          discard;    // header judged behind
+  logic [LANES-1:0]          hold;
+  logic [LANES-1:0]          defer;
 
   initial aligned = '0;
   initial taken_q = '0;
   initial drop_q = 1'b0;
+  initial entered = '0;
 
   assign ref_valid = dut.u_link_rx.ref_valid;
   assign mask_drop = started && cfg_lane_mask != mask_q && (cfg_lane_mask & aligned) == '0;
@@ -323,13 +332,16 @@ module avp_rx_progress_fv #(
     wire signed [REGNUM_W:0] signed_d = $signed({d[REGNUM_W-1], d});
     wire [8:0]              reach     = {2'b00, late} + 9'(BEHIND_MAX);  // BEHIND_MAX + m
 
-    assign in_behind[lane] = signed_d < 0 && (!aligned[lane] || signed_d >= -$signed(reach));
+    assign in_behind[lane] = signed_d < 0 && signed_d >= -$signed(reach);
     assign in_loss[lane]   = signed_d > 0 && (!aligned[lane] || signed_d <= LOSS_MAX);
-    assign far_discard[lane] = ref_valid && !aligned[lane] && signed_d < -BEHIND_MAX &&
-                               (dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
-                                dut.u_link_rx.g_lane[lane].u_lane.stale_single);
-    assign far_hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold && !aligned[lane] && signed_d > LOSS_MAX &&
-                            (dut.u_link_rx.g_lane[lane].u_lane.confirm || confirmed);
+    assign far[lane]       = ref_valid && in_idle && !aligned[lane] && signed_d < -$signed(reach);
+    assign far_hold[lane]  = hold[lane] && !aligned[lane] && signed_d > LOSS_MAX &&
+                             (dut.u_link_rx.g_lane[lane].u_lane.confirm || confirmed);
+    assign take[lane]      = header || single;
+    assign take_exp[lane]  = take[lane] && ref_valid && d == '0;
+    assign discard[lane]   = dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
+                             dut.u_link_rx.g_lane[lane].u_lane.stale_single;
+    assign hold[lane]      = dut.u_link_rx.g_lane[lane].u_lane.hold;
 
     always @(posedge clk) begin
       if (header) taken_exp[lane] <= ref_valid && d == '0;
@@ -337,6 +349,8 @@ module avp_rx_progress_fv #(
       taken_q[lane] <= rst_n && (header || single);
       loss_q[lane]  <= ref_valid && in_loss[lane];
       distance_q[lane*REGNUM_W+:REGNUM_W] <= d;
+      entered[lane] <= entered[lane] || (settled && cfg_lane_mask[lane] && !mask_q[lane] &&
+                                         (aligned & ~(LANES'(1) << lane)) != '0);
     end
 
     // Aligned state, judgement windows and the recorded distance
@@ -344,7 +358,7 @@ module avp_rx_progress_fv #(
       if (rst_n) begin
         assert (dut.u_link_rx.g_lane[lane].u_lane.aligned_q == aligned[lane]);
         if (in_idle && ref_valid) begin
-          assert (dut.u_link_rx.g_lane[lane].u_lane.behind == in_behind[lane]);
+          if (!far[lane]) assert (discard[lane] == in_behind[lane]);
           if (confirmed) assert (dut.u_link_rx.g_lane[lane].u_lane.ahead == in_loss[lane]);
         end
         if (taken_q[lane]) begin
@@ -355,16 +369,87 @@ module avp_rx_progress_fv #(
     end
   end
 
+  // FAR BEHIND HEADERS
+  // A far-behind header is judged by what the lanes of the mask did in the
+  // open region up to two cycles before. A take, hold or deferral in a T0
+  // cycle belongs to the closed region.
+  logic [LANES-1:0] shown;       // took, held or deferred, this cycle or before
+  logic [LANES-1:0] shown_q;
+  logic             exp_seen;    // a lane of the mask took E, this cycle or before
+  logic             exp_q;
+  logic             exp_late_q;  // E taken two cycles before or earlier
+  logic [1:0]       shown_pipe;
+  logic [1:0]       all_defer_pipe;
+  logic             close_q;
+
+  initial shown_q = '0;
+  initial exp_q = 1'b0;
+  initial exp_late_q = 1'b0;
+  initial shown_pipe = '0;
+  initial all_defer_pipe = '0;
+  initial close_q = 1'b0;
+
+  assign defer    = far & ~{LANES{exp_late_q || shown_pipe[1]}};
+  assign shown    = ~cfg_lane_mask | shown_q | take | hold | defer;
+  assign exp_seen = exp_q || |(take_exp & cfg_lane_mask);
+
+  always @(posedge clk) begin
+    shown_q        <= (rst_n && !rx_t0) ? shown_q | (cfg_lane_mask & (take | hold | defer)) : '0;
+    exp_q          <= rst_n && !rx_t0 && exp_seen;
+    exp_late_q     <= rst_n && !rx_t0 && exp_q;
+    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && &shown && cfg_lane_mask != '0};
+    all_defer_pipe <= {all_defer_pipe[0] && !rx_t0,
+                       rst_n && !rx_t0 && (defer | ~cfg_lane_mask) == '1 && cfg_lane_mask != '0};
+    close_q        <= rst_n && rx_t0;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_far
+    wire       last = dut.rx_tlast[lane];
+    wire       ready = dut.rx_tready[lane];
+    wire [6:0] late = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    logic      defer_q;
+    logic [6:0] late_q;
+
+    initial defer_q = 1'b0;
+
+    always @(posedge clk) begin
+      defer_q <= rst_n && defer[lane];
+      late_q  <= late;
+    end
+
+    // Decision two cycles after the events
+    always @(*) begin
+      if (rst_n) begin
+        if (far[lane]) begin
+          assert (discard[lane] == exp_late_q);
+          assert (take[lane] == (!exp_late_q && shown_pipe[1] && (!last || dut.u_link_rx.interval_ok_q)));
+          assert (!hold[lane]);
+        end
+        if (defer[lane]) begin
+          assert (!ready);
+          if (!dut.u_link_rx.region_open_q) assert (rx_open);
+          if (rx_t0) assert (dut.u_link_rx.timeout);
+        end
+        if (defer_q) assert (late == late_q + 7'(close_q && late_q != LATE_MAX));
+
+        // Every lane of the mask deferred two cycles before
+        if (all_defer_pipe[1] && far[lane]) assert (take[lane] || (last && !dut.u_link_rx.interval_ok_q));
+      end
+    end
+  end
+
   always @(posedge clk) begin
     drop_q <= rst_n && mask_drop;
   end
 
-  // R dropped by a mask change, and the wide windows reached
+  // R dropped by a mask change, and the far-behind cases reached
   always @(*) begin
     if (rst_n && mask_drop) assert (!ref_valid && !dut.u_link_rx.settled_valid);
     if (rst_n && drop_q) assert (!dut.u_link_rx.u_regnum.ref_valid_q);
     if (!GUIDE) begin
-      cover (|far_discard);
+      cover (|(far & discard));
+      cover (far == '1 && take == '1);
+      cover (entered[1] && aligned[0] && far[1] && take[1]);
       cover (|far_hold);
       cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
     end
@@ -397,8 +482,11 @@ module avp_rx_progress_fv #(
   logic [LANES*(WORD_W+1)-1:0] buf_next;
   logic [LANES-1:0]   lane_aligned;
   logic [LANES-1:0]   lane_frame_exp;
-  logic [LANES*5-1:0] lane_way;
+  logic [LANES*4-1:0] lane_way;
   logic [LANES*(REGNUM_W+1)-1:0] lane_start;
+  logic [LANES*(REGNUM_W+1)-1:0] lane_wide_start;
+  logic [LANES-1:0]   lane_exp_seen;
+  logic [LANES-1:0]   lane_shown;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
     assign lane_state[lane*3+:3] = dut.u_link_rx.g_lane[lane].u_lane.state_q;
@@ -422,11 +510,20 @@ module avp_rx_progress_fv #(
     assign buf_last[lane]        = dut.g_in_buf[lane].u_in_buf.out_last;
     assign lane_aligned[lane]    = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
     assign lane_frame_exp[lane]  = dut.u_link_rx.g_lane[lane].u_lane.frame_exp_q;
-    assign lane_way[lane*5+:5]   = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+    assign lane_way[lane*4+:4]   = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
     assign lane_start[lane*(REGNUM_W+1)+:REGNUM_W+1] = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
+    assign lane_wide_start[lane*(REGNUM_W+1)+:REGNUM_W+1] = dut.u_link_rx.g_lane[lane].u_lane.settled_wide_q;
+    assign lane_exp_seen[lane]   = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_seen;
+    assign lane_shown[lane]      = dut.u_link_rx.g_lane[lane].u_lane.ln_shown;
 
     always @(*) begin
-      if (STRENGTHEN && rst_n) assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+      if (STRENGTHEN && rst_n) begin
+        assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
+        if (!dut.u_link_rx.end_s1) begin
+          assert (dut.u_link_rx.g_far[lane].any_exp_q == exp_late_q);
+          if (mask_q != '0) assert (dut.u_link_rx.g_far[lane].all_shown_q == shown_pipe[1]);
+        end
+      end
     end
 
     // The buffers also carry a copy of the CRC field above each word
@@ -503,10 +600,15 @@ module avp_rx_progress_fv #(
         if (lane_frame_exp[lane]) assert (lane_state[lane*3+:3] == 3'd3 && !lane_recorded[lane]);
         if (lane_state[lane*3+:3] >= 3'd3) assert (lane_late[lane*7+:7] == '0);
         if (lane_state[lane*3+:3] == 3'd3) assert (lane_frame_exp[lane] == taken_exp[lane]);
-        assert ((lane_way[lane*5+:5] & (lane_way[lane*5+:5] - 1'b1)) == '0 && lane_way[lane*5+:5] != '0);
-        assert (lane_way[lane*5+4] == !lane_aligned[lane]);
+        assert ((lane_way[lane*4+:4] & (lane_way[lane*4+:4] - 1'b1)) == '0 && lane_way[lane*4+:4] != '0);
         assert (lane_start[lane*(REGNUM_W+1)+:REGNUM_W+1] == {1'b0, dut.u_link_rx.u_regnum.ref_q} -
-                {1'b0, lane_aligned[lane] ? lane_behind[lane*REGNUM_W+:REGNUM_W] : REGNUM_W'(HALF - 1)});
+                {1'b0, lane_behind[lane*REGNUM_W+:REGNUM_W]});
+        assert (lane_wide_start[lane*(REGNUM_W+1)+:REGNUM_W+1] == {1'b0, dut.u_link_rx.u_regnum.ref_q} -
+                {1'b0, REGNUM_W'(HALF - 1)});
+
+        // Far-behind flags of the open region
+        if (!dut.u_link_rx.end_s1) assert (shown_q[lane] == lane_shown[lane]);
+        if (lane_state[lane*3+:3] >= 3'd3) assert (shown_q[lane]);
 
         // Input buffer
         if (settled) begin
@@ -554,6 +656,10 @@ module avp_rx_progress_fv #(
       end
     end
     if (STRENGTHEN && settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
+    if (STRENGTHEN && rst_n) begin
+      if (!dut.u_link_rx.end_s1) assert (exp_q == |lane_exp_seen && (lane_exp_seen & ~cfg_lane_mask) == '0);
+      if (!dut.u_link_rx.region_open_q) assert (shown_q == '0 && !exp_q && !exp_late_q && shown_pipe == '0);
+    end
     if (!good) assert (waiting == '0);
   end
 
@@ -561,18 +667,18 @@ module avp_rx_progress_fv #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_option_start
     for (genvar option = 0; option <= LANES; option++) begin : g_option
       localparam integer SW = REGNUM_W + 1;
-      wire [4:0] way = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
+      wire [3:0] way = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
       wire [SW-1:0] start =
         ({SW{way[0]}} & dut.u_link_rx.g_lane[lane].u_lane.start_keep_q[option*SW+:SW]) |
         ({SW{way[1]}} & dut.u_link_rx.g_lane[lane].u_lane.start_late_q[option*SW+:SW]) |
         ({SW{way[2]}} & dut.u_link_rx.g_lane[lane].u_lane.start_base_q[option*SW+:SW]) |
-        ({SW{way[3]}} & dut.u_link_rx.g_lane[lane].u_lane.start_one_q[option*SW+:SW]) |
-        ({SW{way[4]}} & dut.u_link_rx.g_lane[lane].u_lane.start_wide_q[option*SW+:SW]);
+        ({SW{way[3]}} & dut.u_link_rx.g_lane[lane].u_lane.start_one_q[option*SW+:SW]);
       wire [REGNUM_W-1:0] option_ref = dut.u_link_rx.u_regnum.option_items_q[option*3*REGNUM_W+:REGNUM_W];
 
       always @(*) begin
         if (STRENGTHEN && rst_n && dut.u_link_rx.end_s1) begin
-          assert (start == {1'b0, option_ref} - {1'b0, lane_aligned[lane] ? lane_behind[lane*REGNUM_W+:REGNUM_W] : REGNUM_W'(HALF - 1)});
+          assert (start == {1'b0, option_ref} - {1'b0, lane_behind[lane*REGNUM_W+:REGNUM_W]});
+          assert (dut.u_link_rx.g_lane[lane].u_lane.start_wide_q[option*SW+:SW] == {1'b0, option_ref} - {1'b0, REGNUM_W'(HALF - 1)});
           assert (dut.u_link_rx.u_regnum.option_items_q[option*3*REGNUM_W+REGNUM_W+:REGNUM_W] == option_ref + 1'b1);
         end
       end
