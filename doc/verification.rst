@@ -307,15 +307,35 @@ Test plan
        (``UnalignedRenumbering``). After the reset at the start, a frame at
        d = 0 that fails its CRC, followed by a loss of LOSS_MAX + 1 frames and,
        once the lane is aligned, a replay of BEHIND_MAX + 1 frames
-       (``UnalignedAfterCrcError``). Each test states its bad regions from the
-       costs in the Recovery section of the interface note (k + 2 after a
-       reset and k + 1 after mask entry for a lane k ahead, one region for a
-       lane behind). It checks that the regions at the ports equal the
-       model's, that the stated regions are bad and that every later good
-       region carries exactly the candidates that the lanes in the mask sent
-       for it. It also checks in the model that lane 2 starts at the distance
-       that the test is written for, so that a change in the stimulus timing
-       shows as such.
+       (``UnalignedAfterCrcError``). A replay of 20 frames on lane 2, then a
+       reset, so that the lane's first header after the reset is far behind
+       while the other lanes are at E (``UnalignedFarReplay``). Each test
+       states its bad regions from the costs in the Recovery section of the
+       interface note (k + 2 after a reset and k + 1 after mask entry for a
+       lane k ahead, one region for a lane behind). It checks that the
+       regions at the ports equal the model's, that the stated regions are
+       bad and that every later good region carries exactly the candidates
+       that the lanes in the mask sent for it. It also checks in the model
+       that lane 2 starts at the distance that the test is written for, so
+       that a change in the stimulus timing shows as such.
+   * - Common jumps of unaligned lanes
+     - Every frame has zero to three candidates, the sinks are always ready
+       and ``WATCHDOG`` keeps its reset value. After ``rst_n`` is low for one
+       to three cycles, every lane sends a one-word frame and then a frame
+       numbered X, which the first region takes with R invalid, and every
+       lane then sends six frames that start 40, 9 or 100 behind E, or 2 or
+       40 ahead of it (``ResetRestart...``). With only lane 0 in the mask,
+       three regions align it, all lanes enter the mask, lanes 1 to 5 send a
+       one-word frame, and every lane then jumps 40 behind or ahead
+       (``MaskEntryRestart...``). The frames are sent in the slots of the
+       realignment tests, except in ``StreamingResetRestart``,
+       ``StreamingMaskEntryRestart`` and ``RegionHeldMaskEntryRestart``,
+       which use the sources of their names.
+       From the Far behind headers and Recovery sections of the interface
+       note, the region of the jumped frames is bad with bit 36 and the five
+       after it are good and carry every lane's candidates. The tests also
+       check that at most two regions are bad and that the ports equal the
+       model.
    * - Counters
      - Reads in mid-traffic whose data is taken one cycle before, in and one
        cycle after the first cycle that shows the count of a region, for the
@@ -339,6 +359,9 @@ Test plan
        duty at 30 charged and 15 neutral per region
    * - Random regression
      - At least 1,275 regions on five fixed seeds, see below
+   * - Random recovery regression
+     - At least 1,200 regions of resets, lane mask changes, common jumps and
+       lone-lane faults on three fixed seeds, see below
 
 Random regression
 -----------------
@@ -426,6 +449,63 @@ gave the figures below. No figures are recorded for
 In the first four tests the mode of each commit is drawn from bypass,
 default, charged plus neutral and running estimate, so runs of running regions of random length, with and
 without bad regions inside them, fall between the other modes.
+
+Random recovery regression
+--------------------------
+
+Three tests (``RecoveryRegression1`` to ``3``, seeds 301 to 303) run episodes
+of 6 to 35 frames per lane until at least 400 regions have completed. The
+configuration keeps its reset values (bypass, K = 64 and a ``WATCHDOG`` of
+1,024 cycles) apart from the lane mask, and every frame carries one to three
+candidates. Each episode draws the pacing of its sources (streaming, paced on
+36-cycle slots, or region-held), the share of cycles with output backpressure
+(0, 10 or 30%) and with input gaps, and one of five kinds:
+
+- A common jump of every lane, ahead by 1 to 8 or 9 to 127, or behind by 1 to
+  8 or 9 to 128, with the far jumps behind drawn most often. It comes on
+  lanes that gave a good region, right after a reset in an idle cycle, right
+  after one to three lanes enter the mask again, or right after every lane
+  has left the mask and entered it again. In half of them each lane's first
+  frame of the jump is held back by 0 to 30 cycles, so that the lanes show
+  their headers apart.
+- A fault on one lane: a lost burst or a replay of 1 to 12 frames, a repeated
+  frame, a single wrong number with a clean or a failing CRC, a lone
+  renumbering, a frame delayed by 60 to 2,500 cycles, a corrupted CRC or a
+  one-word frame. A quarter of them come right after a reset and a quarter
+  right after the lane's own mask entry, where a backlog of 2 to 100 older
+  frames joins the draw. There the lanes' frames are held back apart as
+  above in half of the episodes, and in 30% of them a second lane's frame at
+  E is a one-word frame or fails its CRC.
+- A reset of one to three cycles in mid-traffic, half of them followed by a
+  common jump within three regions.
+- One or two lanes that leave the mask and return, silent while outside or
+  sending on their slots, with or without a one-word frame for the entry
+  discard, some with a common jump as they return. In some episodes the
+  lanes jump far behind right after a reset while one lane is silent, and
+  the lane mask drops that lane after one to three watchdog closes.
+- Right after a reset, four lanes far behind, one lane 126 or 127 ahead
+  with a clean frame and one lane silent past the watchdog limit. The close
+  gives R the number of the lane ahead, so the four lanes judge their
+  deferred headers again at 0 to 3 from the new E, most often at 1.
+
+Some episodes also stall both output lanes for 60 to 400 cycles. An episode
+ends when the block is idle, and the test resets the block when it is not
+idle three times ``WATCHDOG`` plus 3,000 cycles after the sources have
+finished. Before every episode other than a reset in mid-traffic, the block
+is reset, or every lane leaves the mask and enters it again, unless the last
+region of the episode before was good with every lane's candidates. Counters
+0, 1, 8, 9 and 18 to 29 are read after every episode.
+
+The scoreboard compares ``tready`` and every output word with the model, and
+the bound checkers and the latency monitor run as in every test. A common
+jump with no other fault in its episode is also checked at the ports alone.
+After the good region of the step before the jump, at most two regions may be
+bad before a good region that carries exactly the candidates that every lane
+sent for one step under the new numbering. A jump behind by at most
+BEHIND_MAX must give no bad region and lose exactly the steps up to E, and
+any other jump must lose no more steps than it has bad regions. The tests run
+with the random regression, in its shards and on its simulator (see the Tools
+note).
 
 Coverage
 --------

@@ -23,20 +23,21 @@ module avp_lane_rx (
   ln_region_end,
   ln_region_end_s1,
   ln_watchdog_close,
-  ln_any_exp,
+  ln_any_vouched,
   ln_all_shown,
   ln_first,
-  ln_first_settled,
-  ln_defer,
-  ln_defer_settled,
+  ln_first_settled_ref,
+  ln_first_no_ref,
   ln_done,
+  ln_done_ref,
+  ln_done_no_ref,
   ln_clean,
   ln_frame_crc_err,
   ln_frame_held,
   ln_hdr_seen,
   ln_hdr_num,
   ln_hdr_exp,
-  ln_exp_seen,
+  ln_vouched,
   ln_shown,
   ln_aligned,
   ln_cand_valid_s1,
@@ -113,22 +114,23 @@ module avp_lane_rx (
   input wire ln_region_end;  // T0 of the open region
   input wire ln_region_end_s1;  // cycle after the T0
   input wire ln_watchdog_close;  // the watchdog ends the region unless it completes
-  input wire ln_any_exp;  // a lane of the mask took a frame at E, two cycles before or earlier
+  input wire ln_any_vouched;  // a lane of the mask took a frame at E or discarded one behind, two cycles before
   input wire ln_all_shown;  // every lane of the mask took, held or deferred a header, two cycles before
 
   output wire ln_first;  // header taken or held, or a one-word frame, which can open a region
-  output wire ln_first_settled;  // ln_first against R from registers
-  output wire ln_defer;  // far-behind header deferred, which can open a region
-  output wire ln_defer_settled;  // ln_defer against R from registers
+  output wire ln_first_settled_ref;  // ln_first against R from registers, R valid
+  output wire ln_first_no_ref;  // ln_first without R
   output wire ln_done;  // trailer delivered or header held, this cycle or before, not masked
+  output wire ln_done_ref;  // ln_done with R valid
+  output wire ln_done_no_ref;  // ln_done without R
   output wire ln_clean;  // delivered frame passed its CRC, this cycle or before
   output wire ln_frame_crc_err;  // delivered frame failed its CRC or had one word, registered
   output wire ln_frame_held;  // header held in the region, registered
   output reg ln_hdr_seen;  // header of the region taken, T0 cycle included
   output reg [REGNUM_W-1:0] ln_hdr_num;  // number of the last header taken or held
   output reg ln_hdr_exp;  // that number was R + 1
-  output reg ln_exp_seen;  // header or one-word frame at E taken in the open region
-  output reg ln_shown;  // header taken, held or deferred in the open region
+  output reg ln_vouched;  // header or one-word frame at E taken, or a frame discarded behind, since T0
+  output reg ln_shown;  // header taken, held or deferred since T0
   output wire ln_aligned;
 
   output reg ln_cand_valid_s1;
@@ -164,6 +166,7 @@ module avp_lane_rx (
   reg                 held_q;
   reg                 held_once_q;  // the header at the head was held, of either kind
   reg                 held_confirmed_q;  // the header at the head is held by confirmation
+  reg                 deferred_q;  // the header at the head was deferred
   reg  [  LATE_W-1:0] late_q;  // lateness count m
   reg  [REGNUM_W-1:0] behind_q;  // m + BEHIND_MAX - 1
   reg                 record_valid_q;  // recorded distance a
@@ -187,11 +190,11 @@ module avp_lane_rx (
   // the start up. Every bound is compared with the word directly.
   //
   // Two judgements are made. The settled one takes R from the registers and
-  // feeds ln_done, ln_first_settled and ln_defer_settled, which decide the
-  // region end. It differs from the other only in the cycle after T0, where
-  // the interval rule keeps every delivery and the region end low. In that
-  // cycle R is selected from several options, so the window starts and E + a
-  // of each option are formed at T0 and registered.
+  // feeds ln_done and the first word terms of the region end. It
+  // differs from the other only in the cycle after T0, where the interval
+  // rule keeps every delivery and the region end low. In that cycle R is
+  // selected from several options, so the window starts and E + a of each
+  // option are formed at T0 and registered.
   function behind_test;
     input [REGNUM_W-1:0] number;
     input [REGNUM_W:0] start;  // borrow and window start
@@ -245,9 +248,14 @@ module avp_lane_rx (
   wire                   settled_behind;
   wire                   settled_wide;
   wire                   settled_ahead;
+  wire                   first_judgement;
   integer                option;
 
-  assign number = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+  assign number          = ln_tdata[AVP_HDR_REGNUM_LSB+:REGNUM_W];
+
+  // A deferral is a judgement too, so a header judged after it is not at its
+  // first judgement
+  assign first_judgement = !held_once_q && !deferred_q;
 
   // OPTION WINDOWS AT T0
   // The window starts, E + a and the loss window of every option are formed
@@ -346,8 +354,14 @@ module avp_lane_rx (
       option_hold = ln_option_items[selected*ITEM_W+2*REGNUM_W+:REGNUM_W];
       option_behind[selected] = behind_test(number, option_start, option_ref, option_exp);
       option_wide[selected] = behind_test(number, option_wide_start, option_ref, option_exp);
-      option_ahead[selected] = ahead_test(number, option_hold, option_confirm, record_valid_q, !held_once_q,
-                                          held_confirmed_q && option_loss_q[selected]);
+      option_ahead[selected] = ahead_test(
+        number,
+        option_hold,
+        option_confirm,
+        record_valid_q,
+        first_judgement,
+        held_confirmed_q && option_loss_q[selected]
+      );
       option_confirmed[selected] = (number == option_confirm);
     end
   end
@@ -362,38 +376,45 @@ module avp_lane_rx (
 
   assign step = number - ln_ref_num;
   assign in_loss = ln_ref_valid && loss_test(step, aligned_q);
-  assign settled_behind = ln_settled_valid && behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
-  assign settled_wide = ln_settled_valid && behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
-  assign settled_ahead = ln_settled_valid && ahead_test(
-    number, ln_settled_hold, confirm_q, record_valid_q, !held_once_q, held_confirmed_q && confirmed_loss_q
+
+  // The valid of R comes late, from the lane mask compare of the region
+  // number stages, so the settled tests leave it out and the terms that use
+  // them apply it last
+  assign settled_behind = behind_test(number, settled_start_q, ln_settled_num, ln_settled_exp);
+  assign settled_wide = behind_test(number, settled_wide_q, ln_settled_num, ln_settled_exp);
+  assign settled_ahead = ahead_test(
+    number, ln_settled_hold, confirm_q, record_valid_q, first_judgement, held_confirmed_q && confirmed_loss_q
   );
 
   // Outside the cycle after T0 the values in force are the settled ones
   assign confirm = record_valid_q && (ln_region_end_s1 ? |(ln_option_pick & option_confirmed) : (number == confirm_q));
-  assign behind = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_behind)) : settled_behind;
-  assign wide = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_wide)) : settled_wide;
-  assign ahead = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_ahead)) : settled_ahead;
+  assign behind = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_behind)) :
+    (ln_settled_valid && settled_behind);
+  assign wide = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_wide)) :
+    (ln_settled_valid && settled_wide);
+  assign ahead = ln_region_end_s1 ? (ln_ref_valid && |(ln_option_pick & option_ahead)) :
+    (ln_settled_valid && settled_ahead);
 
   // FAR BEHIND
   // A far-behind header is discarded once a lane of the mask has taken a
-  // frame at E, taken once every lane of the mask has shown a header, and
-  // deferred otherwise. The receiver registers both facts from the lanes'
+  // frame at E or discarded one behind, taken once every lane of the mask has
+  // shown a header, and deferred otherwise. The receiver registers both facts from the lanes'
   // flags, so they come late by two cycles and are ready early in the cycle.
   // In the cycle after T0 they still describe the closed region, which no
   // longer counts, so they are ignored there.
   wire far;
   wire settled_far;
-  wire lanes_exp;
+  wire lanes_vouched;
   wire lanes_shown;
   wire far_taken;
   wire far_waits;
 
-  assign far         = !aligned_q && wide && !behind;
-  assign settled_far = !aligned_q && settled_wide && !settled_behind;
-  assign lanes_exp   = ln_any_exp && !ln_region_end_s1;
-  assign lanes_shown = ln_all_shown && !ln_region_end_s1;
-  assign far_taken   = !lanes_exp && lanes_shown;
-  assign far_waits   = !lanes_exp && !lanes_shown;
+  assign far           = !aligned_q && wide && !behind;
+  assign settled_far   = !aligned_q && settled_wide && !settled_behind;  // R taken as valid
+  assign lanes_vouched = ln_any_vouched && !ln_region_end_s1;
+  assign lanes_shown   = ln_all_shown && !ln_region_end_s1;
+  assign far_taken     = !lanes_vouched && lanes_shown;
+  assign far_waits     = !lanes_vouched && !lanes_shown;
 
   // READY AND WORD KINDS
   // tready looks at tlast so that candidates flow while an early trailer
@@ -421,7 +442,7 @@ module avp_lane_rx (
   wire discard_last;
 
   assign ln_tready = (running_q && !ln_enable) || pass_q || (body_q && (!ln_tlast || ln_trailer_ok)) ||
-    (idle_q && (behind || (far ? (lanes_exp || (lanes_shown && (!ln_tlast || ln_trailer_ok))) :
+    (idle_q && (behind || (far ? (lanes_vouched || (lanes_shown && (!ln_tlast || ln_trailer_ok))) :
     (!ahead && (!ln_tlast || ln_trailer_ok)))));
 
   assign in_discard = ln_tvalid && pass_q && (state == ST_DISCARD);
@@ -431,8 +452,8 @@ module avp_lane_rx (
   assign judged = in_idle && !behind && (far ? far_taken : !ahead);
   assign header = judged && !ln_tlast;
   assign single_word = judged && ln_tlast && ln_trailer_ok;
-  assign stale_header = in_idle && (behind || (far && lanes_exp)) && !ln_tlast;
-  assign stale_single = in_idle && (behind || (far && lanes_exp)) && ln_tlast;
+  assign stale_header = in_idle && (behind || (far && lanes_vouched)) && !ln_tlast;
+  assign stale_single = in_idle && (behind || (far && lanes_vouched)) && ln_tlast;
   assign hold = in_idle && !behind && !far && ahead && ln_trailer_ok;
   assign defer = in_idle && far && far_waits;
   assign candidate = in_body && !ln_tlast;
@@ -464,22 +485,28 @@ module avp_lane_rx (
   wire deliver;
   wire crc_err;
 
-  // The header class arrives last, so the outputs that reach the region
+  // The header class arrives late, so the outputs that reach the region
   // control are written with behind in the final term. They equal
-  // header || single_word || hold, defer and the delivered or held states,
-  // and ln_done comes from the state registers alone, so that the receiver
-  // applies the lane mask after it. ln_done can take the settled judgement
-  // because a lane delivers only with ln_trailer_ok, which is low in the cycle
-  // after T0.
+  // header || single_word || hold and the delivered or held states, and
+  // ln_done comes from the state registers alone, so that the receiver
+  // applies the lane mask after it. A deferral is in none of them, because
+  // it opens no region and delivers nothing. ln_done can take the settled
+  // judgement because a lane delivers only with ln_trailer_ok, which is low in
+  // the cycle after T0.
+  //
+  // The settled terms are given with R valid and without R, where every
+  // header is taken, and the receiver selects them with the valid of R at
+  // the region end. The lane selects ln_done itself for its lateness count.
   assign ln_first = in_idle && !behind &&
     (far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!ahead && !ln_tlast)));
-  assign ln_first_settled = in_idle && !settled_behind &&
+  assign ln_first_settled_ref = in_idle && !settled_behind &&
     (settled_far ? (far_taken && (!ln_tlast || ln_trailer_ok)) : (ln_trailer_ok || (!settled_ahead && !ln_tlast)));
-  assign ln_defer = defer;
-  assign ln_defer_settled = in_idle && settled_far && far_waits;
+  assign ln_first_no_ref = in_idle && (ln_trailer_ok || !ln_tlast);
   assign deliver = single_word || trailer;
-  assign ln_done          = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
+  assign ln_done_ref = delivered_q || (ln_tvalid && ln_trailer_ok && ((body_q && ln_tlast) ||
     (idle_q && !settled_behind && (settled_far ? (far_taken && ln_tlast) : (settled_ahead || ln_tlast)))));
+  assign ln_done_no_ref = delivered_q || (ln_tvalid && ln_trailer_ok && ln_tlast && (body_q || idle_q));
+  assign ln_done = ln_settled_valid ? ln_done_ref : ln_done_no_ref;
   assign ln_clean = (state == ST_DONE) ? clean_q : (trailer && crc_match);
   assign crc_err = single_word || (trailer && !crc_match);
 
@@ -626,6 +653,7 @@ module avp_lane_rx (
       held_q           <= 1'b0;
       held_once_q      <= 1'b0;
       held_confirmed_q <= 1'b0;
+      deferred_q       <= 1'b0;
       late_q           <= {LATE_W{1'b0}};
       behind_q         <= BEHIND_BASE;
       behind_way_q     <= BASE_WAY;
@@ -641,7 +669,7 @@ module avp_lane_rx (
       ln_hdr_seen      <= 1'b0;
       ln_hdr_num       <= {REGNUM_W{1'b0}};
       ln_hdr_exp       <= 1'b0;
-      ln_exp_seen      <= 1'b0;
+      ln_vouched       <= 1'b0;
       ln_shown         <= 1'b0;
     end else begin
       running_q        <= 1'b1;
@@ -681,10 +709,10 @@ module avp_lane_rx (
       end else if (ln_region_end_s1) begin
         ln_hdr_seen <= 1'b0;
       end
-      if ((header || single_word) && at_exp) begin
-        ln_exp_seen <= 1'b1;
+      if (((header || single_word) && at_exp) || stale_header || stale_single) begin
+        ln_vouched <= 1'b1;
       end else if (ln_region_end_s1) begin
-        ln_exp_seen <= 1'b0;
+        ln_vouched <= 1'b0;
       end
       if (ln_first || defer) begin
         ln_shown <= 1'b1;
@@ -701,6 +729,11 @@ module avp_lane_rx (
       end else if (ln_tvalid && ln_tready) begin
         held_once_q      <= 1'b0;
         held_confirmed_q <= 1'b0;
+      end
+      if (defer) begin
+        deferred_q <= 1'b1;
+      end else if (ln_tvalid && ln_tready) begin
+        deferred_q <= 1'b0;
       end
 
       if (state == ST_DISABLED) begin

@@ -144,20 +144,22 @@ module avp_link_rx (
   // LANES
   wire [           LANES-1:0] first;
   wire [           LANES-1:0] first_settled;
-  wire [           LANES-1:0] defer;
-  wire [           LANES-1:0] defer_settled;
+  wire [           LANES-1:0] first_settled_ref;  // R valid
+  wire [           LANES-1:0] first_no_ref;  // without R
   wire [           LANES-1:0] done;
+  wire [           LANES-1:0] done_ref;  // R valid
+  wire [           LANES-1:0] done_no_ref;  // without R
   wire [           LANES-1:0] clean;
   wire [           LANES-1:0] frame_crc_err;
   wire [           LANES-1:0] frame_held;
   wire [           LANES-1:0] hdr_seen;
   wire [  LANES*REGNUM_W-1:0] hdr_num;
   wire [           LANES-1:0] hdr_exp;
-  wire [           LANES-1:0] exp_seen;
+  wire [           LANES-1:0] vouched;
   wire [           LANES-1:0] shown;
   wire [           LANES-1:0] aligned;
   wire [           LANES-1:0] lane_trailer_ok;  // copies of interval_ok_q
-  wire [           LANES-1:0] lane_any_exp;  // copies of any_exp_q
+  wire [           LANES-1:0] lane_any_vouched;  // copies of any_vouched_q
   wire [           LANES-1:0] lane_all_shown;  // copies of all_shown_q
   wire [           LANES-1:0] cand_valid_s1;
   wire [    LANES*DATA_W-1:0] cand_data_s1;
@@ -173,48 +175,49 @@ module avp_link_rx (
         .LOSS_MAX  (LOSS_MAX),
         .OPTIONS   (OPTIONS)
       ) u_lane (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .ln_test_en       (rx_test_en),
-        .ln_tdata         (rx_tdata[lane*WORD_W+:WORD_W]),
-        .ln_tcrc          (rx_tcrc[lane*CRC_W+:CRC_W]),
-        .ln_tvalid        (rx_tvalid[lane]),
-        .ln_tlast         (rx_tlast[lane]),
-        .ln_tready        (rx_tready[lane]),
-        .ln_enable        (cfg_lane_mask[lane]),
-        .ln_trailer_ok    (lane_trailer_ok[lane]),
-        .ln_ref_valid     (ref_valid),
-        .ln_ref_num       (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_exp_num       (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_settled_valid (settled_valid),
-        .ln_settled_num   (settled_num),
-        .ln_settled_exp   (settled_exp),
-        .ln_settled_hold  (settled_hold),
-        .ln_option_num    (option_num),
-        .ln_option_items  (option_items),
-        .ln_option_pick   (lane_options[lane*OPTIONS+:OPTIONS]),
-        .ln_region_end    (region_end),
-        .ln_region_end_s1 (end_s1),
-        .ln_watchdog_close(watchdog_close),
-        .ln_any_exp       (lane_any_exp[lane]),
-        .ln_all_shown     (lane_all_shown[lane]),
-        .ln_first         (first[lane]),
-        .ln_first_settled (first_settled[lane]),
-        .ln_defer         (defer[lane]),
-        .ln_defer_settled (defer_settled[lane]),
-        .ln_done          (done[lane]),
-        .ln_clean         (clean[lane]),
-        .ln_frame_crc_err (frame_crc_err[lane]),
-        .ln_frame_held    (frame_held[lane]),
-        .ln_hdr_seen      (hdr_seen[lane]),
-        .ln_hdr_num       (hdr_num[lane*REGNUM_W+:REGNUM_W]),
-        .ln_hdr_exp       (hdr_exp[lane]),
-        .ln_exp_seen      (exp_seen[lane]),
-        .ln_shown         (shown[lane]),
-        .ln_aligned       (aligned[lane]),
-        .ln_cand_valid_s1 (cand_valid_s1[lane]),
-        .ln_cand_data_s1  (cand_data_s1[lane*DATA_W+:DATA_W]),
-        .ln_ev_discard    (rx_ev_discard[lane])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ln_test_en          (rx_test_en),
+        .ln_tdata            (rx_tdata[lane*WORD_W+:WORD_W]),
+        .ln_tcrc             (rx_tcrc[lane*CRC_W+:CRC_W]),
+        .ln_tvalid           (rx_tvalid[lane]),
+        .ln_tlast            (rx_tlast[lane]),
+        .ln_tready           (rx_tready[lane]),
+        .ln_enable           (cfg_lane_mask[lane]),
+        .ln_trailer_ok       (lane_trailer_ok[lane]),
+        .ln_ref_valid        (ref_valid),
+        .ln_ref_num          (lane_ref_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_exp_num          (lane_exp_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_settled_valid    (settled_valid),
+        .ln_settled_num      (settled_num),
+        .ln_settled_exp      (settled_exp),
+        .ln_settled_hold     (settled_hold),
+        .ln_option_num       (option_num),
+        .ln_option_items     (option_items),
+        .ln_option_pick      (lane_options[lane*OPTIONS+:OPTIONS]),
+        .ln_region_end       (region_end),
+        .ln_region_end_s1    (end_s1),
+        .ln_watchdog_close   (watchdog_close),
+        .ln_any_vouched      (lane_any_vouched[lane]),
+        .ln_all_shown        (lane_all_shown[lane]),
+        .ln_first            (first[lane]),
+        .ln_first_settled_ref(first_settled_ref[lane]),
+        .ln_first_no_ref     (first_no_ref[lane]),
+        .ln_done             (done[lane]),
+        .ln_done_ref         (done_ref[lane]),
+        .ln_done_no_ref      (done_no_ref[lane]),
+        .ln_clean            (clean[lane]),
+        .ln_frame_crc_err    (frame_crc_err[lane]),
+        .ln_frame_held       (frame_held[lane]),
+        .ln_hdr_seen         (hdr_seen[lane]),
+        .ln_hdr_num          (hdr_num[lane*REGNUM_W+:REGNUM_W]),
+        .ln_hdr_exp          (hdr_exp[lane]),
+        .ln_vouched          (vouched[lane]),
+        .ln_shown            (shown[lane]),
+        .ln_aligned          (aligned[lane]),
+        .ln_cand_valid_s1    (cand_valid_s1[lane]),
+        .ln_cand_data_s1     (cand_data_s1[lane*DATA_W+:DATA_W]),
+        .ln_ev_discard       (rx_ev_discard[lane])
       );
     end
   endgenerate
@@ -230,23 +233,22 @@ module avp_link_rx (
   // Outside an open region a lane is done only by delivering a frame or
   // holding a header, which opens the region too. So when every enabled lane
   // is done and one lane is enabled, the region is open or opening. A
-  // deferred header opens the region without being done.
-  assign opening        = !region_open_q && (|first || |defer);
+  // deferred header opens no region.
+  assign opening        = !region_open_q && |first;
   assign live           = region_open_q || opening;
   assign complete       = &(done | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
 
-  // The region end takes the first words and deferrals judged against R from
-  // registers. They differ from first and defer only in the cycle after T0,
-  // where interval_ok_q is low, so R selected in that cycle stays off the T0
-  // paths.
-  assign live_settled   = region_open_q || |first_settled || |defer_settled;
+  // The region end takes the first words judged against R from registers.
+  // They differ from first only in the cycle after T0, where interval_ok_q is
+  // low, so R selected in that cycle stays off the T0 paths.
+  assign first_settled  = settled_valid ? first_settled_ref : first_no_ref;
+  assign live_settled   = region_open_q || |first_settled;
 
   // A limit of 0 acts as 1
   assign wd_limit_in    = (cfg_wd_limit == {WD_W{1'b0}}) ? {{(WD_W - 1) {1'b0}}, 1'b1} : cfg_wd_limit;
   assign wd_expired     = region_open_q ? wd_hit_q : (wd_limit_in == {{(WD_W - 1) {1'b0}}, 1'b1});
 
   assign watchdog_close = live_settled && wd_expired && interval_ok_q;
-  assign region_end     = complete || watchdog_close;
   assign timeout        = region_end && !complete;
 
   assign rx_open        = opening;
@@ -254,6 +256,22 @@ module avp_link_rx (
   assign rx_region_open = live;
   assign rx_t0          = region_end;
   assign rx_t0_tag      = region_open_q ? region_tag_q : next_tag_q;
+
+  // REGION END
+  // The valid of R is the last input of the region end, because the mask
+  // compare of the region number stages makes it late. The completion and the
+  // watchdog close are formed from the lanes' settled terms with R valid and
+  // without R, and the valid selects between them.
+  wire complete_ref;
+  wire complete_no_ref;
+  wire close_ref;
+  wire close_no_ref;
+
+  assign complete_ref    = &(done_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
+  assign complete_no_ref = &(done_no_ref | ~cfg_lane_mask) && (region_open_q || |cfg_lane_mask);
+  assign close_ref       = (region_open_q || |first_settled_ref) && wd_expired && interval_ok_q;
+  assign close_no_ref    = (region_open_q || |first_no_ref) && wd_expired && interval_ok_q;
+  assign region_end      = settled_valid ? (complete_ref || close_ref) : (complete_no_ref || close_no_ref);
 
   // REGION AND WATCHDOG REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -340,31 +358,31 @@ module avp_link_rx (
   // the bits are cleared when loaded then, and the lanes ignore the bits of
   // the cycle after T0 themselves. Each lane reads its own copy, as for the
   // interval flag, because the bits enter every judgement term of the lane.
-  wire any_exp_next;
+  wire any_vouched_next;
   wire all_shown_next;
 
-  assign any_exp_next   = !end_s1 && |(exp_seen & cfg_lane_mask);
-  assign all_shown_next = !end_s1 && &(shown | ~cfg_lane_mask);
+  assign any_vouched_next = !end_s1 && |(vouched & cfg_lane_mask);
+  assign all_shown_next   = !end_s1 && &(shown | ~cfg_lane_mask);
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_far
       (* keep *)
-      reg any_exp_q;
+      reg any_vouched_q;
       (* keep *)
       reg all_shown_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          any_exp_q   <= 1'b0;
-          all_shown_q <= 1'b0;
+          any_vouched_q <= 1'b0;
+          all_shown_q   <= 1'b0;
         end else begin
-          any_exp_q   <= any_exp_next;
-          all_shown_q <= all_shown_next;
+          any_vouched_q <= any_vouched_next;
+          all_shown_q   <= all_shown_next;
         end
       end
 
-      assign lane_any_exp[lane]   = any_exp_q;
-      assign lane_all_shown[lane] = all_shown_q;
+      assign lane_any_vouched[lane] = any_vouched_q;
+      assign lane_all_shown[lane]   = all_shown_q;
     end
   endgenerate
 

@@ -28,7 +28,9 @@ WIDE_MAX = REGNUM_MOD // 2 - 1  # loss window of an unaligned lane
 
 DISABLED, DISCARD, IDLE, BODY, DONE, HOLD = "disabled", "discard", "idle", "body", "done", "hold"
 TAKE, BEHIND, HOLD_ONCE, HOLD_CONFIRMED = "take", "behind", "hold once", "hold confirmed"
+FAR, DEFER = "far behind", "defer"
 HOLDS = (HOLD_ONCE, HOLD_CONFIRMED)
+WAITS = HOLDS + (DEFER,)
 
 
 def frame_crc(words):
@@ -140,6 +142,7 @@ class LaneState:
     held: bool = False
     held_once: bool = False
     confirmed: bool = False
+    deferred: bool = False  # the header at the port was deferred
     recorded: int = None
     late: int = 0
     aligned: bool = False
@@ -177,6 +180,9 @@ class LinkRxModel:
         self.last_t0 = None
         self.reference = None
         self.last_mask = None
+        self.vouched = [None] * LANES  # first cycle since the last T0 with a take at E or a discard behind
+        self.deferred = [False] * LANES  # lane deferred a header since the last T0
+        self.accounted = {}  # cycle: lanes that had taken, held or deferred a header
 
     def _effective(self, lane, mask):
         if not (mask >> lane) & 1:
@@ -199,17 +205,34 @@ class LinkRxModel:
             return TAKE, None
         step = (number - self.expected) % REGNUM_MOD
         step = step - REGNUM_MOD if step >= REGNUM_MOD // 2 else step
-        first = not (info.held_once or info.confirmed)
-        behind_min = -BEHIND_MAX - info.late if info.aligned else -(REGNUM_MOD // 2)
+        first = not (info.held_once or info.confirmed or info.deferred)
         if step == 0:
             return TAKE, step
-        if behind_min <= step <= -1:
+        if -BEHIND_MAX - info.late <= step <= -1:
             return BEHIND, step
+        if step < -BEHIND_MAX - info.late and not info.aligned:
+            return FAR, step
         if self.in_loss_window(info, step) and (info.confirmed or (first and step == info.recorded)):
             return HOLD_CONFIRMED, step
         if step == 1 and first:
             return HOLD_ONCE, step
         return TAKE, step
+
+    def far_outcome(self, cycle, mask):
+        """Outcome of a far-behind header in this cycle, from what the lanes did two cycles before.
+
+        The receiver combines the lanes' flags over the lane mask of the cycle before.
+        """
+        seen = cycle - 2
+        if self.last_t0 is not None and seen <= self.last_t0:
+            return DEFER
+        lanes = [lane for lane in range(LANES) if (mask >> lane) & 1]
+        if any(self.vouched[lane] is not None and self.vouched[lane] <= seen for lane in lanes):
+            return BEHIND
+        accounted = self.accounted.get(seen)
+        if accounted is not None and all(accounted[lane] for lane in lanes):
+            return TAKE
+        return DEFER
 
     def step(self, cycle, tvalid, tdata, tlast, mask, wd_limit):
         """Advance one cycle. tvalid and tlast are bit masks, tdata a list."""
@@ -229,12 +252,14 @@ class LinkRxModel:
                     self.lanes[lane].aligned = False
             if not any(self.lanes[lane].aligned for lane in range(LANES) if (mask >> lane) & 1):
                 self.reference = None
+        mask_before = mask if self.last_mask is None else self.last_mask
         self.last_mask = mask
 
         states = [self._effective(lane, mask) for lane in range(LANES)]
         interval_ok = self.last_t0 is None or cycle - self.last_t0 >= INTERVAL
         judged = [self.judge(lane, tdata[lane] & 0xFF) for lane in range(LANES)]
-        classes = [outcome for outcome, _ in judged]
+        far = self.far_outcome(cycle, mask_before)
+        classes = [far if outcome == FAR else outcome for outcome, _ in judged]
         tready = []
         for lane in range(LANES):
             last = (tlast >> lane) & 1
@@ -244,7 +269,7 @@ class LinkRxModel:
                 tready.append(0)
             elif states[lane] == BODY:
                 tready.append(1 if (not last or interval_ok) else 0)
-            elif classes[lane] in HOLDS:
+            elif classes[lane] in WAITS:
                 tready.append(0)
             else:
                 tready.append(1 if (classes[lane] == BEHIND or not last or interval_ok) else 0)
@@ -265,7 +290,7 @@ class LinkRxModel:
             if state == DISABLED:
                 info.late = 0
             if accept[lane]:
-                info.held_once = info.confirmed = False
+                info.held_once = info.confirmed = info.deferred = False
             if state == IDLE and (tvalid >> lane) & 1 and classes[lane] in HOLDS and interval_ok:
                 # Held: delivered to the open region, the header stays at the port
                 info.held = True
@@ -275,6 +300,12 @@ class LinkRxModel:
                 info.number = word & 0xFF
                 delivered_now[lane] = opened = first_now[lane] = True
                 next_states[lane] = HOLD
+                continue
+            if state == IDLE and (tvalid >> lane) & 1 and classes[lane] == DEFER:
+                # Deferred: delivers nothing, opens no region and keeps m
+                info.recorded = None
+                info.deferred = True
+                self.deferred[lane] = True
                 continue
             if not accept[lane]:
                 continue
@@ -288,6 +319,8 @@ class LinkRxModel:
                 info.recorded = step if taken and self.in_loss_window(info, step) else None
                 info.on_time = taken and step == 0
                 if classes[lane] == BEHIND:
+                    if self.vouched[lane] is None:
+                        self.vouched[lane] = cycle
                     if last:
                         result.ev_discard |= 1 << lane
                     else:
@@ -295,6 +328,8 @@ class LinkRxModel:
                     continue
                 info.number = word & 0xFF
                 first_now[lane] = opened = True
+                if step == 0 and self.vouched[lane] is None:
+                    self.vouched[lane] = cycle
                 if last:
                     delivered_now[lane] = True
                     info.clean, info.crc_err = False, True
@@ -314,6 +349,14 @@ class LinkRxModel:
                 else:
                     info.words.append(word)
                     candidates.append((lane, word))
+
+        # Lanes accounted for by far-behind headers
+        # A lane that deferred stays accounted for when its header, a one-word
+        # frame, is taken but then waits for the 36-cycle rule.
+        self.accounted[cycle] = [
+            next_states[lane] in (BODY, DONE, HOLD) or self.deferred[lane] for lane in range(LANES)
+        ]
+        self.accounted.pop(cycle - 3, None)
 
         for lane in range(LANES):
             if first_now[lane]:
@@ -407,5 +450,7 @@ class LinkRxModel:
         self.regions.append(region)
         self.region = None
         self.last_t0 = cycle
+        self.vouched = [None] * LANES
+        self.deferred = [False] * LANES
         for info in lanes:
             info.seen = info.delivered = info.clean = info.crc_err = info.held = False
