@@ -313,8 +313,11 @@ module avp_link_rx_fv #(
 
   // FAR BEHIND HEADERS
   // An unaligned lane decides a header beyond its behind window by what the
-  // lanes of the mask did in the open region up to two cycles before. A take,
-  // hold or deferral in a T0 cycle belongs to the closed region.
+  // lanes of the mask did since the previous T0, up to two cycles before. A
+  // take, hold, discard or deferral in a T0 cycle belongs to the closed
+  // region. The decision is checked while the lane mask is the one of two
+  // cycles before, because the note does not say which mask counts in the
+  // cycles after a commit.
   localparam integer LATE_MAX = 128 - AVP_BEHIND_MAX;
 
   logic [LANES-1:0] far;         // far-behind header at the head
@@ -323,25 +326,31 @@ module avp_link_rx_fv #(
   logic [LANES-1:0] discard;
   logic [LANES-1:0] hold;
   logic [LANES-1:0] defer;
+  logic [LANES-1:0] deferral;    // the lane's own deferral, which the flags record
+  logic [LANES-1:0] vouch;       // took a frame at E or discarded one, this cycle or before
+  logic [LANES-1:0] vouch_q;
   logic [LANES-1:0] shown;       // took, held or deferred, this cycle or before
   logic [LANES-1:0] shown_q;
-  logic             exp_seen;    // a lane of the mask took E, this cycle or before
-  logic             exp_q;
-  logic             exp_late_q;  // E taken two cycles before or earlier
-  logic [1:0]       shown_pipe;
+  logic [LANES-1:0] exp_q;       // took a frame at E
+  logic [1:0]       vouch_pipe;  // a lane of the mask vouched
+  logic [1:0]       shown_pipe;  // every lane of the mask showed a header
   logic [1:0]       all_defer_pipe;
+  logic [LANES-1:0] mask_q2;
+  logic             steady;      // lane mask unchanged for two cycles
   logic             close_q;
   logic [LANES-1:0] far_hold;
 
+  initial vouch_q = '0;
   initial shown_q = '0;
-  initial exp_q = 1'b0;
-  initial exp_late_q = 1'b0;
+  initial exp_q = '0;
+  initial vouch_pipe = '0;
   initial shown_pipe = '0;
   initial all_defer_pipe = '0;
   initial close_q = 1'b0;
 
+  assign steady = started && cfg_lane_mask == mask_q && mask_q == mask_q2;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_far
-    wire [2:0] state = dut.u_link_rx.g_lane[lane].u_lane.state_q;
     wire       aligned = dut.u_link_rx.g_lane[lane].u_lane.aligned_q;
     wire [7:0] number = dut.u_link_rx.g_lane[lane].u_lane.number;
     wire [7:0] expected = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
@@ -361,14 +370,16 @@ module avp_link_rx_fv #(
     assign discard[lane] = dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
                            dut.u_link_rx.g_lane[lane].u_lane.stale_single;
     assign hold[lane] = dut.u_link_rx.g_lane[lane].u_lane.hold;
-    assign defer[lane] = far[lane] && !exp_late_q && !shown_pipe[1];
-    assign shown[lane] = !cfg_lane_mask[lane] || shown_q[lane] || take[lane] || hold[lane] || defer[lane];
+    assign defer[lane] = far[lane] && !vouch_pipe[1] && !shown_pipe[1];
+    assign vouch[lane] = vouch_q[lane] || take_exp[lane] || discard[lane];
+    assign deferral[lane] = dut.u_link_rx.g_lane[lane].u_lane.defer;
+    assign shown[lane] = shown_q[lane] || take[lane] || hold[lane] || deferral[lane];
     assign far_hold[lane] = hold[lane] && !aligned && !d[7] && d > AVP_LOSS_MAX &&
       (dut.u_link_rx.g_lane[lane].u_lane.confirm || dut.u_link_rx.g_lane[lane].u_lane.held_confirmed_q);
 
     // A deferral keeps m, and a watchdog close raises it
     always @(posedge clk) begin
-      defer_q <= rst_n && defer[lane];
+      defer_q <= rst_n && steady && defer[lane];
       late_q  <= late;
     end
 
@@ -377,35 +388,37 @@ module avp_link_rx_fv #(
     end
   end
 
-  assign exp_seen = exp_q || |(take_exp & cfg_lane_mask);
-
   always @(posedge clk) begin
-    shown_q        <= (rst_n && !rx_t0) ? shown_q | (cfg_lane_mask & (take | hold | defer)) : '0;
-    exp_q          <= rst_n && !rx_t0 && exp_seen;
-    exp_late_q     <= rst_n && !rx_t0 && exp_q;
-    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && &shown && cfg_lane_mask != '0};
+    vouch_q        <= (rst_n && !rx_t0) ? vouch : '0;
+    shown_q        <= (rst_n && !rx_t0) ? shown : '0;
+    exp_q          <= (rst_n && !rx_t0) ? exp_q | take_exp : '0;
+    vouch_pipe     <= {vouch_pipe[0] && !rx_t0, rst_n && !rx_t0 && (vouch & cfg_lane_mask) != '0};
+    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && cfg_lane_mask != '0 && &(shown | ~cfg_lane_mask)};
     all_defer_pipe <= {all_defer_pipe[0] && !rx_t0,
-                       rst_n && !rx_t0 && (defer | ~cfg_lane_mask) == '1 && cfg_lane_mask != '0};
+                       rst_n && !rx_t0 && steady && cfg_lane_mask != '0 && &(defer | ~cfg_lane_mask) &&
+                       (vouch & cfg_lane_mask) == '0};
+    mask_q2        <= mask_q;
     close_q        <= rst_n && rx_t0;
   end
 
   // Decision two cycles after the events
   always @(*) begin
     if (rst_n) begin
+      if (rx_open) assert (((take | hold) & cfg_lane_mask) != '0);
       for (int lane = 0; lane < LANES; lane++) begin
-        if (far[lane]) begin
-          assert (discard[lane] == exp_late_q);
-          assert (take[lane] == (!exp_late_q && shown_pipe[1] && (!dut.rx_tlast[lane] || dut.u_link_rx.interval_ok_q)));
-          assert (!hold[lane]);
+        if (far[lane]) assert (!hold[lane]);
+        if (far[lane] && steady) begin
+          assert (discard[lane] == vouch_pipe[1]);
+          assert (take[lane] == (!vouch_pipe[1] && shown_pipe[1] && (!dut.rx_tlast[lane] || dut.u_link_rx.interval_ok_q)));
         end
-        if (defer[lane]) begin
+        if (far[lane] && steady) assert (deferral[lane] == defer[lane]);
+        if (defer[lane] && steady) begin
           assert (!rx_tready[lane]);
-          if (!dut.u_link_rx.region_open_q) assert (rx_open);
           if (rx_t0) assert (dut.u_link_rx.timeout);
         end
 
-        // Every lane of the mask deferred two cycles before
-        if (all_defer_pipe[1] && far[lane]) begin
+        // Every lane of the mask deferred two cycles before, and none vouched
+        if (all_defer_pipe[1] && steady && far[lane]) begin
           assert (take[lane] || (dut.rx_tlast[lane] && !dut.u_link_rx.interval_ok_q));
         end
       end
@@ -424,9 +437,11 @@ module avp_link_rx_fv #(
       cover (word_pipe[1] && rx_st_we[watch_lane] && rx_hist_we[watch_lane]);
       cover (word_pipe[1] && !rx_st_we[watch_lane]);
       cover (|(far & discard));
+      cover (|(far & discard) && exp_q == '0);
       cover (|(far & take));
       cover (far[0] && far[1] && take[0] && take[1]);
-      cover (|(defer & {LANES{exp_q}}));
+      cover (|defer && !rx_region_open);
+      cover (|(defer & {LANES{vouch_pipe[0]}}));
       cover (|(defer & {LANES{shown_pipe[0]}}));
       cover (all_defer_pipe[1]);
       cover (|far_hold);
@@ -460,7 +475,7 @@ module avp_link_rx_fv #(
   logic [LANES*4-1:0] lane_way;
   logic [LANES*9-1:0] lane_start;
   logic [LANES*9-1:0] lane_wide_start;
-  logic [LANES-1:0]   lane_exp_seen;
+  logic [LANES-1:0]   lane_vouched;
   logic [LANES-1:0]   lane_shown;
 
   initial settled = 1'b0;
@@ -494,14 +509,14 @@ module avp_link_rx_fv #(
     assign lane_way[lane*4+:4]     = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
     assign lane_start[lane*9+:9]   = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
     assign lane_wide_start[lane*9+:9] = dut.u_link_rx.g_lane[lane].u_lane.settled_wide_q;
-    assign lane_exp_seen[lane]     = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_seen;
+    assign lane_vouched[lane]      = dut.u_link_rx.g_lane[lane].u_lane.ln_vouched;
     assign lane_shown[lane]        = dut.u_link_rx.g_lane[lane].u_lane.ln_shown;
 
     always @(*) begin
       if (rst_n) begin
         assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
-        if (!dut.u_link_rx.end_s1) begin
-          assert (dut.u_link_rx.g_far[lane].any_exp_q == exp_late_q);
+        if (!dut.u_link_rx.end_s1 && mask_q == mask_q2) begin
+          assert (dut.u_link_rx.g_far[lane].any_vouched_q == vouch_pipe[1]);
           if (mask_q != '0) assert (dut.u_link_rx.g_far[lane].all_shown_q == shown_pipe[1]);
         end
       end
@@ -572,12 +587,11 @@ module avp_link_rx_fv #(
         assert (lane_wide_start[lane*9+:9] == {1'b0, dut.u_link_rx.u_regnum.ref_q} - 9'd127);
 
         // Far-behind flags of the open region
-        if (!dut.u_link_rx.end_s1) assert (shown_q[lane] == lane_shown[lane]);
+        if (!dut.u_link_rx.end_s1) assert (vouch_q[lane] == lane_vouched[lane] && shown_q[lane] == lane_shown[lane]);
+        if (dut.u_link_rx.end_s1) assert (!vouch_q[lane] && !shown_q[lane]);
         if (lane_state[lane*3+:3] >= 3'd3) assert (shown_q[lane]);
       end
       if (settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
-      if (!dut.u_link_rx.end_s1) assert (exp_q == |lane_exp_seen && (lane_exp_seen & ~cfg_lane_mask) == '0);
-      if (!dut.u_link_rx.region_open_q) assert (shown_q == '0 && !exp_q && !exp_late_q && shown_pipe == '0);
       if (word_pipe[0]) begin
         assert (dut.u_link_rx.cand_data_s1[watch_lane*DATA_W+:DATA_W] == word_q1);
         assert (dut.u_link_rx.bank_s1 == word_tag_q1[0]);

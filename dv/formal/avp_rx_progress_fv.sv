@@ -308,6 +308,7 @@ module avp_rx_progress_fv #(
   logic [LANES-1:0]          discard;    // header judged behind
   logic [LANES-1:0]          hold;
   logic [LANES-1:0]          defer;
+  logic [LANES-1:0]          deferral;   // the lane's own deferral, which the flags record
 
   initial aligned = '0;
   initial taken_q = '0;
@@ -342,6 +343,7 @@ module avp_rx_progress_fv #(
     assign discard[lane]   = dut.u_link_rx.g_lane[lane].u_lane.stale_header ||
                              dut.u_link_rx.g_lane[lane].u_lane.stale_single;
     assign hold[lane]      = dut.u_link_rx.g_lane[lane].u_lane.hold;
+    assign deferral[lane]  = dut.u_link_rx.g_lane[lane].u_lane.defer;
 
     always @(posedge clk) begin
       if (header) taken_exp[lane] <= ref_valid && d == '0;
@@ -370,72 +372,115 @@ module avp_rx_progress_fv #(
   end
 
   // FAR BEHIND HEADERS
-  // A far-behind header is judged by what the lanes of the mask did in the
-  // open region up to two cycles before. A take, hold or deferral in a T0
-  // cycle belongs to the closed region.
+  // A far-behind header is judged by what the lanes of the mask did since the
+  // previous T0, up to two cycles before. A take, hold, discard or deferral
+  // in a T0 cycle belongs to the closed region. The decision is checked while
+  // the lane mask is the one of two cycles before.
+  logic [LANES-1:0] vouch;       // took a frame at E or discarded one, this cycle or before
+  logic [LANES-1:0] vouch_q;
   logic [LANES-1:0] shown;       // took, held or deferred, this cycle or before
   logic [LANES-1:0] shown_q;
-  logic             exp_seen;    // a lane of the mask took E, this cycle or before
-  logic             exp_q;
-  logic             exp_late_q;  // E taken two cycles before or earlier
-  logic [1:0]       shown_pipe;
+  logic [LANES-1:0] exp_q;       // took a frame at E
+  logic [1:0]       vouch_pipe;  // a lane of the mask vouched
+  logic [1:0]       shown_pipe;  // every lane of the mask showed a header
   logic [1:0]       all_defer_pipe;
+  logic [LANES-1:0] mask_q2;
+  logic             steady;      // lane mask unchanged for two cycles
+  logic [LANES-1:0] deferred;    // the header at the head was deferred
+  logic [LANES-1:0] held;        // the header at the head was held
   logic             close_q;
 
+  initial vouch_q = '0;
   initial shown_q = '0;
-  initial exp_q = 1'b0;
-  initial exp_late_q = 1'b0;
+  initial exp_q = '0;
+  initial vouch_pipe = '0;
   initial shown_pipe = '0;
   initial all_defer_pipe = '0;
   initial close_q = 1'b0;
 
-  assign defer    = far & ~{LANES{exp_late_q || shown_pipe[1]}};
-  assign shown    = ~cfg_lane_mask | shown_q | take | hold | defer;
-  assign exp_seen = exp_q || |(take_exp & cfg_lane_mask);
+  assign steady = started && cfg_lane_mask == mask_q && mask_q == mask_q2;
+  assign defer  = far & ~{LANES{vouch_pipe[1] || shown_pipe[1]}};
+  assign vouch  = vouch_q | take_exp | discard;
+  assign shown  = shown_q | take | hold | deferral;
 
   always @(posedge clk) begin
-    shown_q        <= (rst_n && !rx_t0) ? shown_q | (cfg_lane_mask & (take | hold | defer)) : '0;
-    exp_q          <= rst_n && !rx_t0 && exp_seen;
-    exp_late_q     <= rst_n && !rx_t0 && exp_q;
-    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && &shown && cfg_lane_mask != '0};
+    vouch_q        <= (rst_n && !rx_t0) ? vouch : '0;
+    shown_q        <= (rst_n && !rx_t0) ? shown : '0;
+    exp_q          <= (rst_n && !rx_t0) ? exp_q | take_exp : '0;
+    vouch_pipe     <= {vouch_pipe[0] && !rx_t0, rst_n && !rx_t0 && (vouch & cfg_lane_mask) != '0};
+    shown_pipe     <= {shown_pipe[0] && !rx_t0, rst_n && !rx_t0 && cfg_lane_mask != '0 && &(shown | ~cfg_lane_mask)};
     all_defer_pipe <= {all_defer_pipe[0] && !rx_t0,
-                       rst_n && !rx_t0 && (defer | ~cfg_lane_mask) == '1 && cfg_lane_mask != '0};
+                       rst_n && !rx_t0 && steady && cfg_lane_mask != '0 && &(defer | ~cfg_lane_mask) &&
+                       (vouch & cfg_lane_mask) == '0};
+    mask_q2        <= mask_q;
     close_q        <= rst_n && rx_t0;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_far
-    wire       last = dut.rx_tlast[lane];
-    wire       ready = dut.rx_tready[lane];
-    wire [6:0] late = dut.u_link_rx.g_lane[lane].u_lane.late_q;
-    logic      defer_q;
-    logic [6:0] late_q;
+    wire                last = dut.rx_tlast[lane];
+    wire                ready = dut.rx_tready[lane];
+    wire [6:0]          late = dut.u_link_rx.g_lane[lane].u_lane.late_q;
+    wire [REGNUM_W-1:0] d = dut.u_link_rx.g_lane[lane].u_lane.number - dut.u_link_rx.g_lane[lane].u_lane.ln_exp_num;
+    wire                in_idle = dut.u_link_rx.g_lane[lane].u_lane.in_idle;
+    logic               defer_q;
+    logic               deferred_q;
+    logic               held_q;      // the header at the head was held
+    logic [6:0]         late_q;
 
     initial defer_q = 1'b0;
+    initial deferred_q = 1'b0;
+    initial held_q = 1'b0;
+
+    assign deferred[lane] = deferred_q;
+    assign held[lane]     = held_q;
 
     always @(posedge clk) begin
-      defer_q <= rst_n && defer[lane];
+      defer_q <= rst_n && steady && defer[lane];
       late_q  <= late;
+      if (!rst_n || (dut.rx_tvalid[lane] && ready)) begin
+        deferred_q <= 1'b0;
+        held_q     <= 1'b0;
+      end else begin
+        if (steady && defer[lane]) deferred_q <= 1'b1;
+        if (hold[lane]) held_q <= 1'b1;
+      end
     end
 
     // Decision two cycles after the events
     always @(*) begin
       if (rst_n) begin
-        if (far[lane]) begin
-          assert (discard[lane] == exp_late_q);
-          assert (take[lane] == (!exp_late_q && shown_pipe[1] && (!last || dut.u_link_rx.interval_ok_q)));
-          assert (!hold[lane]);
+        if (far[lane]) assert (!hold[lane]);
+        if (far[lane] && steady) begin
+          assert (discard[lane] == vouch_pipe[1]);
+          assert (take[lane] == (!vouch_pipe[1] && shown_pipe[1] && (!last || dut.u_link_rx.interval_ok_q)));
         end
-        if (defer[lane]) begin
+        if (far[lane] && steady) assert (deferral[lane] == defer[lane]);
+        if (defer[lane] && steady) begin
           assert (!ready);
-          if (!dut.u_link_rx.region_open_q) assert (rx_open);
           if (rx_t0) assert (dut.u_link_rx.timeout);
         end
-        if (defer_q) assert (late == late_q + 7'(close_q && late_q != LATE_MAX));
+        if (defer_q) begin
+          assert (late == late_q + 7'(close_q && late_q != LATE_MAX));
+          assert (!dut.u_link_rx.g_lane[lane].u_lane.record_valid_q);
+        end
 
-        // Every lane of the mask deferred two cycles before
-        if (all_defer_pipe[1] && far[lane]) assert (take[lane] || (last && !dut.u_link_rx.interval_ok_q));
+        // A deferral is the first judgement of a header that was not held
+        if (deferred_q && !held_q) assert (!hold[lane]);
+        if (deferred_q && !held_q && in_idle && ref_valid && d == 1) begin
+          assert (take[lane] || (last && !dut.u_link_rx.interval_ok_q));
+        end
+
+        // Every lane of the mask deferred two cycles before, and none vouched
+        if (all_defer_pipe[1] && steady && far[lane]) assert (take[lane] || (last && !dut.u_link_rx.interval_ok_q));
+
+        if (STRENGTHEN && deferred_q) assert (dut.u_link_rx.g_lane[lane].u_lane.deferred_q);
+        if (STRENGTHEN) assert (held_q == dut.u_link_rx.g_lane[lane].u_lane.held_once_q);
       end
     end
+  end
+
+  always @(*) begin
+    if (rst_n && rx_open) assert (((take | hold) & cfg_lane_mask) != '0);
   end
 
   always @(posedge clk) begin
@@ -448,7 +493,10 @@ module avp_rx_progress_fv #(
     if (rst_n && drop_q) assert (!dut.u_link_rx.u_regnum.ref_valid_q);
     if (!GUIDE) begin
       cover (|(far & discard));
+      cover (|(far & discard) && exp_q == '0);
       cover (far == '1 && take == '1);
+      cover (|defer && !rx_region_open);
+      cover (|(deferred & ~held & take));
       cover (entered[1] && aligned[0] && far[1] && take[1]);
       cover (|far_hold);
       cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
@@ -485,7 +533,7 @@ module avp_rx_progress_fv #(
   logic [LANES*4-1:0] lane_way;
   logic [LANES*(REGNUM_W+1)-1:0] lane_start;
   logic [LANES*(REGNUM_W+1)-1:0] lane_wide_start;
-  logic [LANES-1:0]   lane_exp_seen;
+  logic [LANES-1:0]   lane_vouched;
   logic [LANES-1:0]   lane_shown;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_state
@@ -513,14 +561,14 @@ module avp_rx_progress_fv #(
     assign lane_way[lane*4+:4]   = dut.u_link_rx.g_lane[lane].u_lane.behind_way_q;
     assign lane_start[lane*(REGNUM_W+1)+:REGNUM_W+1] = dut.u_link_rx.g_lane[lane].u_lane.settled_start_q;
     assign lane_wide_start[lane*(REGNUM_W+1)+:REGNUM_W+1] = dut.u_link_rx.g_lane[lane].u_lane.settled_wide_q;
-    assign lane_exp_seen[lane]   = dut.u_link_rx.g_lane[lane].u_lane.ln_exp_seen;
+    assign lane_vouched[lane]    = dut.u_link_rx.g_lane[lane].u_lane.ln_vouched;
     assign lane_shown[lane]      = dut.u_link_rx.g_lane[lane].u_lane.ln_shown;
 
     always @(*) begin
       if (STRENGTHEN && rst_n) begin
         assert (dut.u_link_rx.g_interval[lane].lane_ok_q == dut.u_link_rx.interval_ok_q);
-        if (!dut.u_link_rx.end_s1) begin
-          assert (dut.u_link_rx.g_far[lane].any_exp_q == exp_late_q);
+        if (!dut.u_link_rx.end_s1 && mask_q == mask_q2) begin
+          assert (dut.u_link_rx.g_far[lane].any_vouched_q == vouch_pipe[1]);
           if (mask_q != '0) assert (dut.u_link_rx.g_far[lane].all_shown_q == shown_pipe[1]);
         end
       end
@@ -607,7 +655,8 @@ module avp_rx_progress_fv #(
                 {1'b0, REGNUM_W'(HALF - 1)});
 
         // Far-behind flags of the open region
-        if (!dut.u_link_rx.end_s1) assert (shown_q[lane] == lane_shown[lane]);
+        if (!dut.u_link_rx.end_s1) assert (vouch_q[lane] == lane_vouched[lane] && shown_q[lane] == lane_shown[lane]);
+        if (dut.u_link_rx.end_s1) assert (!vouch_q[lane] && !shown_q[lane]);
         if (lane_state[lane*3+:3] >= 3'd3) assert (shown_q[lane]);
 
         // Input buffer
@@ -656,10 +705,6 @@ module avp_rx_progress_fv #(
       end
     end
     if (STRENGTHEN && settled) assert (dut.u_link_rx.u_regnum.mask_q == mask_q);
-    if (STRENGTHEN && rst_n) begin
-      if (!dut.u_link_rx.end_s1) assert (exp_q == |lane_exp_seen && (lane_exp_seen & ~cfg_lane_mask) == '0);
-      if (!dut.u_link_rx.region_open_q) assert (shown_q == '0 && !exp_q && !exp_late_q && shown_pipe == '0);
-    end
     if (!good) assert (waiting == '0);
   end
 
