@@ -9,8 +9,7 @@ module avp_rx_progress_fv #(
   parameter integer FRAME_MAX  = 0,   // candidates in a frame
   parameter integer STALL      = 1,   // cycles a source may leave tvalid low inside a frame
   parameter integer GAPS       = 0,   // 1 lets a source stall between frames too
-  parameter integer BOUND      = 49,  // cycles to a completion without the watchdog
-  parameter integer PROGRESS   = 1,   // 0 leaves the progress bound out of a proof
+  parameter integer BOUND      = 45,  // cycles to a completion without the watchdog
   parameter integer REGNUM_W   = 3,
   parameter integer BEHIND_MAX = 2,
   parameter integer LOSS_MAX   = 2,
@@ -276,7 +275,7 @@ module avp_rx_progress_fv #(
   end
 
   always @(*) begin
-    if (PROGRESS && good) assert (waiting < BOUND);
+    if (good) assert (waiting < BOUND);
     cover (good && waiting == BOUND - 1);
   end
 
@@ -388,6 +387,7 @@ module avp_rx_progress_fv #(
   logic             steady;      // lane mask unchanged for two cycles
   logic [LANES-1:0] deferred;    // the header at the head was deferred
   logic [LANES-1:0] held;        // the header at the head was held
+  logic [LANES-1:0] again_one;   // deferred header judged again one ahead of E
   logic             close_q;
 
   initial vouch_q = '0;
@@ -433,6 +433,7 @@ module avp_rx_progress_fv #(
 
     assign deferred[lane] = deferred_q;
     assign held[lane]     = held_q;
+    assign again_one[lane] = deferred_q && !held_q && in_idle && ref_valid && d == 1;
 
     always @(posedge clk) begin
       defer_q <= rst_n && steady && defer[lane];
@@ -466,7 +467,7 @@ module avp_rx_progress_fv #(
 
         // A deferral is the first judgement of a header that was not held
         if (deferred_q && !held_q) assert (!hold[lane]);
-        if (deferred_q && !held_q && in_idle && ref_valid && d == 1) begin
+        if (again_one[lane]) begin
           assert (take[lane] || (last && !dut.u_link_rx.interval_ok_q));
         end
 
@@ -496,7 +497,7 @@ module avp_rx_progress_fv #(
       cover (|(far & discard) && exp_q == '0);
       cover (far == '1 && take == '1);
       cover (|defer && !rx_region_open);
-      cover (|(deferred & ~held & take));
+      cover (|(again_one & take));
       cover (entered[1] && aligned[0] && far[1] && take[1]);
       cover (|far_hold);
       cover (mask_drop && dut.u_link_rx.u_regnum.ref_valid_q);
