@@ -107,8 +107,9 @@ make ci
 It runs `make lint` (the Verible format check, then Verilator and slang on
 the whole design and the bound checkers), `make test` (the model tests, every
 unit test and the directed top-level tests on both simulators, and the
-random regression of at least 1,020 regions on the simulator named in the
-Tools note, on fixed seeds, with line coverage on Verilator), `make elab`
+random regression of at least 1,020 regions and the random recovery
+regression of at least 1,200 on the simulator named in the Tools note, on
+fixed seeds, with line coverage on Verilator), `make elab`
 (synthesis reads the design and reports no unintended latch, loop, or
 undriven or multiply driven net), `make formal` (SymbiYosys proofs at small
 sizes, and the latency proof on the full top with its datapath cut),
@@ -166,7 +167,7 @@ for timing. The register map and the latency did not change. Commit 30f7eb1
 holds the RTL of this revision.
 
 Each figure of the results table names its make target and the commit whose
-RTL it ran on. Commit d2d2aee holds the RTL of the median closure revision
+RTL it ran on. Commit 08aadf2 has the RTL of commit 30f7eb1. Commit d2d2aee holds the RTL of the median closure revision
 before the realignment one. Commit ddff3cd has the same RTL. Commit f54b88e
 differs from it only in the alpha delay buffer (two unread registers that
 synthesis removed, a second test of the read enable, no range guard) and in
@@ -179,17 +180,17 @@ The targets are the block's specified targets, given in the Target column.
 
 | Figure | Target | Measured | Make target, RTL |
 |---|---|---|---|
-| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, d81170f |
-| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end with the alphas at H + 75, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), d81170f |
-| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), d81170f |
-| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), d81170f |
-| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), d81170f |
-| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), d81170f |
-| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), d81170f |
-| Weights within 2/256, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 1.19/256, against the floating-point lower median and spread about it, with 345 of 360 zones (95.8%) on their own median and counter 31 at 15 | `make test` (`MedianOwnAccuracy`), d81170f |
-| Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), d81170f |
-| Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), d81170f |
-| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), d81170f |
+| Latency, last input word to first output word | exactly 180 cycles, every region | 180 on every checked region of the directed top-level tests on both simulators and of the random regression, in the fixed, running, median and bypass modes, for sources that keep the 36-cycle interval, also back to back at full occupancy (`FullRateLatencyMedian` and its siblings). A trailer held in an input buffer counts from the cycle the receiver takes it (interface note, section Regions) | `make test`, 08aadf2 |
+| Latency on the top with the datapath cut | first word at T0 + 180 on every lane not held | proven unbounded (k-induction depth 6) on the delayed back end with the alphas at H + 75, also for the first region after a reset in mid-region | `make formal` (`avp_latency`), 08aadf2 |
+| Region interval, full regions spread evenly over six lanes | one region every 36 cycles | 36 cycles | `make test` (`DefaultModeOccupancies`), 08aadf2 |
+| Weights within 2/256 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 492 neutrals sent, weight read from the output word (126 more were not sent) | `make test` (`Accuracy`), 08aadf2 |
+| Alpha within 0.04 of the floating-point model, fixed constants | at least 99% of neutrals | 100% of the 405 neutrals sent with neighbors | `make test` (`Accuracy`), 08aadf2 |
+| Weights within 2/256, running estimate | at least 99% of neutrals | 100% of the 992 neutrals sent, worst 1.31/256 (187 more were not sent) | `make test` (`RunningLongRun`), 08aadf2 |
+| Alpha within 0.04, running estimate | at least 99% of neutrals | 100% of the 805 neutrals sent with neighbors, worst 0.0017 | `make test` (`RunningLongRun`), 08aadf2 |
+| Weights within 2/256, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 1.19/256, against the floating-point lower median and spread about it, with 345 of 360 zones (95.8%) on their own median and counter 31 at 15 | `make test` (`MedianOwnAccuracy`), 08aadf2 |
+| Alpha within 0.04, median estimate on the block's own medians | at least 99% of neutrals | 100% of the 1,080 neutrals sent, worst 0.0021 (958 with neighbors) | `make test` (`MedianOwnAccuracy`), 08aadf2 |
+| Weights and alpha, median estimate with mostly fallback zones | at least 99% of neutrals | 100% of the 692 neutrals sent within both targets, worst 1.22/256 and 0.0016, with 41 of 144 zones on their own median and the rest on the fixed constants | `make test` (`MedianAccuracy`), 08aadf2 |
+| Engine enable duty at 30 charged and 15 neutral per region | at most 30% | 4.6% (4,200 of 92,160 engine-cycles) | `make test` (`EngineDuty`), 08aadf2 |
 | Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.98 mW against 44.27 mW) on the seed 0 netlist, 106,204 and 97,727 nets unknown for part of the window. Realignment revision (4562fdd): 29.3%. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 30f7eb1 |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 30f7eb1 |
@@ -197,11 +198,11 @@ The targets are the block's specified targets, given in the Target column.
 | Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +422.3 ps (seed 0) and +337.0 ps (seed 1), receiver option registers +236.0 ps and +200.9 ps | `make synth`, 30f7eb1 |
 | Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 30f7eb1 |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the weight unit. The median unit's layout of the realignment revision (4562fdd), and those of the median closure (ddff3cd, f54b88e) and earlier for the other units, stand, because their RTL did not change | `make pnr` (`PNR_UNITS`), 30f7eb1 |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,351 of 3,393) and 98.3% of branches (1,478 of 1,503) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, d81170f |
-| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, d81170f |
-| Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and wide windows of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, d81170f |
-| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, d81170f |
-| CI time | within 60 minutes on 4 cores | 19 minutes (1,132 s) for `.ci/run` on a clean clone on 8 cores, while a power timer ran beside it: 869 tests passed, 32 formal tasks, 49 mutant rows. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, d81170f |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,388 of 3,430) and 98.4% of branches (1,497 of 1,522) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, 08aadf2 |
+| Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, 08aadf2 |
+| Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and far-behind decision of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, 08aadf2 |
+| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, 08aadf2 |
+| CI time | within 60 minutes on 4 cores | 14 minutes (864 s) for `.ci/run` on a clean clone on 8 cores: 947 tests passed, 32 formal tasks, 49 mutant rows. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, 08aadf2 |
 
 The synthesis and layout runs of this revision are listed in Synthesis and
 layout (section Far-behind header measurements), the earlier ones in its
