@@ -7,7 +7,8 @@ state, full queues, errors and resets in mid-operation, and the timing and
 power budgets. DR-22 to DR-35 concern the registered ports and the recovery
 rules of the receiver, DR-A1 to DR-A4 its lane alignment windows, DR-A5
 to DR-A10 the aligned state that realigns a lane after a reset or lane mask
-entry, DR-A11 the far-behind headers that lanes jumping together share,
+entry, DR-A11 and DR-A12 the far-behind headers that lanes jumping
+together share,
 DR-36 the commit rule as read before the release, DR-M1 to DR-M4 the median
 pileup estimate and its schedule, and DR-M5 to DR-M9 the timing mends
 of its closure (the split log stage, the registered read of the alpha
@@ -508,17 +509,34 @@ entry says what is missing.
        the mask took a frame at E, taken once every lane of the mask took,
        held or deferred a header with none at E. The interface note states
        the rule once, in section Far behind headers, and the Recovery section
-       follows it.
+       follows it. DR-A12 refines the decision.
      - Top-level tests ``ResetRestartBehind40``, ``ResetRestartBehind9``,
        ``ResetRestartBehind100``, ``StreamingResetRestart``,
        ``MaskEntryRestartBehind40``, ``StreamingMaskEntryRestart`` and
        ``RegionHeldMaskEntryRestart``, each failing on the receiver before the
        fix, with ``ResetRestartAhead2``, ``ResetRestartAhead40``,
        ``MaskEntryRestartAhead40`` and ``UnalignedFarReplay`` unchanged by it;
-       receiver unit tests ``test_far_behind_*`` (12); model tests of the
+       receiver unit tests ``test_far_behind_*`` (15); model tests of the
        common jumps; lane checker ``a_far_discarded``, ``a_far_taken``,
        ``a_far_deferred`` and ``a_defer_waits``, receiver checker
        ``a_far_bits``
+   * - DR-A12
+     - In the first version of the DR-A11 rule only a take at E decided a
+       far-behind header as behind, and a deferral opened the region. In a
+       common jump back of 12 with one lane late by ten closes, that lane
+       discarded the jump as a replay while an unaligned lane waited for its
+       take at E, so the discards ran one after the other and the watchdog
+       closed the region. A stray far-behind frame during a pause of the
+       sources opened a region that the watchdog closed six times, each close
+       moving R past the frames that came next.
+     - Medium
+     - A discard of a frame as behind also shows that R describes the
+       sources, like a take at E, and a deferral opens no region. The
+       decision counts what the lanes did since the last T0.
+     - Receiver unit tests ``test_far_behind_discard_vouches``,
+       ``test_far_behind_late_lane_common_jump`` and
+       ``test_far_behind_stray_frame_in_pause``; model test of a discard
+       that decides; receiver proofs (``avp_link_rx``, ``avp_rx_progress``)
    * - DR-36
      - A COMMIT write completes in the cycle in which a pending commit takes
        effect, while the next region opens. The note gave no outcome. The
