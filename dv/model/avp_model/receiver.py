@@ -15,7 +15,7 @@ COUNT_DISCARD_DELAY = 2
 BUFFER_WORDS = 2
 READY_ERRORS_SHOWN = 3
 
-# A far-behind header is decided on what the lanes of the open region showed two cycles before
+# A far-behind header is decided on what the lanes did since the last T0, up to two cycles before
 FAR_BEHIND_DELAY = 2
 
 # RECOVERY WINDOWS

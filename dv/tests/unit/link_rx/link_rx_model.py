@@ -218,6 +218,10 @@ class LinkRxModel:
             return HOLD_ONCE, step
         return TAKE, step
 
+    def _vouch(self, lane, cycle):
+        if self.vouched[lane] is None:
+            self.vouched[lane] = cycle
+
     def far_outcome(self, cycle, mask):
         """Outcome of a far-behind header in this cycle, from what the lanes did two cycles before.
 
@@ -319,8 +323,7 @@ class LinkRxModel:
                 info.recorded = step if taken and self.in_loss_window(info, step) else None
                 info.on_time = taken and step == 0
                 if classes[lane] == BEHIND:
-                    if self.vouched[lane] is None:
-                        self.vouched[lane] = cycle
+                    self._vouch(lane, cycle)
                     if last:
                         result.ev_discard |= 1 << lane
                     else:
@@ -328,8 +331,8 @@ class LinkRxModel:
                     continue
                 info.number = word & 0xFF
                 first_now[lane] = opened = True
-                if step == 0 and self.vouched[lane] is None:
-                    self.vouched[lane] = cycle
+                if step == 0:
+                    self._vouch(lane, cycle)
                 if last:
                     delivered_now[lane] = True
                     info.clean, info.crc_err = False, True
