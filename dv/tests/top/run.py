@@ -15,6 +15,16 @@ FILE_LIST = Path("rtl") / "avp_top.f"
 # The random regressions have suites of their own, every other module is directed
 RANDOM = ["test_random", "test_random_recovery"]
 
+# RAM MACROS
+# With --macros the RAM wrappers take the PDK macro models that synthesis maps
+# them to. The macro suite runs these tests, by module and test name.
+MACRO_MODELS = [Path("rtl") / "avp_macro_fakeram7_256x32.v", Path("rtl") / "avp_macro_fakeregfile_128x64.v"]
+MACRO_TESTS = {
+    "test_top": ["DefaultModeOccupancies", "CdfBankSwap", "OutputBackpressure"],
+    "test_interface": ["TableReadAcrossSwap", "ShadowBankFreeAfterSwap"],
+    "test_median": ["FullSlotsMedian"],
+}
+
 
 def test_names(module):
     text = (Path(__file__).parent / f"{module}.py").read_text()
@@ -26,23 +36,29 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names to run alone (default: all)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--module", default=os.environ.get("TOP_MODULE", "directed"),
-                        help="one test module, directed for every module but the random regressions, or random "
-                        "for those")
+                        help="one test module, directed for every module but the random regressions, random "
+                        "for those, or macros for the tests of the macro suite")
+    parser.add_argument("--macros", action="store_true", default=os.environ.get("TOP_MACROS") == "1",
+                        help="map the RAM wrappers to the macro models (also TOP_MACROS=1)")
     args = parser.parse_args()
     directed = sorted(path.stem for path in Path(__file__).parent.glob("test_*.py") if path.stem not in RANDOM)
-    modules = {"directed": directed, "random": RANDOM}.get(args.module, [args.module])
+    modules = {"directed": directed, "random": RANDOM, "macros": sorted(MACRO_TESTS)}.get(args.module, [args.module])
+
+    # Tests of a module that the suite names one by one
+    def module_tests(module):
+        return MACRO_TESTS[module] if args.module == "macros" else test_names(module)
 
     # A shard "i/N" takes every N-th test of the modules, starting with the i-th
     tests = args.tests
     shard = os.environ.get("TOP_SHARD")
     if shard and not tests:
         index, count = (int(part) for part in shard.split("/"))
-        tests = [name for module in modules for name in test_names(module)][index - 1::count]
+        tests = [name for module in modules for name in module_tests(module)][index - 1::count]
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
 
     sim = simrun.sim_from_env()
-    build_dir = simrun.build_dir_from_env("build/top")
+    build_dir = simrun.build_dir_from_env("build/top_macros" if args.macros else "build/top")
     if "BUILD_DIR" not in os.environ:
         build_dir = build_dir / sim
 
@@ -52,6 +68,8 @@ def main():
         print(f"design file list {FILE_LIST} is missing")
         simrun.finish(simrun.Result(failed=["top.file_list"]))
     sources, includes = simrun.filelist_sources(FILE_LIST)
+    if args.macros:
+        sources += [REPO_ROOT / model for model in MACRO_MODELS]
     missing = [source for source in sources if not source.is_file()]
     if missing:
         for source in missing:
@@ -67,14 +85,16 @@ def main():
         build_dir=build_dir,
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
-        testcase=tests or None,
+        defines={"AVP_RAM_MACROS": 1} if args.macros else None,
+        testcase=tests or (sorted({name for module in modules for name in module_tests(module)})
+                           if args.module == "macros" else None),
         model_dir=os.environ.get("MODEL_DIR"),
         optimize=True,
     )
 
     # A test that never reports, such as one lost when the simulator stops early, fails by name
     reported = {entry.split()[0].rsplit(".", 1)[-1] for entry in result.passed + result.failed + result.skipped}
-    expected = tests or [name for module in modules for name in test_names(module)]
+    expected = tests or [name for module in modules for name in module_tests(module)]
     for name in expected:
         if name not in reported:
             print(f"simrun: top.missing_{name}: no result for {name} in results.xml")
