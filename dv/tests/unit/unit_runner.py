@@ -1,3 +1,5 @@
+import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -8,17 +10,43 @@ import simrun  # noqa: E402
 
 INCLUDES = [REPO_ROOT / "rtl" / "include"]
 
+# RAM MACROS
+# Synthesis maps each RAM wrapper onto the PDK macro model beside it here
+MACRO_MODELS = {
+    "rtl/avp_ram_1rw.v": "rtl/avp_macro_fakeram7_256x32.v",
+    "rtl/avp_ram_1r1w.v": "rtl/avp_macro_fakeregfile_128x64.v",
+}
+
 
 def main(test_dir, seed, runs):
     """Build and run each (toplevel, test module, sources) of runs, then exit with the suite's result.
 
     Sources are paths from the repository root. Every test module builds in
-    its own folder below BUILD_DIR/<simulator>.
+    its own folder below BUILD_DIR/<simulator>. With --macros (or
+    UNIT_MACROS=1) only the test modules whose sources hold a RAM wrapper run,
+    with AVP_RAM_MACROS defined and the macro models added.
     """
+    parser = argparse.ArgumentParser(description=f"Unit tests of {Path(test_dir).name}.")
+    parser.add_argument("--macros", action="store_true", default=os.environ.get("UNIT_MACROS") == "1",
+                        help="map the RAM wrappers to the macro models (also UNIT_MACROS=1)")
+    args = parser.parse_args()
+
     test_dir = Path(test_dir).resolve()
     sim = simrun.sim_from_env()
-    build_root = simrun.build_dir_from_env(REPO_ROOT / "build" / test_dir.name) / sim
+    default_build = REPO_ROOT / "build" / (test_dir.name + ("_macros" if args.macros else ""))
+    build_root = simrun.build_dir_from_env(default_build) / sim
     result = simrun.Result()
+
+    # A unit without a RAM wrapper has nothing to run with the macros, which fails rather than passing empty
+    if args.macros:
+        runs = [(toplevel, test_module,
+                 sources + [MACRO_MODELS[source] for source in sources if source in MACRO_MODELS])
+                for toplevel, test_module, sources in runs
+                if any(source in MACRO_MODELS for source in sources)]
+        if not runs:
+            print(f"no test module of {test_dir.name} builds a RAM wrapper")
+            simrun.finish(simrun.Result(failed=[f"{test_dir.name}.no_ram_wrapper"]))
+
     for toplevel, test_module, sources in runs:
 
         # A missing design file fails by name rather than as a build error
@@ -36,6 +64,7 @@ def main(test_dir, seed, runs):
             includes=INCLUDES,
             test_module=test_module,
             build_dir=build_root / test_module,
+            defines={"AVP_RAM_MACROS": 1} if args.macros else None,
             seed=seed,
             test_dir=test_dir,
         )
