@@ -101,6 +101,18 @@ directed test runs on both simulators on fixed seeds in ``make test``. The
 random regression runs on the simulator that runs it faster, which the Tools
 note names.
 
+The RAM wrappers of the CDF tables and the output delay buffers hold a
+behavioral array and a mapping onto the PDK macro models, which is built
+when ``AVP_RAM_MACROS`` is defined and is the one that synthesis maps. Most
+suites simulate the behavioral array, so ``make test`` also runs the macro
+branch on both simulators:
+
+- ``unit_macros/weight`` and ``unit_macros/pack``, the weight and pack unit
+  tests with the define and the macro models;
+- ``top_macros/1`` and ``top_macros/2``, two shards of the top-level tests
+  that the top-level runner lists for the macro suite, those that fill, swap
+  and read the CDF tables and keep the delay buffers loaded.
+
 Test plan
 ---------
 
@@ -363,6 +375,9 @@ Test plan
        boundaries 330, 400 and 470 and MEDMIN 3, where the zones that fell
        back must also equal counter 31 (``MedianOwnAccuracy``); engine enable
        duty at 30 charged and 15 neutral per region
+   * - RAM macros
+     - The weight and pack unit tests and the top-level macro suite with the
+       RAM wrappers mapped to the macro models (section Environment)
    * - Random regression
      - At least 1,275 regions on five fixed seeds, see below
    * - Random recovery regression
@@ -704,6 +719,34 @@ the shared -O1 build they cost about 510 s, and the random regression about
 110 s more. The mutant rows of the top-level tests build their own models and
 also use -O1, which is cheaper for them because each runs every test of its
 module.
+
+The macro suites build a second -O1 Verilator model of the whole design,
+with the macros, which their two shards share. They were timed on their own
+together with ``unit/pack`` and ``unit/weight``, with ``--jobs 2`` and line
+coverage on the 8-core machine, not pinned, while other work loaded it. The
+run took 223 s of wall time and 770 s of CPU. The first Verilator shard
+includes the shared build (about 200 s), and the second waited for it. The
+coverage report builds the two wrappers again with the macros, which took
+16 s. ``.ci/run`` was not timed again with the macro suites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Verilator (s)
+     - Second simulator (s)
+   * - ``top_macros/1``
+     - 223
+     - 19
+   * - ``top_macros/2``
+     - 87
+     - 16
+   * - ``unit_macros/weight``
+     - 19
+     - 8
+   * - ``unit_macros/pack``
+     - 12
+     - 3
 
 Four unit suites (``clock_gate``, ``config``, ``sort`` and
 ``store_classify``) took 154 s of wall time and 240 s of CPU on both

@@ -26,7 +26,7 @@ RAISED = re.compile(r"^\s+((?:[A-Za-z_][\w]*\.)*[A-Za-z_]\w*(?:Error|Exception|F
 SIMRUN = re.compile(r"^simrun: (\S+): (.*)$")
 ENTRY = re.compile(r"^([^:@\s]+):([^:@\s]+)@(\S+)$")
 WILDCARD = re.compile(r"[*?\[\]]")
-SHARDED = re.compile(r"^(top|top_random)/\*$")
+SHARDED = re.compile(r"^(top|top_random|top_macros)/\*$")
 
 
 @dataclass
@@ -40,6 +40,7 @@ class Job:
     coverage: bool = False
     module: str = None
     model_dir: Path = None
+    macros: bool = False
     passed: list = field(default_factory=list)
     failed: list = field(default_factory=list)
     skipped: list = field(default_factory=list)
@@ -58,6 +59,10 @@ class Job:
 # build of the design per simulator
 TOP_SHARDS = 4
 RANDOM_SHARDS = 2
+MACRO_SHARDS = 2
+
+# Units whose tests also run with the RAM wrappers mapped to the macro models
+MACRO_UNITS = ["pack", "weight"]
 
 
 @dataclass
@@ -68,18 +73,27 @@ class Suite:
     once: bool = False  # runs once, without a simulator
     module: str = None
     random: bool = False
+    macros: bool = False
+    model: str = None  # folder of the Verilator model that the suite's shards share
 
 
 def find_suites():
     suites = [Suite("model", REPO_ROOT / "dv" / "model" / "run.py", once=True)]
     for script in sorted(TEST_ROOT.glob("unit/*/run.py")):
         suites.append(Suite(f"unit/{script.parent.name}", script))
+    for unit in MACRO_UNITS:
+        suites.append(Suite(f"unit_macros/{unit}", TEST_ROOT / "unit" / unit / "run.py", macros=True))
     top = TEST_ROOT / "top" / "run.py"
     for shard in range(1, TOP_SHARDS + 1):
-        suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="directed"))
+        suites.append(Suite(f"top/{shard}", top, f"{shard}/{TOP_SHARDS}", module="directed", model="top_model"))
     for shard in range(1, RANDOM_SHARDS + 1):
         suites.append(Suite(f"top_random/{shard}", top, f"{shard}/{RANDOM_SHARDS}", module="random",
-                            random=True))
+                            random=True, model="top_model"))
+
+    # The macros change the design, so their shards share a model of their own
+    for shard in range(1, MACRO_SHARDS + 1):
+        suites.append(Suite(f"top_macros/{shard}", top, f"{shard}/{MACRO_SHARDS}", module="macros", macros=True,
+                            model="top_macros_model"))
     return suites
 
 
@@ -166,6 +180,9 @@ def run_job(job, timeout):
         env["TOP_MODULE"] = job.module
     if job.model_dir:
         env["MODEL_DIR"] = str(job.model_dir)
+
+    # Set both ways, so that a TOP_MACROS or UNIT_MACROS of the caller never turns a suite into another
+    env["TOP_MACROS"] = env["UNIT_MACROS"] = "1" if job.macros else "0"
     env["SIM_COVERAGE"] = "1" if job.coverage else "0"
     start = time.monotonic()
     if not job.script.is_file():
@@ -241,8 +258,8 @@ def main():
         "'match: REGEX' that every error report of the failing test, or the reason of a skipped test, must "
         "match. A listed test that reports no error fails the run. Names have the form SUITE:TEST@SIM "
         "(unit/sort:test_sort.test_ties@verilator). The suite and test are written out in full, and only "
-        "the simulator and the shard of a top-level suite (top/*) may be shell wildcards. A skipped test "
-        "that is not listed fails the run.",
+        "the simulator and the shard of a top-level suite (top/*, top_random/*, top_macros/*) may be shell "
+        "wildcards. A skipped test that is not listed fails the run.",
     )
     parser.add_argument("--sims", default=os.environ.get("SIMULATORS", ""), help="space-separated simulator names")
     parser.add_argument("--random-sims", default=os.environ.get("RANDOM_SIMULATORS", ""),
@@ -279,9 +296,10 @@ def main():
         for sim in (["python"] if suite.once else random_sims if suite.random else sims):
             folder = build / suite.name / sim
             # Only Verilator builds a model apart from the run
-            model = build / "top_model" / sim if suite.module and sim == "verilator" else None
+            model = build / suite.model / sim if suite.model and sim == "verilator" else None
             plan.append(Job(suite.name, sim, suite.script, folder, build / suite.name / f"{sim}.log", suite.shard,
-                            coverage=args.coverage and sim == "verilator", module=suite.module, model_dir=model))
+                            coverage=args.coverage and sim == "verilator", module=suite.module, model_dir=model,
+                            macros=suite.macros))
     # Top-level runs start first, because they are the longest. A run that
     # would only wait for another run to build its shared model goes last.
     builders = set()

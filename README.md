@@ -106,10 +106,12 @@ make ci
 
 It runs `make lint` (the Verible format check, then Verilator and slang on
 the whole design and the bound checkers), `make test` (the model tests, every
-unit test and the directed top-level tests on both simulators, and the
-random regression of at least 1,020 regions and the random recovery
-regression of at least 1,200 on the simulator named in the Tools note, on
-fixed seeds, with line coverage on Verilator), `make elab`
+unit test and the directed top-level tests on both simulators, the weight and
+pack unit tests and a top-level macro suite again on both simulators with the
+RAM wrappers mapped to the PDK macro models, and the random regression of at
+least 1,020 regions and the random recovery regression of at least 1,200 on
+the simulator named in the Tools note, on fixed seeds, with line coverage on
+Verilator), `make elab`
 (synthesis reads the design and reports no unintended latch, loop, or
 undriven or multiply driven net), `make formal` (SymbiYosys proofs at small
 sizes, and the latency proof on the full top with its datapath cut),
