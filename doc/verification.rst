@@ -545,6 +545,11 @@ the Verilator half of the tests again on its own for the same report.
   of its own counts as a line.
 - A build of ``avp_top`` that runs no test adds every point with a zero count,
   so a unit that no test reaches still counts against the total.
+- The macro suites feed the report too, so the RAM wrappers count the points
+  of both branches. Each wrapper is also built alone at its default size with
+  ``AVP_RAM_MACROS`` defined and no test, which adds the points of its macro
+  branch with a zero count. The macro models are not in the file list and are
+  not counted.
 - The goal is 90% of lines and 90% of branches, judged on lcov's counts. The
   target fails below the goal, and also when lcov prints no figure or a test
   wrote no coverage file.
@@ -636,11 +641,12 @@ crossed with Charged kept per region, Neutral kept per region and Region
 spacing. A region with PUMODE 3 counts as default or charged plus neutral. Every bin can
 be reached from the ports.
 
-Every test exports its points, and the coverage report adds up the shards of
-the Verilator run and prints every point and cross with its hits per bin. The
-report fails when a point of this table was not collected, when its bins
-differ from the table, or when a bin is neither hit nor excluded with its
-reason.
+Every test exports its points, and the coverage report adds up the directed
+shards (``top/``) of the Verilator run and prints every point and cross with
+its hits per bin. The macro suite repeats some of their tests and is left
+out. The report fails when a point of this table was not collected, when its
+bins differ from the table, or when a bin is neither hit nor excluded with
+its reason.
 
 CI time
 -------

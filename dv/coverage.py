@@ -17,6 +17,10 @@ import yaml
 import simrun
 
 REPO_ROOT = simrun.REPO_ROOT
+sys.path.insert(0, str(REPO_ROOT / "dv" / "tests" / "unit"))
+
+from unit_runner import MACRO_MODELS  # noqa: E402
+
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
 EXCLUSIONS = REPO_ROOT / "dv" / "coverage_exclusions.txt"
@@ -126,16 +130,14 @@ def run(command, log, **options):
     return status == 0
 
 
-def build_inventory(build, jobs):
-    folder = build / "inventory"
+def build_inventory(folder, jobs, top, sources, includes, options=()):
     folder.mkdir(parents=True, exist_ok=True)
-    sources, includes = simrun.filelist_sources(FILE_LIST)
     main = folder / "inventory_main.cpp"
-    main.write_text(INVENTORY_MAIN.format(top=TOP))
+    main.write_text(INVENTORY_MAIN.format(top=top))
     command = [
         "verilator", "--cc", "--exe", "--build", "-j", str(jobs),
-        "--coverage-line", "-Wno-fatal", "--top-module", TOP, "-Mdir", str(folder / "obj"),
-        "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+        "--coverage-line", "-Wno-fatal", "--top-module", top, "-Mdir", str(folder / "obj"),
+        "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", *options,
         *[f"-I{include}" for include in includes], str(main), *[str(source) for source in sources],
     ]
     if not run(command, folder / "build.log"):
@@ -143,9 +145,23 @@ def build_inventory(build, jobs):
     dat = folder / "inventory.dat"
     if dat.exists():
         dat.unlink()
-    if not run([str(folder / "obj" / f"V{TOP}"), str(dat)], folder / "run.log") or not dat.is_file():
+    if not run([str(folder / "obj" / f"V{top}"), str(dat)], folder / "run.log") or not dat.is_file():
         return None
     return dat
+
+
+def build_inventories(build, jobs):
+    """Zero-count points of the design, and of the macro branch of each RAM wrapper."""
+    sources, includes = simrun.filelist_sources(FILE_LIST)
+    inventories = [build_inventory(build / "inventory", jobs, TOP, sources, includes)]
+
+    # The macro branch is only built with AVP_RAM_MACROS, and a wrapper at its default size takes it
+    for wrapper, model in MACRO_MODELS.items():
+        name = Path(wrapper).stem
+        inventories.append(build_inventory(build / f"inventory_{name}", jobs, name,
+                                           [REPO_ROOT / wrapper, REPO_ROOT / model], includes,
+                                           ["-DAVP_RAM_MACROS=1", "-y", str(REPO_ROOT / "rtl")]))
+    return None if None in inventories else inventories
 
 
 def filter_info(source, destination, design, exclusions):
@@ -314,8 +330,9 @@ def main():
         if SIM in results.relative_to(build / "test").parts and not (results.parent / "coverage.dat").is_file():
             check(f"coverage:data@{SIM}", False, f"{relative(results.parent)} wrote results but no coverage file")
     check(f"coverage:data@{SIM}", bool(runs), "no test wrote a coverage file")
-    inventory = build_inventory(build, jobs)
-    check(f"coverage:inventory@{SIM}", inventory is not None, f"the {TOP} coverage build did not run")
+    inventories = build_inventories(build, jobs)
+    check(f"coverage:inventory@{SIM}", inventories is not None,
+          f"a coverage build of {TOP} or of a RAM wrapper with the macros did not run")
     # Each file is written on its own, because points of differently rooted
     # hierarchies (unit tests, the inventory) do not merge in one call, and
     # lcov then sums the records of the same line and branch.
@@ -323,9 +340,10 @@ def main():
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir()
     merged = build / "merged.info"
-    infos = [folder / f"{number}.info" for number in range(len(runs) + 1)]
-    ok = bool(runs) and inventory is not None
-    for dat, info in zip([inventory, *runs], infos) if ok else []:
+    ok = bool(runs) and inventories is not None
+    dats = [*inventories, *runs] if ok else []
+    infos = [folder / f"{number}.info" for number in range(len(dats))]
+    for dat, info in zip(dats, infos):
         ok = ok and run(["verilator_coverage", "--write-info", str(info), str(dat)], info.with_suffix(".log"))
     if ok:
         ok = run(["lcov", "--branch-coverage", *[word for info in infos for word in ("-a", str(info))],

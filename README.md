@@ -200,7 +200,7 @@ The targets are the block's specified targets, given in the Target column.
 | Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +422.3 ps (seed 0) and +337.0 ps (seed 1), receiver option registers +236.0 ps and +200.9 ps | `make synth`, 30f7eb1 |
 | Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 30f7eb1 |
 | Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the weight unit. The median unit's layout of the realignment revision (4562fdd), and those of the median closure (ddff3cd, f54b88e) and earlier for the other units, stand, because their RTL did not change | `make pnr` (`PNR_UNITS`), 30f7eb1 |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,388 of 3,430) and 98.4% of branches (1,497 of 1,522) from lcov, after the listed exclusions (Verification plan, section Coverage) | `make test`, `make coverage-report`, 08aadf2 |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,388 of 3,430) and 98.4% of branches (1,497 of 1,522) from lcov, after the listed exclusions (Verification plan, section Coverage). The macro suites add the 19 lines and 10 branches of the macro branch of the RAM wrappers, and a run of those suites alone hit all of them. With the rest unchanged that gives 3,407 of 3,449 lines and 1,507 of 1,532 branches, which a full run has not measured | `make test`, `make coverage-report`, 08aadf2 |
 | Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, 08aadf2 |
 | Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and far-behind decision of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, 08aadf2 |
 | Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, 08aadf2 |
