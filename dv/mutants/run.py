@@ -12,12 +12,18 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO_ROOT / "dv" / "tests" / "unit"))
+
+from unit_runner import MACRO_MODELS  # noqa: E402
+
 TABLE = Path(__file__).resolve().parent / "table.csv"
 RESULTS = Path(__file__).resolve().parent / "results.csv"
 EQUIV = Path(__file__).resolve().parent / "equiv"
 MAX_WAIVERS = 2
 TREE_PARTS = ["Makefile", "rtl", "dv", "tools", "syn", "sw", "doc"]
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed(?:, (\d+) skipped)?$")
+# Settings of the make test runner that would change what a test field runs
+RUNNER_SETTINGS = ["TOP_MACROS", "UNIT_MACROS", "TOP_SHARD", "TOP_MODULE", "MODEL_DIR", "SIM_COVERAGE"]
 
 
 def copy_tree(target):
@@ -90,11 +96,20 @@ def apply(tree, row):
     return True
 
 
+# One build folder per test field, so that a run with the macros never meets one without
+def test_folder(test):
+    return re.sub(r"\W+", "_", test).strip("_")
+
+
 def builds(tree, row, log):
     # A mutant that does not compile is dropped from the table, not counted
     stem = Path(row["file"]).stem
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "+incdir+rtl/include", "-y", "rtl", row["file"], "--top-module", stem]
+
+    # A row whose test runs with the macros is checked on the macro branch of the RAM wrappers
+    if "--macros" in row["test"].split():
+        command += ["+define+AVP_RAM_MACROS=1", *MACRO_MODELS.values()]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     log.write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
     return result.returncode == 0
@@ -106,7 +121,9 @@ def run_test(tree, test, sim, log, timeout):
     script = tree / "dv" / "tests" / folder / "run.py"
     if not script.is_file():
         return "no_test", None
-    env = dict(os.environ, SIM=sim, BUILD_DIR=str(tree / "build" / folder / sim))
+    env = dict(os.environ, SIM=sim, BUILD_DIR=str(tree / "build" / test_folder(test) / sim))
+    for name in RUNNER_SETTINGS:
+        env.pop(name, None)
     with open(log, "w") as handle:
         process = subprocess.Popen([sys.executable, str(script.relative_to(tree)), *arguments], cwd=tree, env=env,
                                    stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
@@ -196,7 +213,7 @@ def main():
     baseline = {}
 
     def run_baseline(test):
-        name = re.sub(r"\W+", "_", test)
+        name = test_folder(test)
         tree = build / "baseline" / name
         copy_tree(tree)
         state, _ = run_test(tree, test, args.sim, tree.parent / f"{name}.log", args.timeout)
