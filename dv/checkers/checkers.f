@@ -25,6 +25,8 @@ dv/checkers/avp_pu_estimator_chk.sv
 dv/checkers/avp_pu_sumset_chk.sv
 dv/checkers/avp_pu_fold_chk.sv
 dv/checkers/avp_pu_sample_chk.sv
+dv/checkers/avp_ram_1r1w_chk.sv
+dv/checkers/avp_ram_1rw_chk.sv
 dv/checkers/avp_rx_regnum_chk.sv
 dv/checkers/avp_seq_chk.sv
 dv/checkers/avp_sort_array_chk.sv
