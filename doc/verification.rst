@@ -71,6 +71,13 @@ and alpha delay buffer ownership, T0 spacing of at least 36 cycles and the fixed
 latency checker is narrower than the interface note. It checks only a lane
 on which tvalid was never held low by tready since reset, so it sees fewer
 regions than the latency monitor.
+The single-port RAM checker (``avp_ram_1rw_chk``) holds the read data, from
+the cycle after a read until the next read or a reset, to the word last
+written at that address, counting writes in reset and judging only entries
+written since power-up.
+The two-port RAM checker (``avp_ram_1r1w_chk``) does the same, expects the
+old word when a read meets a write of its address, and like the single-port
+checker refuses a read in reset.
 
 A reset can come in any cycle, and ``disable iff`` turns a property off only
 at the clock edges where the reset is low. A checker property that looks back
