@@ -23,6 +23,7 @@ MACRO_TESTS = {
     "test_top": ["DefaultModeOccupancies", "CdfBankSwap", "OutputBackpressure"],
     "test_interface": ["TableReadAcrossSwap", "ShadowBankFreeAfterSwap"],
     "test_median": ["FullSlotsMedian"],
+    "test_ram": ["CdfEveryEntry", "CdfQuartersBothLanes", "DelayBufferFullRegions"],
 }
 
 
