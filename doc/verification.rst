@@ -354,6 +354,35 @@ Test plan
        (``DiscardCounterCauses``). Behind headers at d = -8 and -2, at -9 after
        a watchdog close, and a header at -9 that is taken
        (``DiscardCounterBehindWindow``)
+   * - CDF table entries
+     - Every entry of both banks is written with a table whose value at each
+       index differs from its neighbors and from the entries at the same
+       low address in the other three quarters, then read back over APB
+       against the values written and the model. The reads visit the four
+       quarters at each low address in turn, back to back, with two to six
+       idle cycles after them, or followed by a write of a new value to an
+       entry of the same or another quarter that is read later in the pass.
+       A commit swaps the banks, the other bank is loaded and read the same
+       way while regions weigh with the first, and the first bank is read
+       again after the second swap. The test fails unless all 1,024 entries
+       of each bank were read (``CdfEveryEntry``)
+   * - CDF quarters on the weight path
+     - Four regions of four PV charged and 48 neutrals in their cones. The
+       zone means are set from the model's alphas between the nearer and the
+       farther neutrals, and the zone inverse variances range from 256 to
+       16,384, which spreads the CDF indices over all four quarters. Two
+       regions weigh with each bank, loaded with tables on which a read of
+       the wrong quarter gives another weight. Every candidate is sent and
+       compared at the output lanes. The test fails unless each quarter was
+       reached on even and odd slots (both weight lanes, one table copy
+       each) of both banks (``CdfQuartersBothLanes``)
+   * - Output delay buffers
+     - In bypass, four back-to-back regions of 72 candidates with distinct
+       words, each sending 64, which write and read every entry of both lane
+       buffers. The test fails unless all 264 words reached the ports. Four
+       more regions follow with 10% random backpressure, then four more with
+       both output lanes stopped for 40 cycles inside a frame, and the drop
+       and lost-frame counters are read (``DelayBufferFullRegions``)
    * - Targets
      - Fixed latency on every region; accuracy against the floating-point
        path in the default and median modes (``Accuracy``,
