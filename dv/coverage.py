@@ -17,10 +17,6 @@ import yaml
 import simrun
 
 REPO_ROOT = simrun.REPO_ROOT
-sys.path.insert(0, str(REPO_ROOT / "dv" / "tests" / "unit"))
-
-from unit_runner import MACRO_MODELS  # noqa: E402
-
 TOP = "avp_top"
 FILE_LIST = Path("rtl") / "avp_top.f"
 EXCLUSIONS = REPO_ROOT / "dv" / "coverage_exclusions.txt"
@@ -156,7 +152,7 @@ def build_inventories(build, jobs):
     inventories = [build_inventory(build / "inventory", jobs, TOP, sources, includes)]
 
     # The macro branch is only built with AVP_RAM_MACROS, and a wrapper at its default size takes it
-    for wrapper, model in MACRO_MODELS.items():
+    for wrapper, model in simrun.MACRO_MODELS.items():
         name = Path(wrapper).stem
         inventories.append(build_inventory(build / f"inventory_{name}", jobs, name,
                                            [REPO_ROOT / wrapper, REPO_ROOT / model], includes,

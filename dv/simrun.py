@@ -12,6 +12,11 @@ REPO_ROOT = Path(__file__).resolve().parent.parent
 CHECKER_DIR = REPO_ROOT / "dv" / "checkers"
 TOOLS_DIR = REPO_ROOT / "tools"
 VERILATOR_ERROR = re.compile(r"^(?:\[(\d+)\] )?%Error: (.*)$")
+# Synthesis maps each RAM wrapper onto the PDK macro model beside it here
+MACRO_MODELS = {
+    "rtl/avp_ram_1rw.v": "rtl/avp_macro_fakeram7_256x32.v",
+    "rtl/avp_ram_1r1w.v": "rtl/avp_macro_fakeregfile_128x64.v",
+}
 TICKS_PER_NS = {"1fs": 1000000, "10fs": 100000, "100fs": 10000, "1ps": 1000, "10ps": 100, "100ps": 10, "1ns": 1}
 
 

@@ -12,9 +12,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
-sys.path.insert(0, str(REPO_ROOT / "dv" / "tests" / "unit"))
+sys.path.insert(0, str(REPO_ROOT / "dv"))
 
-from unit_runner import MACRO_MODELS  # noqa: E402
+from simrun import MACRO_MODELS  # noqa: E402
 
 TABLE = Path(__file__).resolve().parent / "table.csv"
 RESULTS = Path(__file__).resolve().parent / "results.csv"

@@ -16,7 +16,6 @@ from avp_model import fields as F  # noqa: E402
 from replay import replay  # noqa: E402
 
 TESTBENCH = "avp_gate_tb"
-MACRO_MODELS = ["rtl/avp_macro_fakeram7_256x32.v", "rtl/avp_macro_fakeregfile_128x64.v"]
 CELL_GROUPS = ["AO", "INVBUF", "OA", "SEQ", "SIMPLE"]
 
 # SIZES OF THE RTL (avp_params.vh)
@@ -130,7 +129,7 @@ def main():
     # The checkers bind to RTL internals, which the netlist no longer has, so none is listed.
     sim, helper = gate_simulator()
     sources = ([Path(__file__).resolve().parent / f"{TESTBENCH}.v", args.netlist.resolve()] + cell_models()
-               + [REPO_ROOT / model for model in MACRO_MODELS])
+               + [REPO_ROOT / model for model in simrun.MACRO_MODELS.values()])
     plusargs = [f"+stimulus={build}", f"+reset_release={programs.RESET_RELEASE}", f"+stop_cycle={stimulus.stop_cycle}"]
     trace = build / "trace.txt"
     trace.unlink(missing_ok=True)

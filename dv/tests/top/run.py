@@ -18,7 +18,6 @@ RANDOM = ["test_random", "test_random_recovery"]
 # RAM MACROS
 # With --macros the RAM wrappers take the PDK macro models that synthesis maps
 # them to. The macro suite runs these tests, by module and test name.
-MACRO_MODELS = [Path("rtl") / "avp_macro_fakeram7_256x32.v", Path("rtl") / "avp_macro_fakeregfile_128x64.v"]
 MACRO_TESTS = {
     "test_top": ["DefaultModeOccupancies", "CdfBankSwap", "OutputBackpressure"],
     "test_interface": ["TableReadAcrossSwap", "ShadowBankFreeAfterSwap"],
@@ -70,7 +69,7 @@ def main():
         simrun.finish(simrun.Result(failed=["top.file_list"]))
     sources, includes = simrun.filelist_sources(FILE_LIST)
     if args.macros:
-        sources += [REPO_ROOT / model for model in MACRO_MODELS]
+        sources += [REPO_ROOT / model for model in simrun.MACRO_MODELS.values()]
     missing = [source for source in sources if not source.is_file()]
     if missing:
         for source in missing:

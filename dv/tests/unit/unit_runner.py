@@ -10,13 +10,6 @@ import simrun  # noqa: E402
 
 INCLUDES = [REPO_ROOT / "rtl" / "include"]
 
-# RAM MACROS
-# Synthesis maps each RAM wrapper onto the PDK macro model beside it here
-MACRO_MODELS = {
-    "rtl/avp_ram_1rw.v": "rtl/avp_macro_fakeram7_256x32.v",
-    "rtl/avp_ram_1r1w.v": "rtl/avp_macro_fakeregfile_128x64.v",
-}
-
 
 def main(test_dir, seed, runs):
     """Build and run each (toplevel, test module, sources) of runs, then exit with the suite's result.
@@ -40,9 +33,9 @@ def main(test_dir, seed, runs):
     # A unit without a RAM wrapper has nothing to run with the macros, which fails rather than passing empty
     if args.macros:
         runs = [(toplevel, test_module,
-                 sources + [MACRO_MODELS[source] for source in sources if source in MACRO_MODELS])
+                 sources + [simrun.MACRO_MODELS[source] for source in sources if source in simrun.MACRO_MODELS])
                 for toplevel, test_module, sources in runs
-                if any(source in MACRO_MODELS for source in sources)]
+                if any(source in simrun.MACRO_MODELS for source in sources)]
         if not runs:
             print(f"no test module of {test_dir.name} builds a RAM wrapper")
             simrun.finish(simrun.Result(failed=[f"{test_dir.name}.no_ram_wrapper"]))
