@@ -769,7 +769,8 @@ coverage on the 8-core machine, not pinned, while other work loaded it. The
 run took 223 s of wall time and 770 s of CPU. The first Verilator shard
 includes the shared build (about 200 s), and the second waited for it. The
 coverage report builds the two wrappers again with the macros, which took
-16 s. ``.ci/run`` was not timed again with the macro suites.
+16 s. On a clean clone on 8 cores, ``.ci/run`` took 1,398 s with the macro
+suites, against 864 s before them.
 
 .. list-table::
    :header-rows: 1

@@ -135,7 +135,7 @@ in the Tools note in `tools/`.
 Release 1.0 was measured on the RTL of commit 0606b99 (register map 1.0).
 Register map 1.1 adds the median mode. Its first RTL (commit 6673a9a) was
 tested at the top level but missed the clock in one synthesis seed and was
-not run at gate level. This revision closes it: the log table lookup and the
+not run at gate level. The median closure revision closes it: the log table lookup and the
 add after it are in separate stages, so the alphas come one cycle later
 (H + 75) and the alpha delay buffer holds them 47 cycles, the buffer's read
 is registered, the median unit counts its samples in their first stage, one
@@ -146,15 +146,15 @@ delay buffer holds no register that no logic reads, and elaboration stops
 outside the delays for which it is correct. The latency is still exactly
 180 cycles in every mode, and no value at the ports changed.
 
-The revision before this one realigns an input lane whose source is further
+An earlier revision realigns an input lane whose source is further
 from the other lanes than the recovery windows reach. A lane is unaligned
 after a reset and after it enters the lane mask, until a frame that it took
 at the expected number passes its CRC, and an unaligned lane takes a jump
 ahead at any distance by a confirmed hold. R is dropped when a mask change
 leaves no aligned lane in the mask. Commit 4562fdd holds its RTL.
 
-This revision mends how an unaligned lane judges a header behind the
-expected number. The revision before discarded it at any distance, so lanes
+The revision before this one mends how an unaligned lane judges a header
+behind the expected number. The revision before that discarded it at any distance, so lanes
 that jumped back together after a reset or a lane mask entry (a restart of
 their sources) were all discarded, and no region formed, or the watchdog
 closed every region. Every lane now discards only within the behind window
@@ -166,10 +166,25 @@ lane has shown its header with neither (interface note, section Far behind
 headers). The weight unit selects the median constants after its stage 3
 subtract, and the receiver's settled judgement applies R's valid last, both
 for timing. The register map and the latency did not change. Commit 30f7eb1
-holds the RTL of this revision.
+holds its RTL.
+
+This revision changes no RTL, so commit 30f7eb1 still holds the RTL. The RAM
+wrappers map onto the PDK macro models when `AVP_RAM_MACROS` is defined, as
+synthesis, layout and the equivalence check define it, and no CI run
+simulated that branch, so a fault in it (the address quarter select of the
+single-port wrapper inverted) passed every test. `make test` now runs the
+weight and pack unit tests and a top-level macro suite with the macro models
+on both simulators, and the coverage report counts the macro branch. The new
+top-level tests `CdfEveryEntry`, `CdfQuartersBothLanes` and
+`DelayBufferFullRegions` write and read every CDF table entry and delay
+buffer entry through the ports, in both builds. Bound checkers of the two
+wrappers hold the read data to a shadow of the words written. Mutant row 64
+is that fault, killed by the top-level macro suite, and sixteen more one-line
+faults of the macro branches were applied to copies (Mutants, section Faults
+in the macro branches).
 
 Each figure of the results table names its make target and the commit whose
-RTL it ran on. Commit 08aadf2 has the RTL of commit 30f7eb1. Commit d2d2aee holds the RTL of the median closure revision
+RTL it ran on. Commits 08aadf2 and 6e15fde have the RTL of commit 30f7eb1. Commit d2d2aee holds the RTL of the median closure revision
 before the realignment one. Commit ddff3cd has the same RTL. Commit f54b88e
 differs from it only in the alpha delay buffer (two unread registers that
 synthesis removed, a second test of the read enable, no range guard) and in
@@ -196,17 +211,17 @@ The targets are the block's specified targets, given in the Target column.
 | Gate-level dynamic power, quarter against full occupancy, default configuration | at most 40% | 29.3% (12.98 mW against 44.27 mW) on the seed 0 netlist, 106,204 and 97,727 nets unknown for part of the window. Realignment revision (4562fdd): 29.3%. Median closure (f54b88e): 29.2%. Release: 28.7% | `make power`, 30f7eb1 |
 | Gate-level dynamic power, quarter against full occupancy, median mode | at most 40% | 41.0% (18.21 mW against 44.41 mW), missed. 40.9% on the first median RTL (132a1ff). Every zone falls back at full occupancy, while quarter regions compute the alphas of the pileup charged that the median needs (Synthesis and layout, section Median closure measurements) | `make power POWER_MODE=median`, f54b88e and 132a1ff |
 | Gate-level run of the full-size netlist | every word equal to the model, control outputs known from reset | 33 regions (10 in the median mode), 1,480 words, 66 latency checks and 35 register reads equal to the model, every control output known on all 10,320 cycles from an unknown start, on the seed 0 netlist | `make gate`, 30f7eb1 |
-| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +153.5 ps in seed 0 (estimator fold stage) and +113.1 ps in seed 1 (median calculator stage 3, from its copy of the median), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. The first synthesis of this revision's change missed by 35.1 ps in seed 0 (weight stage 3 from `md_run`) and 4.8 ps in seed 1 (receiver option vector from the lane mask), which the two timing mends close (Synthesis and layout, section Far-behind header measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 30f7eb1 |
+| Setup slack at 450 MHz, ASAP7 slow corner, full design | no negative slack | No failing endpoint in either seed. Worst register endpoint +153.5 ps in seed 0 (estimator fold stage) and +113.1 ps in seed 1 (median calculator stage 3, from its copy of the median), read back equal. Clock gate latches that borrow time report 0.0 ps, and no clock is out of reach. The first synthesis of the far-behind change missed by 35.1 ps in seed 0 (weight stage 3 from `md_run`) and 4.8 ps in seed 1 (receiver option vector from the lane mask), which the two timing mends close (Synthesis and layout, section Far-behind header measurements) | `make synth`, `make synth SYNTH_SEED=1`, `make synth-paths`, 30f7eb1 |
 | Configuration commit path and receiver T0 vote path | at least +100 ps | Commit path +422.3 ps (seed 0) and +337.0 ps (seed 1), receiver option registers +236.0 ps and +200.9 ps | `make synth`, 30f7eb1 |
 | Paths from an input port to an output port | none | none, in both seeds | `make synth`, `make synth SYNTH_SEED=1`, 30f7eb1 |
-| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in this revision, the receiver front and the weight unit. The median unit's layout of the realignment revision (4562fdd), and those of the median closure (ddff3cd, f54b88e) and earlier for the other units, stand, because their RTL did not change | `make pnr` (`PNR_UNITS`), 30f7eb1 |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,388 of 3,430) and 98.4% of branches (1,497 of 1,522) from lcov, after the listed exclusions (Verification plan, section Coverage). The macro suites add the 19 lines and 10 branches of the macro branch of the RAM wrappers, and a run of those suites alone hit all of them. With the rest unchanged that gives 3,407 of 3,449 lines and 1,507 of 1,532 branches, which a full run has not measured | `make test`, `make coverage-report`, 08aadf2 |
+| Unit layouts, slow and fast corners | all nets routed, no DRC, no negative slack | met, with the routed netlist proved equal to its RTL, for the two units whose RTL changed in the far-behind revision, the receiver front and the weight unit. The median unit's layout of the realignment revision (4562fdd), and those of the median closure (ddff3cd, f54b88e) and earlier for the other units, stand, because their RTL did not change | `make pnr` (`PNR_UNITS`), 30f7eb1 |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines (3,407 of 3,449) and 98.4% of branches (1,507 of 1,532) from lcov, after the listed exclusions (Verification plan, section Coverage), with the macro branch of the RAM wrappers counted and every one of its 19 lines and 10 branches hit by the macro suites | `make test`, `make coverage-report`, 6e15fde |
 | Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, 08aadf2 |
 | Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and far-behind decision of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, 08aadf2 |
-| Mutants | every row caught or closed | 49 rows, 25 in control logic: 44 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module | `make mutants`, 08aadf2 |
-| CI time | within 60 minutes on 4 cores | 14 minutes (864 s) for `.ci/run` on a clean clone on 8 cores: 947 tests passed, 32 formal tasks, 49 mutant rows. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, 08aadf2 |
+| Mutants | every row caught or closed | 50 rows, 26 in control logic: 45 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module, and row 64 is a fault of the macro branch of the single-port RAM wrapper, killed by the top-level macro suite | `make mutants`, 6e15fde |
+| CI time | within 60 minutes on 4 cores | 23 minutes (1,398 s) for `.ci/run` on a clean clone on 8 cores: 1,000 tests passed, 32 formal tasks, 50 mutant rows. The revision before took 14 minutes (864 s) there, before the macro suites. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, 6e15fde |
 
-The synthesis and layout runs of this revision are listed in Synthesis and
+The synthesis and layout runs of the RTL of 30f7eb1 are listed in Synthesis and
 layout (section Far-behind header measurements), the earlier ones in its
 sections Receiver realignment measurements, Median closure measurements,
 Register map 1.1 measurements and Release measurements, the proofs
@@ -405,6 +420,23 @@ source's numbering.
   register of the same edge, and the random regression runs on one
   simulator, so a simulator race there would not show. The directed tests
   run on both simulators.
+- When a reset is asserted in the cycle after a RAM read, the macro branch
+  of a wrapper goes on showing the word of the read before, where the
+  behavioral array shows the new word (Synthesis and layout, section RAM
+  macros). A reading of the weight unit and the packer found that neither
+  takes read data then, and the wrapper checkers judge no read word across a
+  reset. The RTL was not changed.
+- Four one-line faults of the macro branches survive every run (Mutants,
+  section Faults in the macro branches). Clocking all four CDF macros of a
+  table copy on every access, and loading the read bank on writes, change no
+  port. Driving the macro enable from the wrapper enable, and dropping the
+  held word of the two-port wrapper, show only while the test enable is
+  high, which the top ties low and no test drives. No assertion checks that
+  each macro clock gate opens only in the cycles of its quarter.
+- The macro suite of the top level is a list of tests in the top-level
+  runner, and the unit suites with the macros are a list of units in the test
+  runner, so a new test or unit that uses a RAM wrapper runs with the macros
+  only once it is added there.
 - The time of `.ci/run` on 2 cores was not measured for this revision. On 4
   cores it took 21 minutes, and on 2 cores the release took 48 minutes.
 - The release readings of the RTL, the testbench and the documents left
