@@ -770,7 +770,7 @@ run took 223 s of wall time and 770 s of CPU. The first Verilator shard
 includes the shared build (about 200 s), and the second waited for it. The
 coverage report builds the two wrappers again with the macros, which took
 16 s. On a clean clone on 8 cores, ``.ci/run`` took 1,398 s with the macro
-suites, against 864 s before them.
+suites, against 864 s before them, and on 4 of the cores it took 2,022 s.
 
 .. list-table::
    :header-rows: 1

@@ -219,7 +219,7 @@ The targets are the block's specified targets, given in the Target column.
 | Cover points of the verification plan | every bin hit | every bin of the sixteen points and the four mode crosses hit | `make test`, `make coverage-report`, 08aadf2 |
 | Formal proofs at small sizes | proven | 32 tasks in 13 jobs, every proof task unbounded by k-induction and every cover statement reached, among them the receiver jobs with the aligned state and far-behind decision of the lanes (`avp_link_rx`, `avp_rx_progress`), the ownership of the alpha delay buffer at small and full size (`avp_alpha_dly`), the median unit's sum sets, sample array and results (`avp_median`) and the latency on the delayed back end (Formal proofs, section Results) | `make formal`, 08aadf2 |
 | Mutants | every row caught or closed | 50 rows, 26 in control logic: 45 killed, 3 proved equivalent with eqy (rows 21, 39 and 41), 2 waived with reasons judged by reading (rows 40 and 42). Rows 60 to 63 were drawn from the sum-set module, and row 64 is a fault of the macro branch of the single-port RAM wrapper, killed by the top-level macro suite | `make mutants`, 6e15fde |
-| CI time | within 60 minutes on 4 cores | 23 minutes (1,398 s) for `.ci/run` on a clean clone on 8 cores: 1,000 tests passed, 32 formal tasks, 50 mutant rows. The revision before took 14 minutes (864 s) there, before the macro suites. On 4 cores (`taskset -c 0-3`) the median closure revision took 21 minutes (6c5de5e) | `.ci/run`, 6e15fde |
+| CI time | within 60 minutes on 4 cores | 34 minutes (2,022 s) for `.ci/run` on a clean clone on 4 cores (`taskset -c 0-3`) of the 8-core machine, and 23 minutes (1,398 s) on all 8: 1,000 tests passed, 32 formal tasks, 50 mutant rows, in both runs. The revision before took 14 minutes (864 s) on 8 cores, before the macro suites | `.ci/run`, 97e5c4b and 6e15fde |
 
 The synthesis and layout runs of the RTL of 30f7eb1 are listed in Synthesis and
 layout (section Far-behind header measurements), the earlier ones in its
@@ -438,7 +438,7 @@ source's numbering.
   runner, so a new test or unit that uses a RAM wrapper runs with the macros
   only once it is added there.
 - The time of `.ci/run` on 2 cores was not measured for this revision. On 4
-  cores it took 21 minutes, and on 2 cores the release took 48 minutes.
+  cores it took 34 minutes, and on 2 cores the release took 48 minutes.
 - The release readings of the RTL, the testbench and the documents left
   taste items that change no function: comment blocks of up to 12 lines in
   the receiver, two parallel families of recovery tests with their own
