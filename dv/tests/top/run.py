@@ -57,6 +57,10 @@ def main():
         if not tests:
             simrun.finish(simrun.Result(failed=[f"top.empty_shard_{index}_of_{count}"]))
 
+    # The macro suite names its tests, so a run of the whole suite passes them on
+    if args.module == "macros" and not tests:
+        tests = [name for module in modules for name in module_tests(module)]
+
     sim = simrun.sim_from_env()
     build_dir = simrun.build_dir_from_env("build/top_macros" if args.macros else "build/top")
     if "BUILD_DIR" not in os.environ:
@@ -86,8 +90,7 @@ def main():
         seed=args.seed,
         test_dir=Path(__file__).resolve().parent,
         defines={"AVP_RAM_MACROS": 1} if args.macros else None,
-        testcase=tests or (sorted({name for module in modules for name in module_tests(module)})
-                           if args.module == "macros" else None),
+        testcase=tests or None,
         model_dir=os.environ.get("MODEL_DIR"),
         optimize=True,
     )
